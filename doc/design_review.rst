@@ -1,0 +1,145 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through the plan and kept only the faults they could
+show. This table keeps every serious finding, with the case that fails, the
+fix, and the test or run that covers it. An empty last column means no test
+covers the case yet. The known-issues list in the README names what is still
+open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Single-datapath build: the fused pointwise product of B either wrote
+       scratchpad 1, which the next job's load already owns, or read A's word
+       later and so collided with A's reads in scratchpad 0's single-port
+       banks every cycle.
+     - serious
+     - A's word is read in the same cycle and at the same address as B's,
+       delayed alongside the butterfly (the ``side`` path of ``mk_bu``), and
+       the product goes to scratchpad 0 through the reorder buffer.
+     -
+   * - R2
+     - Negacyclic twist had no multiplier: nothing sat between the unpacker
+       and the scratchpad, and in the single-datapath build datapath 0 is
+       busy during the overlapped inverse phase.
+     - serious
+     - The twist is applied by the lane multipliers of the loading
+       scratchpad's datapath with the butterfly bypassed, fed by a load-twist
+       channel of ``mk_twg``. A single-datapath negacyclic load waits for
+       datapath 0.
+     -
+   * - R3
+     - A bus error on a completion write left a consumed descriptor without a
+       completion, and later records of that queue went to the wrong slots.
+     - serious
+     - Record writes of a queue are serialized on B responses. ``CPL_ERROR``
+       latches the failing SQ index and status and counts later jobs retired
+       without ring writes.
+     -
+   * - R4
+     - Reset in mid-traffic left AXI transactions spanning the reset: stray R
+       beats, W beats joined to the wrong burst, an AXI4-Lite read never
+       answered.
+     - serious
+     - The interconnect is reset with ``rst_ni``, and the specification says
+       so. The testbench resets its models with the engine.
+     -
+   * - R5
+     - A ``DESC_ERROR`` record, or one aborted during its descriptor fetch,
+       could not raise an interrupt because the descriptor's IRQ flag was
+       never read.
+     - serious
+     - Such records set the COMPLETION bit regardless of flags. Entering
+       STOPPED or ERROR sets a bit of its own.
+     -
+   * - R6
+     - The reference's butterfly counter does not alternate banks every
+       cycle, so the in-place stage with a fixed odd delay read and wrote one
+       bank in the same cycle (counts 1 and 22 at delay 21).
+     - serious
+     - Every write, in-place stages and the single-datapath product included,
+       goes through the reorder buffer of ``mk_swr``, which holds a word while
+       its bank is being read.
+     -
+   * - R7
+     - ``NTT_FWD`` and ``NTT_INV`` at N = 512 and 2,048 came out permuted,
+       because no transposition gathered natural-order words after a radix-r'
+       last stage.
+     - serious
+     - ``NTT_INV`` is a forward-structured transform with inverse roots.
+       ``mk_swr`` has block-exchange modes, and the final transposition works
+       on the location bits that hold the low output digit.
+     -
+   * - R8
+     - With ω = g^5 the forward transform was a permutation of the customary
+       one used by galois and the usual Goldilocks libraries.
+     - serious
+     - ω_N = 7^((p−1)/N). The butterfly's outputs are wired in the order
+       13k mod 16 (radix 8: 5k mod 8), and twist and table shifts use 2^78.
+     -
+   * - R9
+     - Two-operand point loads at N = 65,536 reached about 75 % of the bus,
+       because one 32-lane round filled the whole gather buffer.
+     - serious
+     - Rounds hold one operand at a time, and the buffer holds three rounds
+       (see R14).
+     -
+   * - R10
+     - The first stage of a phase had no time to run the twiddle generator
+       ahead, which pushed N = 65,536 over its cycle figure.
+     - serious
+     - Twiddles reach the multipliers through a FIFO, and the generator runs
+       ahead from the start of the job.
+     -
+   * - R11
+     - The mixed-radix cycle figure read literally (log16 N = m/4) is below
+       the streaming time: at N = 32,768 it allows 15,720 cycles for 16,384
+       cycles of streaming alone.
+     - serious
+     - None possible. Listed as a known miss, and the cycle counts are
+       reported against both that figure and 2·⌈m/4⌉·(N/16 + 48).
+     -
+   * - R12
+     - A queued job could read an earlier job's result buffer before the
+       result was written: job 2 loading B from job 1's result while job 1 is
+       still in its inverse phase.
+     - serious
+     - A job's operand reads wait while they overlap the result range of an
+       older job in the table, until that job's last result B response or
+       its end without writes. The specification states the rule.
+     -
+   * - R13
+     - A completion could be announced before its record was in memory: the
+       tail and interrupt moved at issue, so a host reading the slot at once
+       found the previous lap's record.
+     - serious
+     - ``CQ_TAIL`` and the COMPLETION bit change only at the record's OKAY B
+       response. STOPPED is entered only after outstanding record responses.
+     -
+   * - R14
+     - A gather buffer of two rounds limits point loads to about 77 % of the
+       bus at 200 cycles of read latency, because a round waits for its last
+       lane and is then unpacked before the next can be requested.
+     - serious
+     - Three rounds (48 KiB), banked so that one beat write and one lane read
+       fit every cycle.
+     -
+   * - R15
+     - The inverse twiddles of mixed-radix multiplies need a different base
+       per butterfly of a word (N = 512: the first inverse stage leaves three
+       bits of k0 in the lanes), which one base and its lane powers cannot
+       give.
+     - serious
+     - The inverse-phase factors are ψ^(E + 512·e_l) with a per-lane exponent
+       e_l. ``mk_twg`` forms the eight products ψ^E·ω_256^i and picks and
+       shifts one per lane (request ``TwRho``).
+     -

@@ -1,0 +1,646 @@
+Makiling-NTT interface specification
+====================================
+
+Makiling-NTT multiplies large integers and polynomials over the prime field
+p = 2^64 − 2^32 + 1. A host writes 64-byte descriptors into one of four
+submission rings in memory and writes the ring's tail register. The engine
+fetches each descriptor, reads the operands over its AXI4 manager port,
+transforms them, writes the result and then a 16-byte completion record into
+the queue's completion ring, and raises the queue's interrupt if asked to.
+This document is what a verification engineer or a driver writer needs. It
+covers the ports, the registers, the memory formats, the arithmetic of every
+job, the status codes and the rules for requests that meet.
+
+Everything runs on one clock. Multi-byte values in memory are little-endian,
+and register fields are given as bit ranges of a 32-bit register.
+
+
+Build parameters
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Values
+     - Default
+     - Effect
+   * - ``NumDatapaths``
+     - 2, 1
+     - 2
+     - With 1, the two operands of a product are transformed one after the
+       other on one datapath. Results are identical and jobs take longer.
+   * - ``CarrySupport``
+     - 1, 0
+     - 1
+     - With 0, the engine has no carry resolution. ``INT_MUL`` jobs complete
+       with status ``UNSUPPORTED`` and touch no memory besides the descriptor
+       and the completion record.
+   * - ``MaxLogN``
+     - 12 to 16
+     - 16
+     - Largest transform is 2^MaxLogN points. A descriptor asking for more
+       completes with ``BAD_SIZE``. The layout build uses 12.
+   * - ``AxiAddrWidth``
+     - 32 to 64
+     - 48
+     - Width of the AXI4 addresses.
+   * - ``AxiIdWidth``
+     - 1 to 8
+     - 4
+     - Width of the AXI4 IDs. The engine uses IDs 0 and 1 only.
+
+The ``CAPABILITY`` register reports the first three.
+
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock, 400 MHz target.
+   * - ``rst_ni``
+     - in
+     - 1
+     - Reset, active low. Asserted asynchronously, released synchronously to
+       ``clk_i`` by the integrator's synchronizer.
+   * - ``irq_o``
+     - out
+     - 4
+     - Level interrupt per queue, ``irq_o[q] = |(IRQ_STATUS[q] & IRQ_ENABLE[q])``.
+       Driven from a register.
+
+AXI4-Lite subordinate (registers), 12-bit address, 32-bit data: ``s_axil_awaddr``,
+``s_axil_awprot``, ``s_axil_awvalid``, ``s_axil_awready``, ``s_axil_wdata``,
+``s_axil_wstrb``, ``s_axil_wvalid``, ``s_axil_wready``, ``s_axil_bresp``,
+``s_axil_bvalid``, ``s_axil_bready``, ``s_axil_araddr``, ``s_axil_arprot``,
+``s_axil_arvalid``, ``s_axil_arready``, ``s_axil_rdata``, ``s_axil_rresp``,
+``s_axil_rvalid``, ``s_axil_rready``. Every access is a full 32-bit access:
+``wstrb`` must be all ones (other values are ignored and the write is done as
+a full word), and the two low address bits are ignored. Accesses to unmapped
+offsets read zero and ignore writes, with an OKAY response. The subordinate
+takes one access at a time, so a second request waits for the first response.
+
+AXI4 manager (memory), 512-bit data: ``m_axi_aw{id,addr,len,size,burst,valid,ready}``,
+``m_axi_w{data,strb,last,valid,ready}``, ``m_axi_b{id,resp,valid,ready}``,
+``m_axi_ar{id,addr,len,size,burst,valid,ready}``,
+``m_axi_r{id,data,resp,last,valid,ready}``. Every burst is INCR with
+``size`` = 6 (64 bytes) and at most 16 beats, and never crosses a 4 KiB
+boundary. Bursts start on a 64-byte boundary, and write strobes mark the bytes
+written. The engine has at most 32 reads and 16 writes outstanding.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - Reads
+     - Writes
+   * - 0
+     - descriptor fetches
+     - result data
+   * - 1
+     - operand data
+     - completion records
+
+Responses of different IDs may interleave. Responses of one ID return in
+order, as AXI4 requires.
+
+
+Reset
+-----
+
+While ``rst_ni`` is low, no AXI4-Lite ready or valid is high, no AXI4 valid is
+high, the AXI4 ready outputs are low, and ``irq_o`` is zero. Reset returns every
+register to the reset value given in the register tables, drops every job,
+queued or running, without a completion record, and leaves scratchpad
+contents undefined. No descriptor, operand or result access continues across
+a reset.
+
+The AXI4 and AXI4-Lite interconnect must be reset together with the engine,
+as AXI requires of an interface reset, so no transaction spans a reset. A
+register access or a doorbell presented in the first cycle after ``rst_ni``
+rises is accepted and served normally.
+
+
+Registers
+---------
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4D4B4E54
+     - Block identifier.
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - Interface version 1.0.
+   * - 0x008
+     - ``CAPABILITY``
+     - RO
+     - build
+     - [1:0] NumDatapaths, [4] CarrySupport, [12:8] MaxLogN, [18:16] number of
+       queues (4).
+   * - 0x00C
+     - ``ECC_COUNT``
+     - RO, write clears
+     - 0
+     - Single-bit scratchpad errors corrected since reset, saturating at
+       2^32 − 1. Any write sets it to zero.
+
+Queue registers
+~~~~~~~~~~~~~~~
+
+Queue q (0 to 3) has its registers at 0x100 + 0x40·q.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``SQ_BASE_LO``
+     - RW
+     - 0
+     - [31:6] submission ring base, bits 31:6. Bits 5:0 read zero.
+   * - 0x04
+     - ``SQ_BASE_HI``
+     - RW
+     - 0
+     - Submission ring base, bits 63:32.
+   * - 0x08
+     - ``SQ_SIZE``
+     - RW
+     - 0
+     - [3:0] log2 of the number of 64-byte entries, 1 to 15.
+   * - 0x0C
+     - ``SQ_TAIL``
+     - RW
+     - 0
+     - [15:0] doorbell: index one past the last submitted descriptor.
+   * - 0x10
+     - ``SQ_HEAD``
+     - RO
+     - 0
+     - [15:0] index of the next descriptor the engine will fetch.
+   * - 0x14
+     - ``CQ_BASE_LO``
+     - RW
+     - 0
+     - [31:4] completion ring base, bits 31:4. Bits 3:0 read zero.
+   * - 0x18
+     - ``CQ_BASE_HI``
+     - RW
+     - 0
+     - Completion ring base, bits 63:32.
+   * - 0x1C
+     - ``CQ_SIZE``
+     - RW
+     - 0
+     - [3:0] log2 of the number of 16-byte entries, 1 to 15.
+   * - 0x20
+     - ``CQ_HEAD``
+     - RW
+     - 0
+     - [15:0] index of the next record the host will read.
+   * - 0x24
+     - ``CQ_TAIL``
+     - RO
+     - 0x00010000
+     - [15:0] index one past the last record written; [16] phase of the
+       next record to be written.
+   * - 0x28
+     - ``CONTROL``
+     - RW
+     - 0
+     - [0] ENABLE, [11:8] WEIGHT − 1 (weight 1 to 16).
+   * - 0x2C
+     - ``STATUS``
+     - RO
+     - 0
+     - [1:0] state: 0 IDLE, 1 RUNNING, 2 STOPPED, 3 ERROR. [10:8] jobs of this
+       queue accepted and not yet completed (0 to 4).
+   * - 0x30
+     - ``IRQ_STATUS``
+     - RW1C
+     - 0
+     - [0] COMPLETION, [1] STOPPED, [2] ERROR.
+   * - 0x34
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - [2:0], one enable per ``IRQ_STATUS`` bit.
+   * - 0x38
+     - ``CPL_ERROR``
+     - RO
+     - 0
+     - [15:0] SQ index of the job whose record write failed, [23:16] its
+       status, [31:24] later jobs of the queue retired without a record
+       (saturating at 255).
+   * - 0x3C
+     - ``ABORT``
+     - WO
+     - 0
+     - Writing 1 to bit 0 aborts the queue. Reads zero.
+
+``SQ_BASE_*``, ``SQ_SIZE``, ``CQ_BASE_*`` and ``CQ_SIZE`` can only be written
+while the queue is IDLE or STOPPED with no job in flight, and writes at other
+times are ignored. Writing ``SQ_BASE_*`` or ``SQ_SIZE`` sets ``SQ_HEAD`` and
+``SQ_TAIL`` to zero. Writing ``CQ_BASE_*`` or ``CQ_SIZE`` sets ``CQ_HEAD`` and
+``CQ_TAIL`` to zero and the phase to one, and moves a queue in ERROR to IDLE
+(it also clears ``CPL_ERROR``). A size field of 0 or above 15 is stored as
+written, and a queue with such a size cannot be enabled. A value written to
+``SQ_TAIL`` or ``CQ_HEAD`` that is not below the ring size is ignored, and so
+is every such write while the size field is 0 or above 15.
+
+
+Queues
+------
+
+A ring of 2^k entries holds at most 2^k − 1 valid entries. The submission
+ring holds the descriptors from ``SQ_HEAD`` up to, not including,
+``SQ_TAIL``. The completion ring holds the records from ``CQ_HEAD`` up to
+``CQ_TAIL``.
+
+Queue states
+~~~~~~~~~~~~
+
+Setting ENABLE moves an IDLE or STOPPED queue to RUNNING, provided both size
+fields are 1 to 15. Otherwise the write leaves ENABLE at zero. A RUNNING queue
+is eligible for a new job when its submission ring is not empty and its
+completion ring has a free entry for every job of the queue accepted and not
+completed, plus one. The completion entry is reserved at acceptance, so a
+finished job never waits for completion ring space.
+
+Clearing ENABLE stops acceptance. Jobs already accepted run to completion as
+usual, and the queue reads RUNNING until the last of them has completed, then
+IDLE.
+
+Writing ``ABORT`` stops acceptance at once and completes every accepted job
+of the queue that has not completed, in its place, with status ``ABORTED``,
+except that a status already found for the job (a failed check, a bus error,
+an ECC error) is kept. A running phase of an aborted job stops at its next
+safe point: issued AXI transactions are drained and their data dropped, and
+no new operand, result or scratchpad access is started. Result memory is left
+undefined. Once every such job has completed and the last record write has
+its response, the queue enters STOPPED, ENABLE reads zero, and
+``IRQ_STATUS.STOPPED`` is set. Writing ENABLE then resumes fetching at
+``SQ_HEAD``. An abort of an IDLE or STOPPED queue with no job in flight enters
+STOPPED at once.
+
+Arbitration
+~~~~~~~~~~~
+
+The engine accepts at most one job per cycle, while the job table has a free
+slot (four jobs in all, from every queue). Eligible queues are served by
+weighted round robin: the queue that holds the grant keeps it for up to
+WEIGHT consecutive acceptances while it stays eligible, then the grant moves to
+the next eligible queue in the order q+1, q+2, and so on. Acceptance issues the
+descriptor read. ``SQ_HEAD`` advances when the descriptor has arrived, so the
+host can reuse a slot once ``SQ_HEAD`` has passed it.
+
+Completion records
+~~~~~~~~~~~~~~~~~~
+
+Jobs complete in acceptance order across all queues, which keeps them in order
+within each queue. A job's record is written only after every result write of
+the job has its B response. Record writes of one queue are serialized: each is
+issued only after the previous record's B response.
+
+The record goes to ``CQ_BASE + 16·CQ_TAIL``. When its write gets an OKAY
+response, ``CQ_TAIL`` advances (the phase toggles when it wraps to zero) and
+``IRQ_STATUS.COMPLETION`` is set if the descriptor's IRQ flag is set. The
+COMPLETION bit is set regardless of the flag when the descriptor never
+arrived (``DESC_ERROR``, or an abort during the fetch). So a host that sees
+the new ``CQ_TAIL`` or the interrupt always finds the record in memory.
+
+A job counts as completed once its record write has been issued. An abort
+after that point does not change its status.
+
+If a record write gets SLVERR or DECERR, ``CQ_TAIL`` does not advance, the
+queue enters ERROR, ENABLE reads zero, ``IRQ_STATUS.ERROR`` is set, and
+``CPL_ERROR`` holds the job's SQ index and status. That register is the job's
+completion. The queue's later accepted jobs run to completion without writing
+records and are counted in ``CPL_ERROR[31:24]``. Other queues go on.
+
+Interrupts
+~~~~~~~~~~
+
+``IRQ_STATUS`` bits are set by the events above and by entering STOPPED or
+ERROR, and cleared by writing one. A bit that is set and cleared in the same
+cycle ends set. ``irq_o[q]`` follows ``IRQ_STATUS & IRQ_ENABLE`` one cycle
+later.
+
+
+Descriptor
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Bytes
+     - Field
+     - Meaning
+   * - 0x00
+     - 1
+     - ``opcode``
+     - Job type, see below.
+   * - 0x01
+     - 1
+     - ``flags``
+     - [0] IRQ: set ``IRQ_STATUS.COMPLETION`` on completion. [7:1] reserved.
+   * - 0x02
+     - 1
+     - ``log_n``
+     - log2 of the transform size N, 8 to MaxLogN.
+   * - 0x03
+     - 1
+     - ``digit_bits``
+     - Digit width b of ``INT_MUL``. Reserved (zero) for other jobs.
+   * - 0x04
+     - 4
+     - ``tag``
+     - Returned in the completion record.
+   * - 0x08
+     - 8
+     - ``a_addr``
+     - Byte address of operand A.
+   * - 0x10
+     - 8
+     - ``b_addr``
+     - Byte address of operand B. Reserved for NTT jobs.
+   * - 0x18
+     - 8
+     - ``r_addr``
+     - Byte address of the result.
+   * - 0x20
+     - 4
+     - ``a_len``
+     - Length of A in bytes.
+   * - 0x24
+     - 4
+     - ``b_len``
+     - Length of B in bytes. Reserved for NTT jobs.
+   * - 0x28
+     - 24
+     - reserved
+     - Must be zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Name
+   * - 1
+     - ``INT_MUL``
+   * - 2
+     - ``POLY_CYCLIC``
+   * - 3
+     - ``POLY_NEGACYCLIC``
+   * - 4
+     - ``NTT_FWD``
+   * - 5
+     - ``NTT_INV``
+
+
+Jobs
+----
+
+Let N = 2^log_n, ω_N = 7^((p−1)/N) and ψ_N = 7^((p−1)/2N), so ψ_N^2 = ω_N.
+These are the customary roots of the Goldilocks field, the same that galois
+and the usual libraries use. Points are 64-bit little-endian words holding a
+field element below p.
+
+``INT_MUL``
+  A and B are unsigned little-endian integers of ``a_len`` and ``b_len``
+  bytes. The engine writes R = A·B as exactly ``a_len + b_len`` bytes,
+  little-endian, at ``r_addr``, and touches no other byte. Internally each
+  operand is split into b-bit digits (b = ``digit_bits``), transformed at N
+  points and multiplied by the Schönhage–Strassen method, which is exact when
+  N/2·(2^b − 1)^2 < p and each operand has at most N/2 digits. The legal
+  digit widths are 8 ≤ b ≤ b_max(N).
+
+  .. list-table::
+     :header-rows: 1
+
+     * - N
+       - 256, 512
+       - 1,024, 2,048
+       - 4,096, 8,192
+       - 16,384, 32,768
+       - 65,536
+     * - b_max
+       - 28
+       - 27
+       - 26
+       - 25
+       - 24
+
+  For example, N = 65,536 and b = 24 take operands of up to 32,768 digits,
+  which is 98,304 bytes or 786,432 bits, and give a result of up to 196,608
+  bytes. Addresses and lengths need no alignment.
+
+``POLY_CYCLIC``
+  A and B hold ``a_len``/8 and ``b_len``/8 points (a_j and b_k), zero-padded
+  to N. The engine writes the N points r_i = Σ a_j·b_k mod p over
+  j + k ≡ i (mod N), so R = A·B mod (x^N − 1).
+
+``POLY_NEGACYCLIC``
+  As above with R = A·B mod (x^N + 1): r_i = Σ_{j+k=i} a_j·b_k −
+  Σ_{j+k=i+N} a_j·b_k mod p. The engine computes it with the twist ψ_N^n
+  before the forward transforms and ψ_N^−n after the inverse.
+
+``NTT_FWD``
+  A holds ``a_len``/8 points x_n, zero-padded to N. The engine writes
+  X_k = Σ_n x_n·ω_N^(nk) mod p for k = 0 to N − 1, in natural order.
+
+``NTT_INV``
+  As ``NTT_FWD`` with x_n = N^−1·Σ_k X_k·ω_N^(−nk) mod p.
+  ``NTT_INV`` of ``NTT_FWD`` returns the input.
+
+Point operands and the result of a point job must be 8-byte aligned, their
+lengths a multiple of 8 and between 8 and 8·N bytes. The result of a point
+job is always N points (8·N bytes).
+
+
+Checks and status codes
+-----------------------
+
+Before any operand access the engine checks the descriptor. The first failing
+check, in the order of the table, gives the status, and the job then completes
+in its place with no operand or result access.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Found when
+   * - 0
+     - ``OK``
+     - The job ran to the end.
+   * - 1
+     - ``BAD_OPCODE``
+     - ``opcode`` is not 1 to 5.
+   * - 6
+     - ``BAD_RESERVED``
+     - A reserved bit is set: ``flags[7:1]``, bytes 0x28 to 0x3F, and for
+       jobs other than ``INT_MUL`` the ``digit_bits`` byte, and for NTT jobs
+       ``b_addr`` and ``b_len``.
+   * - 7
+     - ``UNSUPPORTED``
+     - ``INT_MUL`` in a build with CarrySupport = 0.
+   * - 2
+     - ``BAD_SIZE``
+     - ``log_n`` is below 8 or above MaxLogN.
+   * - 3
+     - ``BAD_DIGIT``
+     - ``INT_MUL`` with b below 8 or above b_max(N).
+   * - 4
+     - ``BAD_LENGTH``
+     - A length is zero; an integer operand has more than N/2 digits
+       (⌈8·len/b⌉ > N/2); a point operand is not a multiple of 8 bytes or
+       exceeds 8·N bytes; or an operand or result range does not fit below
+       2^AxiAddrWidth.
+   * - 5
+     - ``BAD_ALIGN``
+     - A point job's ``a_addr``, ``b_addr`` or ``r_addr`` is not a multiple
+       of 8.
+
+Errors found later stop the job at its next safe point and complete it in its
+place. The first error found is the one reported: if several happen together,
+for example a read error on A and a non-canonical point in B, which one is
+reported is free. A job error leaves the queue RUNNING. Result memory is
+undefined after any status but ``OK``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Found when
+   * - 8
+     - ``DESC_ERROR``
+     - The descriptor read got SLVERR or DECERR. The record carries a zero
+       tag and the interrupt is raised regardless of flags.
+   * - 9
+     - ``NONCANONICAL``
+     - An operand point of a point job is p or above. The load stops issuing
+       reads, drains, and no result is written.
+   * - 10
+     - ``READ_ERROR``
+     - An operand read got SLVERR or DECERR. As ``NONCANONICAL``.
+   * - 11
+     - ``ECC_ERROR``
+     - A scratchpad read found a double-bit error.
+   * - 12
+     - ``WRITE_ERROR``
+     - A result write got SLVERR or DECERR. The store stops issuing and
+       drains.
+   * - 13
+     - ``ABORTED``
+     - The queue was aborted before the job completed.
+
+
+Completion record
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Bytes
+     - Field
+   * - 0x00
+     - 4
+     - ``tag`` from the descriptor, zero if the descriptor never arrived
+   * - 0x04
+     - 2
+     - ``sq_index``: the job's submission ring index
+   * - 0x06
+     - 1
+     - ``status``
+   * - 0x07
+     - 1
+     - [0] phase, [7:1] zero
+   * - 0x08
+     - 4
+     - ``ecc_count``: single-bit errors corrected during the job
+   * - 0x0C
+     - 4
+     - zero
+
+The phase bit is one in the records of the first pass through the ring and
+toggles on every wrap, so a host can find new records by their phase without
+reading ``CQ_TAIL``. A record is written as one 64-byte-aligned beat with the
+strobes of its 16 bytes.
+
+
+Memory ordering between jobs
+----------------------------
+
+A job's operand reads wait while an operand's byte range overlaps the result
+range of an older job that is still in the job table, until that job's last
+result write has its B response or the job ends without writing. So a queue
+can chain jobs, for example job 2 taking job 1's result as operand B. Jobs
+with disjoint buffers overlap freely, so a job's load runs during the previous
+job's inverse transform. A result range that overlaps the job's own operands
+is allowed, because every operand read ends before the first result write.
+
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - ``SQ_TAIL`` written while the engine fetches from that ring
+     - The fetch in progress is unaffected. Every descriptor up to the new
+       tail is fetched exactly once, in ring order.
+   * - ``CQ_HEAD`` written while a record write is outstanding
+     - The write is to the entry reserved at acceptance, which the host has
+       not been given, so both proceed. The free-entry count uses the new head
+       from the next cycle on.
+   * - ABORT racing a completion
+     - A record already issued keeps its status. Every job not yet issued
+       completes as ``ABORTED`` unless it already has an error status.
+   * - ENABLE cleared with jobs accepted
+     - The accepted jobs complete normally. Nothing more is fetched.
+   * - Several queues eligible at once
+     - Weighted round robin as above. The order of jobs of different queues
+       is otherwise free.
+   * - ABORT and ENABLE written to the same queue
+     - Registers are written in AXI4-Lite order, one access at a time.
+   * - An ``IRQ_STATUS`` bit set by hardware and cleared by the host in the
+       same cycle
+     - The bit ends set.
+   * - A register access in the first cycle after reset
+     - Served normally.
+   * - ``CQ_HEAD`` written with a value outside the occupied span
+     - The ring of that queue is corrupted (records may be overwritten).
+       Other queues are unaffected.

@@ -1,0 +1,335 @@
+// Shared constants, types and helper functions of the engine
+
+package mk_pkg;
+
+  // Field and word geometry
+  localparam int unsigned PointWidth = 64;
+  localparam logic [PointWidth-1:0] Modulus = 64'hFFFF_FFFF_0000_0001;
+  localparam int unsigned Lanes = 16;
+  localparam int unsigned LaneIdxWidth = 4;
+  localparam int unsigned EccWidth = 8;
+  localparam int unsigned CodeWidth = PointWidth + EccWidth;
+  localparam int unsigned WordWidth = Lanes * PointWidth;
+
+  // Transform sizes
+  localparam int unsigned MinLogN = 8;
+  localparam int unsigned MaxLogNLimit = 16;
+  localparam int unsigned LogNWidth = 5;
+  localparam int unsigned LocWidth = MaxLogNLimit - LaneIdxWidth;
+  localparam int unsigned SpmAddrWidth = LocWidth - 1;
+  localparam int unsigned StageIdxWidth = 3;
+  localparam int unsigned PsiExpWidth = 17;
+  localparam int unsigned ShiftWidth = 8;
+
+  // Pipeline depths that neighbouring units rely on
+  localparam int unsigned SpmReadLatency = 3;
+  localparam int unsigned BuStages = 8;
+  localparam int unsigned MulModStages = 7;
+
+  // Integer digits
+  localparam int unsigned DigitWidthBits = 5;
+  localparam int unsigned MinDigitBits = 8;
+  localparam int unsigned MaxDigitBits = 28;
+
+  // AXI
+  localparam int unsigned AxiDataWidth = 512;
+  localparam int unsigned AxiStrbWidth = AxiDataWidth / 8;
+  localparam int unsigned AxiBeatBytesLog2 = 6;
+  localparam int unsigned AxiLenWidth = 8;
+  localparam int unsigned AxilDataWidth = 32;
+  localparam int unsigned AxilAddrWidth = 12;
+  localparam int unsigned MaxBurstBeats = 16;
+  localparam logic [1:0] AxiRespOkay = 2'b00;
+  localparam logic [1:0] AxiRespSlvErr = 2'b10;
+  localparam logic [1:0] AxiRespDecErr = 2'b11;
+  localparam logic [1:0] AxiBurstIncr = 2'b01;
+
+  // AXI IDs, one per client
+  localparam int unsigned RdIdRing = 0;
+  localparam int unsigned RdIdOperand = 1;
+  localparam int unsigned WrIdResult = 0;
+  localparam int unsigned WrIdCompletion = 1;
+
+  // Queues and the job table
+  localparam int unsigned NumQueues = 4;
+  localparam int unsigned QueueIdxWidth = 2;
+  localparam int unsigned RingIdxWidth = 16;
+  localparam int unsigned RingLogSizeWidth = 4;
+  localparam int unsigned MaxRingLogSize = 15;
+  localparam int unsigned WeightWidth = 4;
+  localparam int unsigned JobSlots = 4;
+  localparam int unsigned JobIdxWidth = 2;
+  localparam int unsigned DescBytes = 64;
+  localparam int unsigned CplBytes = 16;
+  localparam int unsigned EccCountWidth = 32;
+
+  // Identification
+  localparam logic [31:0] BlockId = 32'h4D4B_4E54;
+  localparam logic [31:0] BlockVersion = 32'h0001_0000;
+
+  // Register map, byte offsets
+  localparam logic [AxilAddrWidth-1:0] RegId = 12'h000;
+  localparam logic [AxilAddrWidth-1:0] RegVersion = 12'h004;
+  localparam logic [AxilAddrWidth-1:0] RegCapability = 12'h008;
+  localparam logic [AxilAddrWidth-1:0] RegEccCount = 12'h00C;
+  localparam logic [AxilAddrWidth-1:0] QueueBase = 12'h100;
+  localparam int unsigned QueueStrideLog2 = 6;
+  localparam logic [5:0] QregSqBaseLo = 6'h00;
+  localparam logic [5:0] QregSqBaseHi = 6'h04;
+  localparam logic [5:0] QregSqSize = 6'h08;
+  localparam logic [5:0] QregSqTail = 6'h0C;
+  localparam logic [5:0] QregSqHead = 6'h10;
+  localparam logic [5:0] QregCqBaseLo = 6'h14;
+  localparam logic [5:0] QregCqBaseHi = 6'h18;
+  localparam logic [5:0] QregCqSize = 6'h1C;
+  localparam logic [5:0] QregCqHead = 6'h20;
+  localparam logic [5:0] QregCqTail = 6'h24;
+  localparam logic [5:0] QregControl = 6'h28;
+  localparam logic [5:0] QregStatus = 6'h2C;
+  localparam logic [5:0] QregIrqStatus = 6'h30;
+  localparam logic [5:0] QregIrqEnable = 6'h34;
+  localparam logic [5:0] QregCplError = 6'h38;
+  localparam logic [5:0] QregAbort = 6'h3C;
+
+  // Interrupt status bits
+  localparam int unsigned IrqBitCompletion = 0;
+  localparam int unsigned IrqBitStopped = 1;
+  localparam int unsigned IrqBitError = 2;
+  localparam int unsigned IrqBits = 3;
+
+  typedef logic [PointWidth-1:0] point_t;
+  typedef logic [Lanes-1:0][PointWidth-1:0] word_t;
+  typedef logic [CodeWidth-1:0] code_t;
+  typedef logic [Lanes-1:0][CodeWidth-1:0] code_word_t;
+  typedef logic [LocWidth-1:0] loc_t;
+  typedef logic [SpmAddrWidth-1:0] spm_addr_t;
+  typedef logic [LogNWidth-1:0] log_n_t;
+  typedef logic [DigitWidthBits-1:0] digit_bits_t;
+
+  typedef enum logic [7:0] {
+    OpIntMul = 8'd1,
+    OpPolyCyclic = 8'd2,
+    OpPolyNegacyclic = 8'd3,
+    OpNttForward = 8'd4,
+    OpNttInverse = 8'd5
+  } opcode_e;
+
+  typedef enum logic [7:0] {
+    StOk = 8'd0,
+    StBadOpcode = 8'd1,
+    StBadSize = 8'd2,
+    StBadDigit = 8'd3,
+    StBadLength = 8'd4,
+    StBadAlign = 8'd5,
+    StBadReserved = 8'd6,
+    StUnsupported = 8'd7,
+    StDescError = 8'd8,
+    StNoncanonical = 8'd9,
+    StReadError = 8'd10,
+    StEccError = 8'd11,
+    StWriteError = 8'd12,
+    StAborted = 8'd13
+  } status_e;
+
+  typedef enum logic [1:0] {
+    QueueIdle = 2'd0,
+    QueueRunning = 2'd1,
+    QueueStopped = 2'd2,
+    QueueError = 2'd3
+  } queue_state_e;
+
+  // Descriptor flags
+  localparam int unsigned DescFlagIrq = 0;
+
+  // 64-byte descriptor, byte 0 in bits [7:0]
+  typedef struct packed {
+    logic [191:0] reserved;
+    logic [31:0]  b_len;
+    logic [31:0]  a_len;
+    logic [63:0]  r_addr;
+    logic [63:0]  b_addr;
+    logic [63:0]  a_addr;
+    logic [31:0]  tag;
+    logic [7:0]   digit_bits;
+    logic [7:0]   log_n;
+    logic [7:0]   flags;
+    logic [7:0]   opcode;
+  } desc_t;
+
+  // 16-byte completion record, byte 0 in bits [7:0]
+  typedef struct packed {
+    logic [31:0] reserved;
+    logic [31:0] ecc_count;
+    logic [6:0]  flags_rsvd;
+    logic        phase;
+    logic [7:0]  status;
+    logic [15:0] sq_index;
+    logic [31:0] tag;
+  } cpl_t;
+
+  // Accepted job handed from the queues to the sequencer
+  typedef struct packed {
+    logic [QueueIdxWidth-1:0] queue;
+    logic [RingIdxWidth-1:0]  sq_index;
+    logic                     desc_error;
+    logic                     fetch_aborted;
+    desc_t                    desc;
+  } job_t;
+
+  // Finished job handed back to the queues
+  typedef struct packed {
+    logic [QueueIdxWidth-1:0] queue;
+    logic [RingIdxWidth-1:0]  sq_index;
+    logic [31:0]              tag;
+    logic                     irq;
+    status_e                  status;
+    logic [EccCountWidth-1:0] ecc_count;
+  } job_done_t;
+
+  // Transform kinds
+  typedef enum logic [1:0] {
+    XformMulForward = 2'd0,
+    XformMulInverse = 2'd1,
+    XformNttForward = 2'd2,
+    XformNttInverse = 2'd3
+  } xform_e;
+
+  // Radix as log2(r) - 1
+  typedef enum logic [1:0] {
+    Radix2  = 2'd0,
+    Radix4  = 2'd1,
+    Radix8  = 2'd2,
+    Radix16 = 2'd3
+  } radix_e;
+
+  // Address generator operations
+  typedef enum logic [1:0] {
+    AguIdle  = 2'd0,
+    AguLoad  = 2'd1,
+    AguStage = 2'd2,
+    AguStore = 2'd3
+  } agu_op_e;
+
+  // One pass of one scratchpad, issued by the sequencer
+  typedef struct packed {
+    agu_op_e                  op;
+    xform_e                   xform;
+    log_n_t                   log_n;
+    logic [StageIdxWidth-1:0] stage;
+    logic                     negacyclic;
+    logic                     twist;
+    logic                     solo;
+  } pass_cmd_t;
+
+  // Butterfly modes
+  typedef enum logic [1:0] {
+    BuBypass  = 2'd0,
+    BuForward = 2'd1,
+    BuInverse = 2'd2
+  } bu_op_e;
+
+  typedef struct packed {
+    bu_op_e op;
+    radix_e radix;
+  } bu_mode_t;
+
+  // Second operand of the lane multipliers
+  typedef enum logic [1:0] {
+    MmFactor = 2'd0,
+    MmOne = 2'd1,
+    MmPartner = 2'd2,
+    MmDelayed = 2'd3
+  } mm_sel_e;
+
+  // Switcher modes
+  typedef enum logic [1:0] {
+    SwrBypass = 2'd0,
+    SwrTranspose = 2'd1,
+    SwrExchangeForward = 2'd2,
+    SwrExchangeInverse = 2'd3
+  } swr_op_e;
+
+  typedef struct packed {
+    swr_op_e    op;
+    radix_e     radix;
+    logic [3:0] field;
+  } swr_mode_t;
+
+  // Tag that travels with a word from read to write
+  typedef struct packed {
+    loc_t loc;
+    logic last;
+  } word_tag_t;
+
+  // Twiddle generator requests, one per word
+  typedef enum logic [1:0] {
+    TwPower = 2'd0,
+    TwRho   = 2'd1,
+    TwShift = 2'd2
+  } tw_op_e;
+
+  typedef struct packed {
+    tw_op_e                 op;
+    logic [PsiExpWidth-1:0] exp;
+    logic [3:0]             k;
+    radix_e                 radix;
+    logic [ShiftWidth-1:0]  shift;
+    logic [ShiftWidth-1:0]  step;
+  } tw_req_t;
+
+  // Scratchpad ports
+  typedef struct packed {
+    logic      bank;
+    spm_addr_t addr;
+  } spm_loc_t;
+
+  // Operand load of one scratchpad
+  typedef struct packed {
+    logic [63:0] addr;
+    logic [31:0] len;
+    logic        is_int;
+    digit_bits_t digit_bits;
+    log_n_t      log_n;
+    logic        twist;
+  } load_cmd_t;
+
+  // Result store
+  typedef struct packed {
+    logic [63:0] addr;
+    logic [32:0] len;
+    logic        is_int;
+    log_n_t      log_n;
+  } store_cmd_t;
+
+  // Largest legal digit width for 2^log_n points: N/2 * (2^b - 1)^2 < p
+  function automatic digit_bits_t max_digit_bits(input log_n_t log_n);
+    unique case (log_n)
+      5'd8, 5'd9: max_digit_bits = 5'd28;
+      5'd10, 5'd11: max_digit_bits = 5'd27;
+      5'd12, 5'd13: max_digit_bits = 5'd26;
+      5'd14, 5'd15: max_digit_bits = 5'd25;
+      5'd16: max_digit_bits = 5'd24;
+      default: max_digit_bits = 5'd0;
+    endcase
+  endfunction
+
+  // Number of passes of a 2^log_n transform
+  function automatic logic [StageIdxWidth-1:0] num_stages(input log_n_t log_n);
+    num_stages = StageIdxWidth'((log_n + 5'd3) >> 2);
+  endfunction
+
+  // Radix of the radix-r' pass (Radix16 when log_n is a multiple of four)
+  function automatic radix_e last_radix(input log_n_t log_n);
+    unique case (log_n[1:0])
+      2'd1: last_radix = Radix2;
+      2'd2: last_radix = Radix4;
+      2'd3: last_radix = Radix8;
+      default: last_radix = Radix16;
+    endcase
+  endfunction
+
+  function automatic logic canonical(input point_t value);
+    canonical = value < Modulus;
+  endfunction
+
+endpackage

@@ -1,0 +1,52 @@
+// Single-port RAM wrapper with a registered read port
+
+`include "mk_assert.svh"
+
+module mk_ram_sp #(
+    parameter int unsigned Depth = 256,
+    parameter int unsigned Width = 64,
+    localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic                 clk_i,
+    input  logic                 req_i,
+    input  logic                 we_i,
+    input  logic [AddrWidth-1:0] addr_i,
+    input  logic [    Width-1:0] wdata_i,
+    output logic [    Width-1:0] rdata_o
+);
+
+  // Behavioural model. The layout flow maps this array to the PDK's macros,
+  // which are one-port with no write mask, so the model has none either.
+  logic [Width-1:0] mem_q[Depth];
+
+  always_ff @(posedge clk_i) begin
+    if (req_i && we_i) begin
+      mem_q[addr_i] <= wdata_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_i && !we_i) begin
+      rdata_o <= mem_q[addr_i];
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Testbench backdoor
+  function automatic logic [Width-1:0] peek(input int unsigned addr);
+    return mem_q[addr];
+  endfunction
+
+  function automatic void poke(input int unsigned addr, input logic [Width-1:0] value);
+    mem_q[addr] = value;
+  endfunction
+
+  function automatic void flip(input int unsigned addr, input int unsigned bit_idx);
+    mem_q[addr][bit_idx] = ~mem_q[addr][bit_idx];
+  endfunction
+`endif
+
+  `MK_ASSERT(AddrInRange, req_i |-> (32'(addr_i) < Depth), clk_i, 1'b1)
+  `MK_ASSERT_KNOWN(ReqKnown, req_i, clk_i, 1'b1)
+
+endmodule
