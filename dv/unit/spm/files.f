@@ -1,0 +1,7 @@
+-Irtl
+rtl/mk_pkg.sv
+rtl/mk_ram_sp.sv
+rtl/mk_secded_enc.sv
+rtl/mk_secded_dec.sv
+rtl/mk_spm.sv
+dv/unit/spm/tb_mk_spm.sv

@@ -1,0 +1,262 @@
+// Scratchpad of one datapath: two single-port banks of ECC-protected words
+
+`include "mk_assert.svh"
+
+// Every point is stored as a Hsiao (72,64) code word, encoded in the cycle
+// its write port is valid. Reads take three cycles: the RAM in cycle 1, a
+// plain register in cycle 2, and decode with correction into the output
+// register for cycle 3. Stage and store reads share one pipeline, since they
+// are never valid together.
+module mk_spm
+  import mk_pkg::*;
+#(
+    parameter int unsigned MaxLogN = 16
+) (
+    input  logic            clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // The assertions' disable iff reads the asynchronous reset
+    input  logic            rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    // Stage read
+    input  logic            rd_valid_i,
+    input  spm_loc_t        rd_loc_i,
+    output logic            rd_valid_o,
+    output word_t           rd_data_o,
+    // Stage write
+    input  logic            wr_valid_i,
+    input  spm_loc_t        wr_loc_i,
+    input  word_t           wr_data_i,
+    // Load writes, one per bank
+    input  logic      [1:0] ld_valid_i,
+    input  spm_addr_t [1:0] ld_addr_i,
+    input  word_t     [1:0] ld_data_i,
+    // Store read
+    input  logic            st_valid_i,
+    input  spm_loc_t        st_loc_i,
+    output logic            st_valid_o,
+    output word_t           st_data_o,
+    // Errors of the word delivered this cycle
+    output logic      [4:0] ecc_corrected_o,
+    output logic            ecc_fatal_o
+);
+
+  localparam int unsigned Banks = 2;
+  localparam int unsigned BankAddrWidth = MaxLogN - LaneIdxWidth - 1;
+  localparam int unsigned BankDepth = 2 ** BankAddrWidth;
+  localparam int unsigned CodeWordWidth = Lanes * CodeWidth;
+  localparam int unsigned CountWidth = $clog2(Lanes + 1);
+
+  typedef logic [BankAddrWidth-1:0] bank_addr_t;
+
+  // Bank selects
+  logic [Banks-1:0] rd_hit;
+  logic [Banks-1:0] st_hit;
+  logic [Banks-1:0] wr_hit;
+
+  for (genvar b = 0; b < Banks; b++) begin : g_hit
+    assign rd_hit[b] = rd_valid_i && (rd_loc_i.bank == 1'(b));
+    assign st_hit[b] = st_valid_i && (st_loc_i.bank == 1'(b));
+    assign wr_hit[b] = wr_valid_i && (wr_loc_i.bank == 1'(b));
+  end
+
+  // Banks
+  code_word_t [Banks-1:0] ram_rdata;
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    logic       req;
+    logic       we;
+    bank_addr_t addr;
+    word_t      wdata;
+    code_word_t wcode;
+
+    assign req = rd_hit[b] || st_hit[b] || wr_hit[b] || ld_valid_i[b];
+    assign we = wr_hit[b] || ld_valid_i[b];
+
+    // At most one source is selected, so an AND-OR mux is enough
+    assign addr = ({BankAddrWidth{rd_hit[b]}} & bank_addr_t'(rd_loc_i.addr))
+                | ({BankAddrWidth{st_hit[b]}} & bank_addr_t'(st_loc_i.addr))
+                | ({BankAddrWidth{wr_hit[b]}} & bank_addr_t'(wr_loc_i.addr))
+                | ({BankAddrWidth{ld_valid_i[b]}} & bank_addr_t'(ld_addr_i[b]));
+
+    assign wdata = wr_hit[b] ? wr_data_i : ld_data_i[b];
+
+    for (genvar l = 0; l < Lanes; l++) begin : g_enc
+      mk_secded_enc u_enc (
+          .data_i(wdata[l]),
+          .code_o(wcode[l])
+      );
+    end
+
+    // The layout flow tiles this into the largest macro it has (256 words
+    // by 256 bits), so one bank becomes several macros side by side.
+    mk_ram_sp #(
+        .Depth(BankDepth),
+        .Width(CodeWordWidth)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (req),
+        .we_i   (we),
+        .addr_i (addr),
+        .wdata_i(wcode),
+        .rdata_o(ram_rdata[b])
+    );
+  end
+
+  // Read pipeline control
+  logic ram_valid_q;
+  logic ram_store_q;
+  logic ram_bank_q;
+  logic hold_valid_q;
+  logic hold_store_q;
+  logic rd_valid_q;
+  logic st_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_valid_q  <= 1'b0;
+      ram_store_q  <= 1'b0;
+      ram_bank_q   <= 1'b0;
+      hold_valid_q <= 1'b0;
+      hold_store_q <= 1'b0;
+      rd_valid_q   <= 1'b0;
+      st_valid_q   <= 1'b0;
+    end else begin
+      ram_valid_q  <= rd_valid_i || st_valid_i;
+      ram_store_q  <= st_valid_i;
+      ram_bank_q   <= st_valid_i ? st_loc_i.bank : rd_loc_i.bank;
+      hold_valid_q <= ram_valid_q;
+      hold_store_q <= ram_store_q;
+      rd_valid_q   <= hold_valid_q && !hold_store_q;
+      st_valid_q   <= hold_valid_q && hold_store_q;
+    end
+  end
+
+  // Hold register
+  // Nothing follows the RAM output in cycle 1: the macro access time and the
+  // wires across a tiled bank take that cycle, so decode waits for cycle 2.
+  code_word_t hold_code_q;
+
+  always_ff @(posedge clk_i) begin
+    if (ram_valid_q) begin
+      hold_code_q <= ram_rdata[ram_bank_q];
+    end
+  end
+
+  // Decode and correct
+  word_t             fixed;
+  logic  [Lanes-1:0] lane_corrected;
+  logic  [Lanes-1:0] lane_fatal;
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_dec
+    mk_secded_dec u_dec (
+        .code_i     (hold_code_q[l]),
+        .data_o     (fixed[l]),
+        .corrected_o(lane_corrected[l]),
+        .fatal_o    (lane_fatal[l])
+    );
+  end
+
+  logic [CountWidth-1:0] corrected_count;
+
+  always_comb begin
+    corrected_count = '0;
+    for (int l = 0; l < Lanes; l++) begin
+      corrected_count += CountWidth'(lane_corrected[l]);
+    end
+  end
+
+  // Output register
+  word_t                  out_data_q;
+  logic  [CountWidth-1:0] out_corrected_q;
+  logic                   out_fatal_q;
+
+  always_ff @(posedge clk_i) begin
+    if (hold_valid_q) begin
+      out_data_q <= fixed;
+    end
+  end
+
+  // The error outputs are reset and zero between words, so a consumer can
+  // accumulate them without qualifying by valid.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_corrected_q <= '0;
+      out_fatal_q     <= 1'b0;
+    end else begin
+      out_corrected_q <= hold_valid_q ? corrected_count : '0;
+      out_fatal_q     <= hold_valid_q && (|lane_fatal);
+    end
+  end
+
+  assign rd_valid_o      = rd_valid_q;
+  assign rd_data_o       = out_data_q;
+  assign st_valid_o      = st_valid_q;
+  assign st_data_o       = out_data_q;
+  assign ecc_corrected_o = out_corrected_q;
+  assign ecc_fatal_o     = out_fatal_q;
+
+`ifndef SYNTHESIS
+  // Testbench backdoor
+  // Generate blocks take only constant indices, so each bank is named here.
+  function automatic void flip_bit(input int bank, input int addr, input int lane,
+                                   input int bit_idx);
+    int unsigned position;
+    position = unsigned'(lane * CodeWidth + bit_idx);
+    if (bank == 0) begin
+      g_bank[0].u_ram.flip(unsigned'(addr), position);
+    end else begin
+      g_bank[1].u_ram.flip(unsigned'(addr), position);
+    end
+  endfunction
+`endif
+
+  // Helpers for the checks
+  function automatic logic word_canonical(input word_t word);
+    for (int l = 0; l < Lanes; l++) begin
+      if (!canonical(word[l])) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic addr_in_range(input spm_addr_t addr);
+    return 32'(addr) < BankDepth;
+  endfunction
+
+  `MK_ASSERT_INIT(MaxLogNRange, MaxLogN >= 12 && MaxLogN <= MaxLogNLimit)
+
+  // Bank ownership
+  for (genvar b = 0; b < Banks; b++) begin : g_check
+    `MK_ASSERT(OneAccessPerBank, $onehot0({rd_hit[b], st_hit[b], wr_hit[b], ld_valid_i[b]}), clk_i,
+               rst_ni)
+  end
+
+  `MK_ASSERT(StageWriteOtherBank, rd_valid_i && wr_valid_i |-> rd_loc_i.bank != wr_loc_i.bank,
+             clk_i, rst_ni)
+  `MK_ASSERT(OneReadPort, !(rd_valid_i && st_valid_i), clk_i, rst_ni)
+
+  // Addresses inside the configured bank
+  `MK_ASSERT(RdAddrInRange, rd_valid_i |-> addr_in_range(rd_loc_i.addr), clk_i, rst_ni)
+  `MK_ASSERT(StAddrInRange, st_valid_i |-> addr_in_range(st_loc_i.addr), clk_i, rst_ni)
+  `MK_ASSERT(WrAddrInRange, wr_valid_i |-> addr_in_range(wr_loc_i.addr), clk_i, rst_ni)
+  `MK_ASSERT(Ld0AddrInRange, ld_valid_i[0] |-> addr_in_range(ld_addr_i[0]), clk_i, rst_ni)
+  `MK_ASSERT(Ld1AddrInRange, ld_valid_i[1] |-> addr_in_range(ld_addr_i[1]), clk_i, rst_ni)
+
+  // Canonical points in and out
+  `MK_ASSERT(WrCanonical, wr_valid_i |-> word_canonical(wr_data_i), clk_i, rst_ni)
+  `MK_ASSERT(Ld0Canonical, ld_valid_i[0] |-> word_canonical(ld_data_i[0]), clk_i, rst_ni)
+  `MK_ASSERT(Ld1Canonical, ld_valid_i[1] |-> word_canonical(ld_data_i[1]), clk_i, rst_ni)
+  `MK_ASSERT(ReadCanonical, (rd_valid_o || st_valid_o) && !ecc_fatal_o |-> word_canonical(
+                            out_data_q), clk_i, rst_ni)
+
+  // Outputs
+  `MK_ASSERT(OneValidOut, !(rd_valid_o && st_valid_o), clk_i, rst_ni)
+  `MK_ASSERT(ErrorsOnlyWithData,
+             !(rd_valid_o || st_valid_o) |-> ecc_corrected_o == '0 && !ecc_fatal_o, clk_i, rst_ni)
+  `MK_ASSERT_KNOWN(RdValidKnown, rd_valid_i, clk_i, rst_ni)
+  `MK_ASSERT_KNOWN(WrValidKnown, wr_valid_i, clk_i, rst_ni)
+  `MK_ASSERT_KNOWN(LdValidKnown, ld_valid_i, clk_i, rst_ni)
+  `MK_ASSERT_KNOWN(StValidKnown, st_valid_i, clk_i, rst_ni)
+
+endmodule
