@@ -1,0 +1,555 @@
+#!/usr/bin/env python3
+"""Writes the command and memory files of the top-level tests.
+
+Usage: mk_gen.py OUT_DIR [TEST ...]   (all tests when none is named)
+
+Each test gets OUT_DIR/TEST/cmd.hex (commands of six 64-bit words) and
+OUT_DIR/TEST/stage.hex (bytes that LOAD and CHECK commands refer to).
+"""
+
+import os
+import random
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import mk_model as m  # noqa: E402
+
+CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+
+# Commands, as tb_top decodes them
+END, WR32, RD32, POLL, POLL_GE, LOAD, CHECK, ALLOW, ALLOW_CLEAR = range(9)
+ERR_RANGE, WAIT, CFG, RESET, IRQ_EXPECT, WAIT_TRAFFIC, RESET_ACCESS = range(9, 16)
+FLIP, ERR_CLEAR, BUDGET = 16, 17, 18
+
+# Error range kinds
+RD_SLVERR, RD_DECERR, WR_SLVERR, WR_DECERR, RD_FORBIDDEN = 1, 2, 3, 4, 5
+
+# Memory model settings
+(RD_LATENCY, RD_JITTER, AR_STALL, AW_STALL, W_STALL, R_GAP, B_GAP, B_LATENCY,
+ COMMIT_AT_B, INTERLEAVE, LITE_DELAY) = range(11)
+
+# Registers
+ID, VERSION, CAPABILITY, ECC_COUNT = 0x000, 0x004, 0x008, 0x00C
+SQ_BASE_LO, SQ_BASE_HI, SQ_SIZE, SQ_TAIL, SQ_HEAD = 0x00, 0x04, 0x08, 0x0C, 0x10
+CQ_BASE_LO, CQ_BASE_HI, CQ_SIZE, CQ_HEAD, CQ_TAIL = 0x14, 0x18, 0x1C, 0x20, 0x24
+CONTROL, STATUS, IRQ_STATUS, IRQ_ENABLE, CPL_ERROR, ABORT = 0x28, 0x2C, 0x30, 0x34, 0x38, 0x3C
+CAPABILITY_VALUE = 2 | 1 << 4 | 16 << 8 | 4 << 16
+
+FORBIDDEN_BASE = 0x7000_0000
+TOP = 1 << 48
+
+
+def qreg(q, offset):
+    return 0x100 + 0x40 * q + offset
+
+
+def read_case(name):
+    values = {}
+    path = os.path.join(CASES, name + ".txt")
+    if os.path.exists(path):
+        for line in open(path):
+            if ":" in line:
+                key, value = line.split(":", 1)
+                values[key.strip()] = value.split()
+    return values
+
+
+class Queue:
+    def __init__(self, q, sq_base, sq_log, cq_base, cq_log):
+        self.q, self.sq_base, self.sq_log = q, sq_base, sq_log
+        self.cq_base, self.cq_log = cq_base, cq_log
+        self.sq_tail = self.cq_tail = 0
+        self.phase = 1
+        self.irq = 0
+        self.unchecked = []
+
+
+class Scenario:
+    def __init__(self, name, seed):
+        self.name = name
+        self.rng = random.Random(seed)
+        self.cmds = []
+        self.stage = bytearray()
+        self.mem = m.Memory()
+        self.read_errors = []
+        self.write_errors = []
+        self.queues = {}
+        self.next_buffer = 0x10_0000
+        self.undefined = []
+        self.log = []
+
+    # Raw commands
+    def cmd(self, op, *args):
+        self.cmds.append((op,) + tuple(args) + (0,) * (5 - len(args)))
+
+    def staged(self, data):
+        offset = len(self.stage)
+        self.stage += data
+        return offset
+
+    def load(self, addr, data):
+        self.mem.write(addr, data)
+        self.cmd(LOAD, addr, self.staged(data), len(data))
+
+    def check_bytes(self, addr, data):
+        self.cmd(CHECK, addr, self.staged(data), len(data))
+
+    def check(self, addr, length):
+        self.check_bytes(addr, self.mem.read(addr, length))
+
+    def wr32(self, addr, value):
+        self.cmd(WR32, addr, value)
+
+    def rd32(self, addr, value, mask=0xFFFF_FFFF):
+        self.cmd(RD32, addr, value, mask)
+
+    def poll(self, addr, value, mask=0xFFFF_FFFF):
+        self.cmd(POLL, addr, value, mask)
+
+    def cfg(self, **settings):
+        for key, value in settings.items():
+            self.cmd(CFG, globals()[key.upper()], value)
+
+    def error_range(self, addr, length, kind):
+        self.cmd(ERR_RANGE, addr, length, kind)
+        if kind in (RD_SLVERR, RD_DECERR):
+            self.read_errors.append((addr, addr + length))
+        elif kind in (WR_SLVERR, WR_DECERR):
+            self.write_errors.append((addr, addr + length))
+
+    # Buffers
+    def buffer(self, length, offset=0):
+        addr = self.next_buffer + offset
+        self.next_buffer += (offset + length + 4096 + 4095) // 4096 * 4096
+        return addr
+
+    def operand(self, data, offset=0):
+        addr = self.buffer(len(data), offset)
+        self.load(addr, data)
+        return addr
+
+    def result_buffer(self, length, offset=0):
+        addr = self.buffer(length + 64, offset + 64)
+        self.load(addr - 64, self.rng.randbytes(length + 128))
+        return addr
+
+    def points(self, count, top=m.P):
+        return b"".join(self.rng.randrange(top).to_bytes(8, "little") for _ in range(count))
+
+    # Queues
+    def setup_queue(self, q, sq_log=4, cq_log=4, weight=1, irq_enable=0):
+        sq_base = self.buffer(64 << sq_log)
+        cq_base = self.buffer(16 << cq_log)
+        self.load(sq_base, bytes(64 << sq_log))
+        self.load(cq_base, b"\xee" * (16 << cq_log))
+        self.cmd(ALLOW, cq_base, 16 << cq_log)
+        self.queues[q] = Queue(q, sq_base, sq_log, cq_base, cq_log)
+        for offset, value in [(SQ_BASE_LO, sq_base & 0xFFFF_FFFF), (SQ_BASE_HI, sq_base >> 32),
+                              (SQ_SIZE, sq_log), (CQ_BASE_LO, cq_base & 0xFFFF_FFFF),
+                              (CQ_BASE_HI, cq_base >> 32), (CQ_SIZE, cq_log),
+                              (IRQ_ENABLE, irq_enable), (CONTROL, 1 | (weight - 1) << 8)]:
+            self.wr32(qreg(q, offset), value)
+        self.rd32(qreg(q, STATUS), 1, 0x703)
+        self.rd32(qreg(q, CQ_TAIL), 1 << 16)
+
+    def submit(self, q, descs, doorbell=True):
+        queue = self.queues[q]
+        for desc in descs:
+            raw = desc.pack() if isinstance(desc, m.Desc) else desc
+            slot = queue.sq_base + 64 * queue.sq_tail
+            self.load(slot, raw)
+            fetched = None if self.overlaps(self.read_errors, slot, slot + 64) else raw
+            d, status, writes = m.run_job(fetched, self.mem, read_error=self.read_error,
+                                          write_error=self.write_error)
+            for addr, data in writes.items():
+                self.mem.write(addr, data)
+            if status in (m.OK, m.WRITE_ERROR):
+                r_addr, length = m.result_range(d)
+                self.cmd(ALLOW, r_addr, length)
+                if status == m.WRITE_ERROR:
+                    self.undefined.append((r_addr, r_addr + length))
+                queue.unchecked.append(("result", r_addr, length))
+            self.log.append(f"queue {q} sq {queue.sq_tail} cq {queue.cq_tail} phase {queue.phase} "
+                            f"tag {0 if d is None else d.tag:#x} status {status}\n")
+            cq_slot = queue.cq_base + 16 * queue.cq_tail
+            self.mem.write(cq_slot, m.completion(d, queue.sq_tail, status, queue.phase))
+            queue.unchecked.append(("record", cq_slot, 16))
+            if m.irq_raised(d, status):
+                queue.irq |= 1
+            queue.cq_tail = (queue.cq_tail + 1) % (1 << queue.cq_log)
+            queue.phase ^= queue.cq_tail == 0
+            queue.sq_tail = (queue.sq_tail + 1) % (1 << queue.sq_log)
+        if doorbell:
+            self.wr32(qreg(q, SQ_TAIL), queue.sq_tail)
+
+    def cq_tail_value(self, q):
+        queue = self.queues[q]
+        return queue.cq_tail | queue.phase << 16
+
+    def wait_done(self, q, check=True, consume=True):
+        queue = self.queues[q]
+        self.poll(qreg(q, CQ_TAIL), self.cq_tail_value(q), 0x1FFFF)
+        if check:
+            self.check_queue(q)
+        self.rd32(qreg(q, SQ_HEAD), queue.sq_tail, 0xFFFF)
+        if consume:
+            self.wr32(qreg(q, CQ_HEAD), queue.cq_tail)
+
+    def check_queue(self, q):
+        queue = self.queues[q]
+        for kind, addr, length in queue.unchecked:
+            if kind == "record":
+                self.check(addr, length)
+            elif not self.overlaps(self.undefined, addr, addr + length):
+                self.check(addr - 64, length + 128)
+        queue.unchecked = []
+
+    @staticmethod
+    def overlaps(ranges, lo, hi):
+        return any(lo < end and start < hi for start, end in ranges)
+
+    def read_error(self, lo, hi):
+        return self.overlaps(self.read_errors, lo, hi)
+
+    def write_error(self, lo, hi):
+        return self.overlaps(self.write_errors, lo, hi)
+
+    # Jobs
+    def int_mul(self, log_n, bits, a, b, tag, flags=0, offsets=(0, 0, 0)):
+        a_addr = self.operand(a, offsets[0])
+        b_addr = self.operand(b, offsets[1])
+        r_addr = self.result_buffer(len(a) + len(b), offsets[2])
+        return m.Desc(m.INT_MUL, flags, log_n, bits, tag, a_addr, b_addr, r_addr, len(a), len(b))
+
+    def point_job(self, opcode, log_n, a, b, tag, flags=0):
+        a_addr = self.operand(a, 8 * self.rng.randrange(8))
+        b_addr = self.operand(b, 8 * self.rng.randrange(8)) if b else 0
+        r_addr = self.result_buffer(8 << log_n, 8 * self.rng.randrange(8))
+        return m.Desc(opcode, flags, log_n, 0, tag, a_addr, b_addr, r_addr, len(a), len(b) if b else 0)
+
+    def random_int_mul(self, log_n, bits, tag, flags=0):
+        full = (1 << (log_n - 1)) * bits // 8
+        a = self.rng.randbytes(self.rng.randint(1, full))
+        b = self.rng.randbytes(self.rng.randint(1, full))
+        offsets = [self.rng.randrange(1, 64, 2) for _ in range(3)]
+        return self.int_mul(log_n, bits, a, b, tag, flags, offsets)
+
+    def finish(self, out_dir):
+        self.cmd(END)
+        folder = os.path.join(out_dir, self.name)
+        os.makedirs(folder, exist_ok=True)
+        with open(os.path.join(folder, "cmd.hex"), "w") as f:
+            for command in self.cmds:
+                f.write("".join(f"{word:016x}\n" for word in command))
+        with open(os.path.join(folder, "stage.hex"), "w") as f:
+            f.write("\n".join(f"{byte:02x}" for byte in self.stage or b"\0") + "\n")
+        with open(os.path.join(folder, "jobs.txt"), "w") as f:
+            f.write("".join(self.log))
+
+
+# Tests
+
+def test_regs(s):
+    for addr, value in [(ID, 0x4D4B4E54), (VERSION, 0x00010000), (CAPABILITY, CAPABILITY_VALUE),
+                        (ECC_COUNT, 0), (0x040, 0), (0x0FC, 0), (0x200, 0), (0xFFC, 0)]:
+        s.rd32(addr, value)
+    s.wr32(0x040, 0x1234_5678)
+    s.rd32(0x040, 0)
+    s.wr32(ID, 0)
+    s.rd32(ID | 3, 0x4D4B4E54)
+    for q in range(4):
+        for offset in (SQ_BASE_LO, SQ_SIZE, SQ_TAIL, SQ_HEAD, CQ_TAIL, CONTROL, STATUS,
+                       IRQ_STATUS, IRQ_ENABLE, CPL_ERROR, ABORT):
+            s.rd32(qreg(q, offset), 0)
+    s.wr32(qreg(1, SQ_BASE_LO), 0xFFFF_FFFF)
+    s.rd32(qreg(1, SQ_BASE_LO), 0xFFFF_FFC0)
+    s.wr32(qreg(1, CQ_BASE_LO), 0xFFFF_FFFF)
+    s.rd32(qreg(1, CQ_BASE_LO), 0xFFFF_FFF0)
+    s.rd32(qreg(1, CQ_TAIL), 1 << 16)
+    s.wr32(qreg(1, CONTROL), 1)
+    s.rd32(qreg(1, CONTROL), 0, 1)
+    s.wr32(qreg(2, SQ_SIZE), 3)
+    s.wr32(qreg(2, SQ_TAIL), 8)
+    s.rd32(qreg(2, SQ_TAIL), 0)
+    s.wr32(qreg(2, SQ_TAIL), 7)
+    s.rd32(qreg(2, SQ_TAIL), 7)
+    s.wr32(qreg(2, SQ_SIZE), 2)
+    s.rd32(qreg(2, SQ_TAIL), 0)
+    s.wr32(qreg(3, IRQ_ENABLE), 7)
+    s.rd32(qreg(3, IRQ_ENABLE), 7)
+    s.wr32(qreg(3, ABORT), 1)
+    s.rd32(qreg(3, ABORT), 0)
+    s.poll(qreg(3, STATUS), 2, 0x703)
+    s.rd32(qreg(3, IRQ_STATUS), 2)
+    s.cmd(IRQ_EXPECT, 0b1000)
+    s.wr32(qreg(3, IRQ_STATUS), 2)
+    s.rd32(qreg(3, IRQ_STATUS), 0)
+    s.cmd(IRQ_EXPECT, 0)
+
+
+def test_int_mul_256_ones(s, case):
+    bits = int(case.get("digit_bits", ["28"])[0])
+    s.cfg(rd_latency=20)
+    s.setup_queue(0, irq_enable=1)
+    full = 128 * bits // 8
+    s.submit(0, [s.int_mul(8, bits, b"\xff" * full, b"\xff" * full, 0xA11_0E5, flags=1)])
+    s.wait_done(0)
+    s.rd32(qreg(0, IRQ_STATUS), 1)
+    s.cmd(IRQ_EXPECT, 1)
+    s.wr32(qreg(0, IRQ_STATUS), 1)
+    s.cmd(IRQ_EXPECT, 0)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
+
+
+def test_int_mul_256_rand(s, case):
+    s.cfg(rd_latency=200, rd_jitter=20, ar_stall=30, aw_stall=30, w_stall=30, r_gap=20,
+          b_gap=20, b_latency=10, interleave=1)
+    s.setup_queue(0, sq_log=4, cq_log=4)
+    descs = []
+    for bits in map(int, case["digit_bits"]):
+        for _ in range(int(case["jobs_per_width"][0])):
+            descs.append(s.random_int_mul(8, bits, 0x100 + len(descs)))
+    s.submit(0, descs)
+    s.wait_done(0)
+
+
+def test_two_queues(s, case):
+    s.cfg(rd_latency=50, r_gap=10, b_gap=10)
+    s.setup_queue(0, irq_enable=7)
+    s.setup_queue(1, sq_log=2, cq_log=1, irq_enable=7)
+    s.submit(0, [s.random_int_mul(8, 24, 0x20, flags=1)])
+    s.submit(1, [s.random_int_mul(8, 16, 0x21)])
+    s.wait_done(0)
+    s.wait_done(1, consume=False)
+    s.rd32(qreg(0, IRQ_STATUS), 1)
+    s.rd32(qreg(1, IRQ_STATUS), 0)
+    s.cmd(IRQ_EXPECT, 0b0001)
+    s.wr32(qreg(0, IRQ_STATUS), 1)
+    s.cmd(IRQ_EXPECT, 0)
+
+    # A full completion ring holds back the next job of queue 1
+    queue = s.queues[1]
+    blocked_slot = queue.cq_base + 16 * 1
+    old_record = s.mem.read(blocked_slot, 16)
+    s.submit(1, [s.random_int_mul(8, 8, 0x22, flags=1)])
+    s.cmd(WAIT, 3000)
+    s.rd32(qreg(1, CQ_TAIL), 1 | 1 << 16)
+    s.rd32(qreg(1, SQ_HEAD), 1, 0xFFFF)
+    s.rd32(qreg(1, STATUS), 1, 0x703)
+    s.check_bytes(blocked_slot, old_record)
+    s.wr32(qreg(1, CQ_HEAD), 1)
+    s.wait_done(1)
+    s.rd32(qreg(1, CQ_TAIL), 0)
+    s.submit(1, [s.random_int_mul(8, 28, 0x23)])
+    s.wait_done(1)
+    s.rd32(qreg(1, CQ_TAIL), 1)
+    s.rd32(qreg(1, IRQ_STATUS), 1)
+    s.cmd(IRQ_EXPECT, 0b0010)
+    s.wr32(qreg(1, IRQ_STATUS), 7)
+    s.wr32(qreg(1, CONTROL), 0)
+    s.poll(qreg(1, STATUS), 0, 0x703)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
+    s.cmd(IRQ_EXPECT, 0)
+
+
+def bad_descriptors(s):
+    base = dict(opcode=m.INT_MUL, log_n=8, digit_bits=16, tag=0, a_addr=FORBIDDEN_BASE + 0x1001,
+                b_addr=FORBIDDEN_BASE + 0x2003, r_addr=FORBIDDEN_BASE + 0x3005, a_len=32, b_len=32)
+    poly = dict(base, opcode=m.POLY_CYCLIC, digit_bits=0, a_addr=FORBIDDEN_BASE + 0x1000,
+                b_addr=FORBIDDEN_BASE + 0x2000, r_addr=FORBIDDEN_BASE + 0x3000, a_len=64, b_len=64)
+    ntt = dict(poly, opcode=m.NTT_FWD, b_addr=0, b_len=0)
+    reserved = bytes(23) + b"\x80"
+    return [
+        dict(base, opcode=0), dict(base, opcode=6), dict(base, opcode=0xFF, flags=2),
+        dict(base, flags=2), dict(base, flags=0x81), dict(base, reserved=b"\x01" + bytes(23)),
+        dict(base, reserved=reserved), dict(poly, digit_bits=16), dict(ntt, b_addr=FORBIDDEN_BASE),
+        dict(ntt, opcode=m.NTT_INV, b_len=8), dict(base, flags=4, log_n=7),
+        dict(base, log_n=7), dict(base, log_n=17), dict(poly, log_n=0), dict(base, log_n=17, digit_bits=0),
+        dict(base, digit_bits=7), dict(base, digit_bits=29), dict(base, log_n=10, digit_bits=28),
+        dict(base, digit_bits=0, a_len=0),
+        dict(base, a_len=0), dict(base, b_len=0), dict(base, digit_bits=28, a_len=449),
+        dict(base, digit_bits=8, b_len=129), dict(poly, a_len=12), dict(poly, b_len=8 * 256 + 8),
+        dict(ntt, a_len=0), dict(base, a_addr=TOP - 31), dict(base, b_addr=TOP - 1),
+        dict(base, r_addr=TOP - 63), dict(poly, r_addr=TOP - 2040), dict(poly, a_len=12, a_addr=FORBIDDEN_BASE + 4),
+        dict(poly, a_addr=FORBIDDEN_BASE + 4), dict(poly, b_addr=FORBIDDEN_BASE + 2),
+        dict(poly, opcode=m.POLY_NEGACYCLIC, r_addr=FORBIDDEN_BASE + 1),
+        dict(ntt, opcode=m.NTT_INV, r_addr=FORBIDDEN_BASE + 0x3004),
+    ]
+
+
+def test_bad_desc(s, case):
+    s.cfg(rd_latency=30, r_gap=10)
+    s.error_range(FORBIDDEN_BASE, 1 << 20, RD_FORBIDDEN)
+    s.error_range(TOP - 4096, 4096, RD_FORBIDDEN)
+    s.setup_queue(0, sq_log=6, cq_log=6, irq_enable=1)
+    descs = []
+    bad = bad_descriptors(s)
+    for index, fields in enumerate(bad):
+        fields["tag"] = 0xBAD00 + index
+        desc = m.Desc(**fields)
+        assert m.check(desc) != m.OK, index
+        descs.append(desc)
+        if index % 2:
+            descs.append(s.random_int_mul(8, 16, 0x600D0 + index))
+    descs.append(s.random_int_mul(8, 16, 0x600DF, flags=1))
+    s.submit(0, descs)
+    s.wait_done(0)
+    s.rd32(qreg(0, IRQ_STATUS), 1)
+    s.cmd(IRQ_EXPECT, 1)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
+
+
+def test_reset_midflight(s, case):
+    s.cfg(rd_latency=200, b_latency=400)
+    s.setup_queue(0)
+    s.submit(0, [s.random_int_mul(8, 28, 0x31), s.random_int_mul(8, 28, 0x32),
+                 s.random_int_mul(8, 24, 0x33)])
+    s.cmd(WAIT_TRAFFIC, 1, 1, 200_000)
+    s.cmd(ALLOW_CLEAR)
+    s.cmd(RESET_ACCESS, 10, ID, 0x4D4B4E54, qreg(0, SQ_TAIL))
+    s.cfg(rd_latency=40, b_latency=0)
+    s.cmd(IRQ_EXPECT, 0)
+    s.rd32(CAPABILITY, CAPABILITY_VALUE)
+    for offset in (SQ_BASE_LO, SQ_SIZE, SQ_TAIL, SQ_HEAD, CQ_BASE_LO, CQ_SIZE, CQ_HEAD, CQ_TAIL,
+                   CONTROL, STATUS, IRQ_STATUS, IRQ_ENABLE, CPL_ERROR):
+        s.rd32(qreg(0, offset), 0)
+    s.cmd(WAIT, 2000)
+    s.setup_queue(0)
+    s.submit(0, [s.random_int_mul(8, 20, 0x34, flags=1)])
+    s.wait_done(0)
+
+
+def test_desc_error(s, case):
+    s.cfg(rd_latency=25)
+    s.setup_queue(0, irq_enable=1)
+    s.setup_queue(1, irq_enable=0)
+    q0, q1 = s.queues[0], s.queues[1]
+    s.error_range(q0.sq_base + 64, 64, RD_DECERR)
+    s.error_range(q1.sq_base, 64, RD_SLVERR)
+    s.submit(0, [s.random_int_mul(8, 16, 0x41), s.random_int_mul(8, 16, 0x1234, flags=0),
+                 s.random_int_mul(8, 16, 0x43)])
+    s.submit(1, [s.random_int_mul(8, 16, 0x44)])
+    s.wait_done(0)
+    s.wait_done(1)
+    s.rd32(qreg(0, IRQ_STATUS), 1)
+    s.rd32(qreg(1, IRQ_STATUS), 1)
+    s.cmd(IRQ_EXPECT, 0b0001)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
+    s.rd32(qreg(1, STATUS), 1, 0x703)
+
+
+def test_cpl_visible(s, case):
+    s.cfg(rd_latency=40, b_latency=80, b_gap=30, commit_at_b=1, lite_delay=0)
+    s.setup_queue(0)
+    jobs = int(case["jobs"][0])
+    s.submit(0, [s.random_int_mul(8, 8 + 4 * (i % 6), 0x60 + i) for i in range(jobs)])
+    queue = s.queues[0]
+    pending = queue.unchecked
+    queue.unchecked = []
+    records = [entry for entry in pending if entry[0] == "record"]
+    for index, (_, addr, length) in enumerate(records):
+        s.cmd(POLL_GE, qreg(0, CQ_TAIL), index + 1, 0xFFFF)
+        s.check(addr, length)
+    queue.unchecked = [entry for entry in pending if entry[0] == "result"]
+    s.wait_done(0)
+
+
+def test_chained(s, case):
+    s.cfg(rd_latency=200, b_latency=150, b_gap=20, commit_at_b=1)
+    s.setup_queue(0)
+    a1 = bytes.fromhex(case["a1"][0])
+    b1 = bytes.fromhex(case["b1"][0])
+    job1 = s.int_mul(8, 16, a1, b1, 0x71, offsets=(1, 3, 5))
+    r1_len = len(a1) + len(b1)
+    a2 = s.rng.randbytes(50)
+    a2_addr = s.operand(a2, 7)
+    r2_addr = s.result_buffer(len(a2) + r1_len, 11)
+    job2 = m.Desc(m.INT_MUL, 0, 8, 16, 0x72, a2_addr, job1.r_addr, r2_addr, len(a2), r1_len)
+    r2_len = len(a2) + r1_len
+    a3 = s.rng.randbytes(60)
+    a3_addr = s.result_buffer(len(a3) + r2_len, 13)
+    s.load(a3_addr, a3)
+    job3 = m.Desc(m.INT_MUL, 0, 8, 16, 0x73, job2.r_addr, a3_addr, a3_addr, r2_len, len(a3))
+    s.submit(0, [job1, job2, job3])
+    s.wait_done(0)
+
+
+def test_op_errors(s, case):
+    s.cfg(rd_latency=60, r_gap=10)
+    s.setup_queue(0, sq_log=4, cq_log=4, irq_enable=1)
+    read_bad = s.random_int_mul(8, 16, 0x81)
+    s.error_range(read_bad.b_addr // 64 * 64, 64, RD_SLVERR)
+    write_bad = s.random_int_mul(8, 24, 0x82)
+    s.error_range(write_bad.r_addr // 64 * 64, 64, WR_DECERR)
+    high = (m.P).to_bytes(8, "little")
+    top = (2**64 - 1).to_bytes(8, "little")
+    noncanonical = s.point_job(m.POLY_CYCLIC, 8, s.points(20) + high + s.points(3), s.points(8), 0x83)
+    noncanonical_b = s.point_job(m.NTT_FWD, 8, s.points(255) + top, b"", 0x84)
+    point_read_bad = s.point_job(m.POLY_NEGACYCLIC, 8, s.points(16), s.points(16), 0x85)
+    s.error_range(point_read_bad.a_addr // 64 * 64, 64, RD_DECERR)
+    good = [s.random_int_mul(8, 16, 0x90 + i) for i in range(5)]
+    s.submit(0, [read_bad, good[0], write_bad, good[1], noncanonical, good[2], noncanonical_b,
+                 good[3], point_read_bad, good[4]])
+    s.wait_done(0)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
+
+
+def poly_test(log_n):
+    def run(s, case):
+        n = 1 << log_n
+        s.cfg(rd_latency=100, r_gap=10, w_stall=10, interleave=1)
+        s.setup_queue(0)
+        s.submit(0, [s.point_job(m.POLY_CYCLIC, log_n, s.points(n), s.points(n), 0x200),
+                     s.point_job(m.POLY_NEGACYCLIC, log_n, s.points(n), s.points(n), 0x201),
+                     s.point_job(m.POLY_CYCLIC, log_n, s.points(n // 2 + 3), s.points(17), 0x202),
+                     s.point_job(m.POLY_NEGACYCLIC, log_n, s.points(1), s.points(n - 1), 0x203)])
+        s.wait_done(0)
+    return run
+
+
+def ntt_test(log_n):
+    def run(s, case):
+        n = 1 << log_n
+        s.cfg(rd_latency=100, r_gap=10, w_stall=10, interleave=1)
+        s.setup_queue(0)
+        forward = s.point_job(m.NTT_FWD, log_n, s.points(n), b"", 0x300)
+        short = s.point_job(m.NTT_FWD, log_n, s.points(n // 4 + 1), b"", 0x301)
+        inverse = s.point_job(m.NTT_INV, log_n, s.points(n), b"", 0x302)
+        back = m.Desc(m.NTT_INV, 0, log_n, 0, 0x303, short.r_addr, 0, s.result_buffer(8 * n), 8 * n, 0)
+        s.submit(0, [forward, short, inverse, back])
+        s.wait_done(0)
+    return run
+
+
+TESTS = {
+    "regs": lambda s, case: test_regs(s),
+    "int_mul_256_ones": test_int_mul_256_ones,
+    "int_mul_256_rand": test_int_mul_256_rand,
+    "two_queues": test_two_queues,
+    "bad_desc": test_bad_desc,
+    "reset_midflight": test_reset_midflight,
+    "desc_error": test_desc_error,
+    "cpl_visible": test_cpl_visible,
+    "chained": test_chained,
+    "op_errors": test_op_errors,
+    "poly_256": poly_test(8),
+    "poly_512": poly_test(9),
+    "ntt_256": ntt_test(8),
+    "ntt_512": ntt_test(9),
+}
+
+
+def main():
+    if len(sys.argv) < 2:
+        sys.exit(__doc__)
+    out_dir = sys.argv[1]
+    for name in sys.argv[2:] or TESTS:
+        case = read_case("poly_ntt" if name[:4] in ("poly", "ntt_") else name)
+        scenario = Scenario(name, int(case.get("seed", ["1"])[0]))
+        TESTS[name](scenario, case)
+        scenario.finish(out_dir)
+        print(f"{name}: {len(scenario.cmds)} commands, {len(scenario.stage)} staged bytes")
+
+
+if __name__ == "__main__":
+    main()

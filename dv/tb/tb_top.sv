@@ -1,0 +1,443 @@
+// Directed top-level testbench that runs the command files of mk_gen.py
+
+`include "mk_assert.svh"
+
+// The watchdog counts a failure from its own clocked process
+/* verilator lint_off BLKSEQ */
+// Command words are 64 bits wide and most arguments use fewer
+/* verilator lint_off UNUSEDSIGNAL */
+
+module tb_top;
+  import mk_pkg::*;
+
+  localparam int unsigned NumDatapaths = 2;
+  localparam int unsigned CarrySupport = 1;
+  localparam int unsigned MaxLogN = 16;
+  localparam int unsigned AxiAddrWidth = 48;
+  localparam int unsigned AxiIdWidth = 4;
+  localparam int unsigned CmdWords = 6;
+  localparam int unsigned MaxCommands = 4096;
+  localparam int unsigned StageIndexWidth = 20;
+  localparam int unsigned StageBytes = 1 << StageIndexWidth;
+  localparam longint unsigned DefaultBudget = 2_000_000;
+
+  // Commands, as mk_gen.py writes them
+  typedef enum logic [7:0] {
+    CmdEnd = 8'd0,
+    CmdWrite = 8'd1,
+    CmdRead = 8'd2,
+    CmdPoll = 8'd3,
+    CmdPollAtLeast = 8'd4,
+    CmdLoad = 8'd5,
+    CmdCheck = 8'd6,
+    CmdAllow = 8'd7,
+    CmdAllowClear = 8'd8,
+    CmdErrorRange = 8'd9,
+    CmdWait = 8'd10,
+    CmdConfig = 8'd11,
+    CmdReset = 8'd12,
+    CmdIrqExpect = 8'd13,
+    CmdWaitTraffic = 8'd14,
+    CmdResetAccess = 8'd15,
+    CmdFlip = 8'd16,
+    CmdErrorClear = 8'd17,
+    CmdBudget = 8'd18
+  } cmd_e;
+
+  // Clock and reset
+  logic clk;
+  // The models sample this reset both ways, as the engine's flops do
+  /* verilator lint_off SYNCASYNCNET */
+  logic rst_n = 1'b0;
+  /* verilator lint_on SYNCASYNCNET */
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // AXI4-Lite
+  logic [AxilAddrWidth-1:0] axil_awaddr;
+  logic [2:0] axil_awprot;
+  logic axil_awvalid;
+  logic axil_awready;
+  logic [AxilDataWidth-1:0] axil_wdata;
+  logic [3:0] axil_wstrb;
+  logic axil_wvalid;
+  logic axil_wready;
+  logic [1:0] axil_bresp;
+  logic axil_bvalid;
+  logic axil_bready;
+  logic [AxilAddrWidth-1:0] axil_araddr;
+  logic [2:0] axil_arprot;
+  logic axil_arvalid;
+  logic axil_arready;
+  logic [AxilDataWidth-1:0] axil_rdata;
+  logic [1:0] axil_rresp;
+  logic axil_rvalid;
+  logic axil_rready;
+
+  // AXI4
+  logic [AxiIdWidth-1:0] axi_awid;
+  logic [AxiAddrWidth-1:0] axi_awaddr;
+  logic [7:0] axi_awlen;
+  logic [2:0] axi_awsize;
+  logic [1:0] axi_awburst;
+  logic axi_awvalid;
+  logic axi_awready;
+  logic [AxiDataWidth-1:0] axi_wdata;
+  logic [AxiStrbWidth-1:0] axi_wstrb;
+  logic axi_wlast;
+  logic axi_wvalid;
+  logic axi_wready;
+  logic [AxiIdWidth-1:0] axi_bid;
+  logic [1:0] axi_bresp;
+  logic axi_bvalid;
+  logic axi_bready;
+  logic [AxiIdWidth-1:0] axi_arid;
+  logic [AxiAddrWidth-1:0] axi_araddr;
+  logic [7:0] axi_arlen;
+  logic [2:0] axi_arsize;
+  logic [1:0] axi_arburst;
+  logic axi_arvalid;
+  logic axi_arready;
+  logic [AxiIdWidth-1:0] axi_rid;
+  logic [AxiDataWidth-1:0] axi_rdata;
+  logic [1:0] axi_rresp;
+  logic axi_rlast;
+  logic axi_rvalid;
+  logic axi_rready;
+
+  logic [NumQueues-1:0] irq;
+  logic [63:0] budget = 64'(DefaultBudget);
+  logic expired;
+
+  mk_engine #(
+      .NumDatapaths(NumDatapaths),
+      .CarrySupport(CarrySupport),
+      .MaxLogN(MaxLogN),
+      .AxiAddrWidth(AxiAddrWidth),
+      .AxiIdWidth(AxiIdWidth)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .s_axil_awaddr(axil_awaddr),
+      .s_axil_awprot(axil_awprot),
+      .s_axil_awvalid(axil_awvalid),
+      .s_axil_awready(axil_awready),
+      .s_axil_wdata(axil_wdata),
+      .s_axil_wstrb(axil_wstrb),
+      .s_axil_wvalid(axil_wvalid),
+      .s_axil_wready(axil_wready),
+      .s_axil_bresp(axil_bresp),
+      .s_axil_bvalid(axil_bvalid),
+      .s_axil_bready(axil_bready),
+      .s_axil_araddr(axil_araddr),
+      .s_axil_arprot(axil_arprot),
+      .s_axil_arvalid(axil_arvalid),
+      .s_axil_arready(axil_arready),
+      .s_axil_rdata(axil_rdata),
+      .s_axil_rresp(axil_rresp),
+      .s_axil_rvalid(axil_rvalid),
+      .s_axil_rready(axil_rready),
+      .m_axi_awid(axi_awid),
+      .m_axi_awaddr(axi_awaddr),
+      .m_axi_awlen(axi_awlen),
+      .m_axi_awsize(axi_awsize),
+      .m_axi_awburst(axi_awburst),
+      .m_axi_awvalid(axi_awvalid),
+      .m_axi_awready(axi_awready),
+      .m_axi_wdata(axi_wdata),
+      .m_axi_wstrb(axi_wstrb),
+      .m_axi_wlast(axi_wlast),
+      .m_axi_wvalid(axi_wvalid),
+      .m_axi_wready(axi_wready),
+      .m_axi_bid(axi_bid),
+      .m_axi_bresp(axi_bresp),
+      .m_axi_bvalid(axi_bvalid),
+      .m_axi_bready(axi_bready),
+      .m_axi_arid(axi_arid),
+      .m_axi_araddr(axi_araddr),
+      .m_axi_arlen(axi_arlen),
+      .m_axi_arsize(axi_arsize),
+      .m_axi_arburst(axi_arburst),
+      .m_axi_arvalid(axi_arvalid),
+      .m_axi_arready(axi_arready),
+      .m_axi_rid(axi_rid),
+      .m_axi_rdata(axi_rdata),
+      .m_axi_rresp(axi_rresp),
+      .m_axi_rlast(axi_rlast),
+      .m_axi_rvalid(axi_rvalid),
+      .m_axi_rready(axi_rready),
+      .irq_o(irq)
+  );
+
+  mk_tb_axil_master u_axil (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .awaddr_o(axil_awaddr),
+      .awprot_o(axil_awprot),
+      .awvalid_o(axil_awvalid),
+      .awready_i(axil_awready),
+      .wdata_o(axil_wdata),
+      .wstrb_o(axil_wstrb),
+      .wvalid_o(axil_wvalid),
+      .wready_i(axil_wready),
+      .bresp_i(axil_bresp),
+      .bvalid_i(axil_bvalid),
+      .bready_o(axil_bready),
+      .araddr_o(axil_araddr),
+      .arprot_o(axil_arprot),
+      .arvalid_o(axil_arvalid),
+      .arready_i(axil_arready),
+      .rdata_i(axil_rdata),
+      .rresp_i(axil_rresp),
+      .rvalid_i(axil_rvalid),
+      .rready_o(axil_rready)
+  );
+
+  mk_tb_axi_mem #(
+      .AddrWidth(AxiAddrWidth),
+      .IdWidth  (AxiIdWidth)
+  ) u_mem (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .awid_i(axi_awid),
+      .awaddr_i(axi_awaddr),
+      .awlen_i(axi_awlen),
+      .awsize_i(axi_awsize),
+      .awburst_i(axi_awburst),
+      .awvalid_i(axi_awvalid),
+      .awready_o(axi_awready),
+      .wdata_i(axi_wdata),
+      .wstrb_i(axi_wstrb),
+      .wlast_i(axi_wlast),
+      .wvalid_i(axi_wvalid),
+      .wready_o(axi_wready),
+      .bid_o(axi_bid),
+      .bresp_o(axi_bresp),
+      .bvalid_o(axi_bvalid),
+      .bready_i(axi_bready),
+      .arid_i(axi_arid),
+      .araddr_i(axi_araddr),
+      .arlen_i(axi_arlen),
+      .arsize_i(axi_arsize),
+      .arburst_i(axi_arburst),
+      .arvalid_i(axi_arvalid),
+      .arready_o(axi_arready),
+      .rid_o(axi_rid),
+      .rdata_o(axi_rdata),
+      .rresp_o(axi_rresp),
+      .rlast_o(axi_rlast),
+      .rvalid_o(axi_rvalid),
+      .rready_i(axi_rready)
+  );
+
+  mk_tb_watchdog u_watchdog (
+      .clk_i(clk),
+      .budget_i(budget),
+      .expired_o(expired)
+  );
+
+  // Test state
+  logic [63:0] commands[MaxCommands*CmdWords];
+  logic [7:0] stage[StageBytes];
+  int passed;
+  int failed;
+  string test_name;
+
+  function automatic void report(input bit ok, input string message);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("ERROR: %s: %s (time %0t)", test_name, message, $time);
+    end
+  endfunction
+
+  function automatic void summary();
+    int total_failed;
+    total_failed = failed + u_mem.errors + u_axil.errors;
+    $display("top: %0d passed, %0d failed", passed, total_failed);
+    if (total_failed > 0) $fatal(1);
+    $finish;
+  endfunction
+
+  always @(posedge clk) begin
+    if (expired) begin
+      failed++;
+      $display("ERROR: %s: watchdog expired after %0d cycles", test_name, budget);
+      $display("top: %0d passed, %0d failed", passed, failed + u_mem.errors + u_axil.errors);
+      $error("watchdog: test did not finish within its cycle budget");
+      $finish;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n && $time > 2 && irq !== '0) report(1'b0, "irq_o high during reset");
+  end
+
+  task automatic write_reg(input logic [63:0] addr, input logic [63:0] data);
+    logic [1:0] resp;
+    u_axil.write32(AxilAddrWidth'(addr), data[31:0], resp);
+    if (resp != AxiRespOkay) report(1'b0, $sformatf("write %h response %0d", addr, resp));
+  endtask
+
+  task automatic read_reg(input logic [63:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    u_axil.read32(AxilAddrWidth'(addr), data, resp);
+    if (resp != AxiRespOkay) report(1'b0, $sformatf("read %h response %0d", addr, resp));
+  endtask
+
+  function automatic void check_memory(input logic [63:0] addr, input logic [63:0] offset,
+                                       input logic [63:0] length);
+    int mismatches = 0;
+    for (longint unsigned i = 0; i < length; i++) begin
+      logic [7:0] actual;
+      actual = u_mem.read_byte(addr + i);
+      if (actual !== stage[StageIndexWidth'(offset+i)]) begin
+        if (mismatches < 8) begin
+          $display("  byte %h: expected %h, got %h", addr + i, stage[StageIndexWidth'(offset+i)],
+                   actual);
+        end
+        mismatches++;
+      end
+    end
+    report(mismatches == 0, $sformatf("%0d of %0d bytes differ at %h", mismatches, length, addr));
+  endfunction
+
+  task automatic configure(input logic [63:0] key, input logic [63:0] value);
+    case (key)
+      0: u_mem.rd_latency = int'(value);
+      1: u_mem.rd_jitter = int'(value);
+      2: u_mem.ar_stall = int'(value);
+      3: u_mem.aw_stall = int'(value);
+      4: u_mem.w_stall = int'(value);
+      5: u_mem.r_gap = int'(value);
+      6: u_mem.b_gap = int'(value);
+      7: u_mem.b_latency = int'(value);
+      8: u_mem.commit_at_b = value[0];
+      9: u_mem.interleave = value[0];
+      10: u_axil.max_delay = int'(value);
+      default: report(1'b0, $sformatf("unknown setting %0d", key));
+    endcase
+  endtask
+
+  task automatic flip(input logic [63:0] spm, input logic [63:0] bank, input logic [63:0] addr,
+                      input logic [63:0] lane, input logic [63:0] bit_index);
+`ifdef MK_BACKDOOR
+    if (spm == 0) tb_top.dut.u_spm0.flip_bit(bank, addr, lane, bit_index);
+    else tb_top.dut.u_spm1.flip_bit(bank, addr, lane, bit_index);
+`else
+    report(1'b0, "scratchpad backdoor needs MK_BACKDOOR");
+`endif
+  endtask
+
+  // Asserts reset at once and releases it after a clock edge
+  task automatic reset(input logic [63:0] cycles);
+    rst_n <= 1'b0;
+    repeat (int'(cycles)) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic run_commands();
+    int pc = 0;
+    forever begin
+      cmd_e op;
+      logic [63:0] a, b, c, d, e;
+      logic [31:0] data;
+      op = cmd_e'(commands[pc][7:0]);
+      a  = commands[pc+1];
+      b  = commands[pc+2];
+      c  = commands[pc+3];
+      d  = commands[pc+4];
+      e  = commands[pc+5];
+      pc += CmdWords;
+      case (op)
+        CmdEnd: return;
+        CmdWrite: write_reg(a, b);
+        CmdRead: begin
+          read_reg(a, data);
+          report((data & c[31:0]) == b[31:0], $sformatf(
+                 "register %h read %h, expected %h under mask %h", a, data, b, c));
+        end
+        CmdPoll: begin
+          do read_reg(a, data); while ((data & c[31:0]) != b[31:0]);
+          report(1'b1, "");
+        end
+        CmdPollAtLeast: begin
+          do read_reg(a, data); while ((data & c[31:0]) < b[31:0]);
+          report(1'b1, "");
+        end
+        CmdLoad:
+        for (longint unsigned i = 0; i < c; i++)
+        u_mem.write_byte(a + i, stage[StageIndexWidth'(b+i)]);
+        CmdCheck: check_memory(a, b, c);
+        CmdAllow: u_mem.allow(a, b);
+        CmdAllowClear: u_mem.allow_clear();
+        CmdErrorRange: u_mem.add_error(a, b, int'(c));
+        CmdErrorClear: u_mem.clear_errors();
+        CmdWait: repeat (int'(a)) @(posedge clk);
+        CmdConfig: configure(a, b);
+        CmdReset: reset(a);
+        CmdIrqExpect: begin
+          repeat (2) @(posedge clk);
+          report(irq == a[NumQueues-1:0], $sformatf("irq_o %b, expected %b", irq, a[3:0]));
+        end
+        CmdWaitTraffic: begin
+          longint unsigned waited = 0;
+          while ((u_mem.reads_outstanding < int'(a) || u_mem.writes_outstanding < int'(b)) &&
+                 waited < c) begin
+            @(posedge clk);
+            waited++;
+          end
+          report(waited < c, $sformatf("no %0d reads and %0d writes outstanding together", a, b));
+        end
+        CmdResetAccess: begin
+          logic [1:0] read_resp, write_resp;
+          int unsigned saved_delay;
+          saved_delay = u_axil.max_delay;
+          u_axil.max_delay = 0;
+          reset(a);
+          fork
+            u_axil.read32(AxilAddrWidth'(b), data, read_resp);
+            u_axil.write32(AxilAddrWidth'(d), 32'd0, write_resp);
+          join
+          u_axil.max_delay = saved_delay;
+          report(data == c[31:0] && read_resp == AxiRespOkay, $sformatf(
+                 "first read after reset %h response %0d", data, read_resp));
+          report(write_resp == AxiRespOkay, $sformatf(
+                 "first write after reset response %0d", write_resp));
+        end
+        CmdFlip: flip(a, b, c, d, e);
+        CmdBudget: budget = a;
+        default: begin
+          report(1'b0, $sformatf("unknown command %0d", op));
+          return;
+        end
+      endcase
+    end
+  endtask
+
+  initial begin
+    automatic string vectors;
+    automatic int unsigned seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    if (!$value$plusargs("test=%s", test_name)) test_name = "int_mul_256_ones";
+    if (!$value$plusargs("vectors=%s", vectors)) vectors = "vectors";
+    void'($value$plusargs("budget=%d", budget));
+    foreach (commands[i]) commands[i] = '0;
+    $readmemh({vectors, "/", test_name, "/cmd.hex"}, commands);
+    $readmemh({vectors, "/", test_name, "/stage.hex"}, stage);
+    $display("tb_top: test %s, seed %0d", test_name, seed);
+
+    repeat (10) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    run_commands();
+    repeat (10) @(posedge clk);
+    summary();
+  end
+
+endmodule
