@@ -1,0 +1,176 @@
+Transform schedule
+==================
+
+A transform of N = 2^m points is held as N/16 words of 16 points in the two
+single-port banks of a scratchpad. Each word has a location ``loc`` of
+W = m − 4 bits, and the word sits in bank XOR(loc) at address loc >> 1, which
+is the merged-bank placement of "Low-Complexity VLSI Design of Large Integer
+Multipliers for Fully Homomorphic Encryption", section II-B. A load puts point
+n in lane n[m−1:m−4] of the word at loc = n[m−5:0]. mk_agu produces every
+address of a job: the load placement, the read order and switcher mode of each
+pass, one twiddle request per word and the store order.
+
+Read order
+----------
+
+Every pass reads one word per cycle from a counter i = 0 … N/16 − 1. We take
+the Gray code g = i ^ (i >> 1) and rotate it left by the pass's switcher field
+f inside the W loc bits, so loc[(b + f) mod W] = g[b]. This is the rotated
+butterfly counter of the reference (section II-B, eq. (6), and Fig. 10),
+except that the whole counter is Gray-coded and not only its slow part.
+
+Two properties follow. The low four counter bits land on loc[f+3:f] and run
+through all 16 values while the other bits stay fixed, so every group of 16
+consecutive reads is one transposition group, and likewise every r' reads form
+an exchange group when f = 0. The bank of a read is XOR(g) = i[0], so reads
+alternate between the banks every cycle, and a written word never waits more
+than a few cycles for its bank to be free.
+
+A stage's first read waits until the previous pass has written its last
+word. The next pass command is taken as soon as the current pass has issued
+its last read, so its twiddle requests, which come from a second copy of the
+counter, run ahead while the current pass drains.
+
+Passes
+------
+
+Let S = ⌈m/4⌉, s' = m mod 4 and b' = s' (or 4 when s' = 0). The forward
+structure (the multiply's forward phase, NTT_FWD and NTT_INV) runs stages
+v = 0 … S − 1. The inverse phase of a multiply runs passes i = 0 … S − 1,
+where pass i undoes forward stage S − 1 − i.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - Butterfly
+     - Switcher
+     - Lane multiplier
+   * - forward v < S − 1
+     - radix 16
+     - transpose, f = W − 4 − 4v, or exchange forward r', f = 0, when
+       v = S − 2 and s' ≠ 0
+     - TwPower, E = J·2^(17−m+4v), J = loc[W−4v−1:0]
+   * - forward v = S − 1, multiply
+     - radix r'
+     - bypass, in place
+     - partner (datapath 1's butterfly output), datapath 1 writes nothing
+   * - forward v = S − 1, NTT_FWD
+     - radix r'
+     - final transposition
+     - one
+   * - forward v = S − 1, NTT_INV
+     - radix r'
+     - final transposition
+     - TwShift, shift 192 − m, step 0
+   * - inverse i = 0 < S − 1
+     - radix r', inverse
+     - exchange inverse r', f = 0 (transpose, f = 0, when s' = 0)
+     - TwRho, E = 0, k = loc[b'−1:0]
+   * - inverse 0 < i < S − 1
+     - radix 16, inverse
+     - transpose, f = b' + 4(i − 1)
+     - TwRho, E = −(k·J)·2^(9−f), k = loc[f+3:f], J = loc[f−1:0]
+   * - inverse i = S − 1
+     - radix 16, inverse
+     - transpose, f = 0
+     - TwShift, shift 192 − m, step 0, or for a negacyclic job
+       exp = −loc·2^(16−m) and step 114
+
+NTT_INV uses the inverse butterfly and negates every TwPower exponent. The
+final transposition of a forward-structured job is a transpose over
+f = W − 4, the loc bits that hold k_0. All exponents are taken mod 2^17. At
+N = 16 (one word) the last pass needs no switcher, and at N = 64 the final
+regrouping is an exchange of radix 4 (inverse after a forward structure,
+forward after a multiply).
+
+A negacyclic load sends each word through the datapath with the butterfly
+bypassed. Word j asks for TwShift with exp = j·2^(16−m), shift 0 and step 78,
+which is ψ_N^(j + l·N/16) on lane l.
+
+Store order
+-----------
+
+Store reads take word w (points 16w to 16w + 15) in increasing order. After a
+multiply, loc is w rotated left by 4 bits inside W. After a forward-structured
+job the loc bits hold, from the bottom: the top b' bits of digit k_{S−2},
+digits k_{S−3} down to k_1, digit k_{S−1} and the low 4 − b' bits of k_{S−2}.
+With s' = 0 this keeps the top digit of w and reverses the order of the
+others.
+
+Example at N = 512
+------------------
+
+Here m = 9, W = 5, S = 3 and r' = 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - Switcher
+     - First reads (loc, hex)
+     - Requests
+   * - forward 0
+     - transpose, f = 1
+     - 00 02 06 04 0c 0e 0a 08 18 1a … 10, then 11
+     - TwPower, E = loc·2^8
+   * - forward 1
+     - exchange forward r = 2, f = 0
+     - 00 01 03 02 06 07 05 04 …
+     - TwPower, E = loc[0]·2^12
+   * - forward 2, multiply
+     - bypass
+     - 00 01 03 02 …
+     - none
+   * - inverse 0
+     - exchange inverse r = 2, f = 0
+     - 00 01 03 02 …
+     - TwRho radix 2, E = 0, k = loc[0]
+   * - inverse 1
+     - transpose, f = 1
+     - 00 02 06 04 …
+     - TwRho radix 16, E = −(loc[4:1]·loc[0])·2^8
+   * - inverse 2
+     - transpose, f = 0
+     - 00 01 03 02 …
+     - TwShift, shift 183
+
+The first 16 reads of forward stage 0 differ only in loc[4:1] and alternate
+banks. The multiply stores word w from loc = {w[0], w[4:1]}, so the store
+reads 00, 10, 01, 11, 02 and so on. NTT_FWD ends with a transpose over
+loc[4:1] and stores w from loc = {w[2:0], w[4], w[3]}, that is 00, 04, 08, 0c.
+
+Timing
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - stage factor claimed (``tw_claim_o``), needs ``tw_avail_i``
+     - t
+   * - read (``rd_valid_o``)
+     - t + 1
+   * - factor popped (``tw_pop_o``)
+     - t + 12
+   * - tag at the switcher (``swr_valid_o``)
+     - t + 19
+   * - twisted load word (``tl_valid_o``) and its claim
+     - u
+   * - load factor popped (``tw_ld_pop_o``)
+     - u + 8
+   * - load tag at the switcher
+     - u + 15
+
+A pass ends (``done_o``) when its writes have been counted. Datapath 1's fused
+stage writes nothing and ends when its reads have drained, a store ends after
+its last read, and an aborted pass ends 32 quiet cycles after its pipeline has
+emptied. Datapath 1 stalls on the same ``tw_avail_i`` as datapath 0, so the
+two stay in lockstep without claiming factors.
+
+The schedule model (``dv/unit/agu/schedule.py``) replays every pass through a
+write-back queue that holds a word while its bank is read. With reads
+starting 19 to 38 cycles ahead of the switcher output, at most 1 word waits
+without read stalls and at most 2 with random stalls, at every N from 16 to
+65,536.

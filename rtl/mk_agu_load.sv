@@ -1,0 +1,223 @@
+// Load placement: plain loads to the bank ports, twisted loads into the datapath
+
+`include "mk_assert.svh"
+
+// The assertion macros sample the reset in disable iff, which is not a sync use
+/* verilator lint_off SYNCASYNCNET */
+
+// A plain load registers each slot on the load port of its bank. A twisted
+// load parks up to two words in the same registers and sends them one per
+// cycle, lowest location first, to the butterfly's load port once the
+// twist factor of that word is available. Twist requests run ahead from
+// their own counter because the unpacker delivers words in location order.
+module mk_agu_load
+  import mk_pkg::*;
+(
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    input  logic            twist_i,
+    input  log_n_t          log_n_i,
+    input  loc_t            last_word_i,
+    input  logic            start_i,
+    input  logic            go_i,
+    input  logic            kill_i,
+    output logic            last_o,
+    output logic            busy_o,
+    // Words from the unpacker
+    input  logic      [1:0] ld_valid_i,
+    output logic            ld_ready_o,
+    input  loc_t      [1:0] ld_index_i,
+    input  word_t     [1:0] ld_data_i,
+    // Scratchpad load ports, index = bank
+    output logic      [1:0] ld_wr_valid_o,
+    output spm_addr_t [1:0] ld_wr_addr_o,
+    output word_t     [1:0] ld_wr_data_o,
+    // Twisted words into the datapath
+    output logic            tl_valid_o,
+    output word_t           tl_data_o,
+    output loc_t            tl_loc_o,
+    // Load-twist channel
+    output logic            tw_ld_req_valid_o,
+    input  logic            tw_ld_req_ready_i,
+    output tw_req_t         tw_ld_req_o,
+    input  logic            tw_ld_avail_i,
+    output logic            tw_ld_claim_o,
+    output logic            tw_ld_pop_o
+);
+
+  localparam int unsigned Slots = 2;
+  localparam int unsigned CountWidth = LocWidth + 1;
+
+  typedef logic [CountWidth-1:0] count_t;
+
+  logic   plain;
+  count_t words;
+
+  assign plain = !twist_i;
+  assign words = count_t'(last_word_i) + 1'b1;
+
+  // Staging registers, one per bank for plain loads and one per slot for twisted loads
+  logic  [Slots-1:0] accept;
+  logic  [Slots-1:0] slot_bank;
+  logic  [Slots-1:0] entry_load;
+  logic  [Slots-1:0] entry_from_one;
+  logic  [Slots-1:0] staged_q;
+  logic  [Slots-1:0] wr_valid_q;
+  loc_t  [Slots-1:0] entry_loc_q;
+  word_t [Slots-1:0] entry_data_q;
+  logic              head;
+  logic              send;
+  logic  [      1:0] staged_count;
+
+  for (genvar s = 0; s < Slots; s++) begin : g_slot
+    assign slot_bank[s] = ^ld_index_i[s];
+  end
+
+  assign accept = ld_valid_i & {Slots{ld_ready_o}};
+
+  for (genvar e = 0; e < Slots; e++) begin : g_entry
+    if (e == 0) begin : g_plain_zero
+      assign entry_from_one[e] = plain ? accept[1] && (slot_bank[1] == 1'b0) : 1'b0;
+    end else begin : g_plain_one
+      assign entry_from_one[e] = plain ? !(accept[0] && slot_bank[0]) : 1'b1;
+    end
+    assign entry_load[e] = plain ? (accept[0] && (slot_bank[0] == 1'(e)))
+                                 || (accept[1] && (slot_bank[1] == 1'(e))) : accept[e];
+
+    always_ff @(posedge clk_i) begin
+      if (entry_load[e]) begin
+        entry_loc_q[e]  <= entry_from_one[e] ? ld_index_i[1] : ld_index_i[0];
+        entry_data_q[e] <= entry_from_one[e] ? ld_data_i[1] : ld_data_i[0];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wr_valid_q[e] <= 1'b0;
+        staged_q[e]   <= 1'b0;
+      end else begin
+        wr_valid_q[e] <= plain && entry_load[e];
+        if (kill_i) begin
+          staged_q[e] <= 1'b0;
+        end else begin
+          staged_q[e] <= (staged_q[e] && !(send && head == 1'(e))) || (!plain && accept[e]);
+        end
+      end
+    end
+
+    assign ld_wr_valid_o[e] = wr_valid_q[e];
+    assign ld_wr_addr_o[e]  = spm_addr_t'(entry_loc_q[e] >> 1);
+    assign ld_wr_data_o[e]  = entry_data_q[e];
+  end
+
+  assign staged_count = 2'(staged_q[0]) + 2'(staged_q[1]);
+  assign head = !(staged_q[0] && (!staged_q[1] || entry_loc_q[0] < entry_loc_q[1]));
+  assign send = go_i && (|staged_q) && tw_ld_avail_i;
+  assign ld_ready_o = go_i && (plain || staged_count == 2'd0 || (staged_count == 2'd1 && send));
+
+  assign tl_valid_o = send;
+  assign tl_data_o = entry_data_q[head];
+  assign tl_loc_o = entry_loc_q[head];
+  assign tw_ld_claim_o = send;
+
+  // Word count of the pass
+  count_t done_q;
+  count_t done_base;
+  count_t done_next;
+
+  assign done_base = start_i ? '0 : done_q;
+  assign done_next = done_base + (plain ? count_t'(accept[0]) + count_t'(accept[1]) : count_t'(send));
+  assign last_o = (done_next == words) && (done_base != words);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= '0;
+    end else begin
+      done_q <= done_next;
+    end
+  end
+
+  assign busy_o = (|staged_q) || (|wr_valid_q);
+
+  // Twist requests
+  logic                   req_active_q;
+  loc_t                   req_count_q;
+  logic                   req_valid_q;
+  logic [PsiExpWidth-1:0] req_exp_q;
+  logic [            3:0] twist_amount;
+
+  assign twist_amount = 4'(5'd16 - log_n_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_active_q <= 1'b0;
+      req_count_q  <= '0;
+      req_valid_q  <= 1'b0;
+      req_exp_q    <= '0;
+    end else if (kill_i) begin
+      req_active_q <= 1'b0;
+      req_valid_q  <= 1'b0;
+    end else if (start_i) begin
+      req_active_q <= twist_i;
+      req_count_q  <= '0;
+    end else if (!req_valid_q || tw_ld_req_ready_i) begin
+      req_valid_q <= req_active_q;
+      req_exp_q   <= PsiExpWidth'(req_count_q) << twist_amount;
+      if (req_active_q) begin
+        req_active_q <= (req_count_q != last_word_i);
+        req_count_q  <= req_count_q + 1'b1;
+      end
+    end
+  end
+
+  assign tw_ld_req_valid_o = req_valid_q;
+  always_comb begin
+    tw_ld_req_o       = '0;
+    tw_ld_req_o.op    = TwShift;
+    tw_ld_req_o.exp   = req_exp_q;
+    tw_ld_req_o.radix = Radix16;
+    tw_ld_req_o.step  = ShiftWidth'(78);
+  end
+
+  // Factor pop when the word reaches the multipliers
+  logic [BuStages-1:0] pop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_q <= '0;
+    end else begin
+      pop_q <= {pop_q[BuStages-2:0], send};
+    end
+  end
+
+  assign tw_ld_pop_o = pop_q[BuStages-1];
+
+  // Checks
+  loc_t order_q;
+  loc_t order_loc;
+
+  assign order_loc = start_i ? '0 : order_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_q <= '0;
+    end else begin
+      order_q <= order_loc + loc_t'(send);
+    end
+  end
+
+  // The unpacker holds each presented word while the load runs, and an abort may flush it
+  `MK_ASSERT(Ld0Hold, ld_valid_i[0] && !ld_ready_o && go_i |=> !go_i || ld_valid_i[0] && $stable
+                      ({ld_index_i[0], ld_data_i[0]}), clk_i, rst_ni)
+  `MK_ASSERT(Ld1Hold, ld_valid_i[1] && !ld_ready_o && go_i |=> !go_i || ld_valid_i[1] && $stable
+                      ({ld_index_i[1], ld_data_i[1]}), clk_i, rst_ni)
+  `MK_ASSERT_HANDSHAKE(TwLdReq, tw_ld_req_valid_o, tw_ld_req_ready_i, tw_ld_req_o, clk_i, rst_ni)
+  `MK_ASSERT(SlotBanksDiffer, accept == 2'b11 |-> slot_bank[0] != slot_bank[1], clk_i, rst_ni)
+  `MK_ASSERT(Slot0InRange, accept[0] |-> (ld_index_i[0] & ~last_word_i) == '0, clk_i, rst_ni)
+  `MK_ASSERT(Slot1InRange, accept[1] |-> (ld_index_i[1] & ~last_word_i) == '0, clk_i, rst_ni)
+  `MK_ASSERT(NoExtraWords, done_base == words |-> accept == '0 && !send, clk_i, rst_ni)
+  `MK_ASSERT(TwistInOrder, send |-> tl_loc_o == order_loc, clk_i, rst_ni)
+  `MK_ASSERT(ClaimOnlyAvailable, tw_ld_claim_o |-> tw_ld_avail_i, clk_i, rst_ni)
+  `MK_ASSERT(NoLoadWhileStopped, !go_i |-> accept == '0 && !send, clk_i, rst_ni)
+
+endmodule
