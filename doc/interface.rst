@@ -295,8 +295,8 @@ completed, plus one. The completion entry is reserved at acceptance, so a
 finished job never waits for completion ring space.
 
 Clearing ENABLE stops acceptance. Jobs already accepted run to completion as
-usual, and the queue reads RUNNING until the last of them has completed, then
-IDLE.
+usual, and the queue reads RUNNING until the last of their record writes has
+its response, then IDLE.
 
 Writing ``ABORT`` stops acceptance at once and completes every accepted job
 of the queue that has not completed, in its place, with status ``ABORTED``,
@@ -324,9 +324,11 @@ host can reuse a slot once ``SQ_HEAD`` has passed it.
 Completion records
 ~~~~~~~~~~~~~~~~~~
 
-Jobs complete in acceptance order across all queues, which keeps them in order
-within each queue. A job's record is written only after every result write of
-the job has its B response. Record writes of one queue are serialized: each is
+Jobs finish in acceptance order across all queues, and their records are
+issued in that order within each queue. Records of different queues can be
+written out of acceptance order, so that a slow response on one queue's ring
+does not hold up the others. A job's record is written only after every result
+write of the job has its B response. Record writes of one queue are serialized: each is
 issued only after the previous record's B response.
 
 The record goes to ``CQ_BASE + 16·CQ_TAIL``. When its write gets an OKAY

@@ -1,0 +1,381 @@
+// Unit testbench of mk_crr against a bit-serial big-integer model
+
+`include "mk_assert.svh"
+
+module tb_mk_crr
+  import mk_pkg::*;
+();
+
+  localparam int unsigned Latency = SpmReadLatency;
+  localparam int unsigned TimeoutCycles = 200000;
+
+  typedef enum int {
+    ModeProduct,
+    ModeExact,
+    ModeShort,
+    ModeMaxLegal,
+    ModeModulus,
+    ModeCarryChain,
+    ModeRandom
+  } mode_e;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #5 clk = ~clk;
+
+  // Device under test
+  logic                start;
+  digit_bits_t         digit_bits;
+  log_n_t              log_n;
+  logic        [ 32:0] out_bytes;
+  logic                in_valid;
+  word_t               in_data;
+  logic                in_ready;
+  logic                out_valid;
+  logic                out_ready;
+  logic        [511:0] out_data;
+  logic        [  6:0] out_bytes_chunk;
+  logic                out_last;
+  logic                done;
+  logic                overflow;
+
+  mk_crr dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .start_i     (start),
+      .digit_bits_i(digit_bits),
+      .log_n_i     (log_n),
+      .out_bytes_i (out_bytes),
+      .in_valid_i  (in_valid),
+      .in_data_i   (in_data),
+      .in_ready_o  (in_ready),
+      .out_valid_o (out_valid),
+      .out_ready_i (out_ready),
+      .out_data_o  (out_data),
+      .out_bytes_o (out_bytes_chunk),
+      .out_last_o  (out_last),
+      .done_o      (done),
+      .overflow_o  (overflow)
+  );
+
+  // Scoreboard
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("crr: %s", what);
+    end
+  endfunction
+
+  // Case under test
+  int unsigned     case_bits;
+  int unsigned     case_words;
+  longint unsigned case_bytes;
+  longint unsigned coeffs              [];
+  bit              result              [];
+  bit              expect_overflow;
+  bit              running = 1'b0;
+  int unsigned     issue_percent = 100;
+  int unsigned     ready_percent = 100;
+
+  // R = sum c_i * 2^(b*i), one bit at a time
+  function automatic void model_result();
+    int unsigned total;
+    total  = coeffs.size() * case_bits + 2 * PointWidth;
+    result = new[total];
+    foreach (coeffs[i]) begin
+      int unsigned offset;
+      bit carry;
+      offset = i * case_bits;
+      carry  = 1'b0;
+      for (int j = 0; j < PointWidth || carry; j++) begin
+        int unsigned sum;
+        sum = int'(result[offset+j]) + int'(j < PointWidth ? coeffs[i][j] : 1'b0) + int'(carry);
+        result[offset+j] = sum[0];
+        carry = sum[1];
+      end
+    end
+  endfunction
+
+  function automatic logic [7:0] result_byte(input longint unsigned index);
+    for (int k = 0; k < 8; k++) begin
+      result_byte[k] = (8 * index + k < result.size()) ? result[8*index+k] : 1'b0;
+    end
+  endfunction
+
+  function automatic longint unsigned result_length();
+    result_length = 0;
+    foreach (result[i]) begin
+      if (result[i]) begin
+        result_length = (i / 8) + 1;
+      end
+    end
+  endfunction
+
+  function automatic bit model_overflow();
+    model_overflow = 1'b0;
+    foreach (result[i]) begin
+      if (result[i] && (i >= 8 * case_bytes)) begin
+        model_overflow = 1'b1;
+      end
+    end
+  endfunction
+
+  // Digits of a random integer of len bytes
+  function automatic void random_digits(input longint unsigned len, input int unsigned count,
+                                        output longint unsigned digits[]);
+    bit value_bits[];
+    value_bits = new[count * case_bits + 8];
+    for (longint unsigned k = 0; k < 8 * len; k++) begin
+      value_bits[k] = 1'($urandom());
+    end
+    digits = new[count];
+    for (int unsigned d = 0; d < count; d++) begin
+      digits[d] = 0;
+      for (int unsigned k = 0; k < case_bits; k++) begin
+        digits[d][k] = value_bits[d*case_bits+k];
+      end
+    end
+  endfunction
+
+  // Coefficients of one case
+  function automatic void make_case(input mode_e mode, input int unsigned bits,
+                                    input int unsigned points);
+    longint unsigned max_len;
+    longint unsigned largest;
+    case_bits  = bits;
+    case_words = points / Lanes;
+    coeffs     = new[points];
+    max_len    = longint'(bits) * points / 16;
+    largest    = longint'(points / 2) * ((64'd1 << bits) - 1) * ((64'd1 << bits) - 1);
+    foreach (coeffs[i]) coeffs[i] = 0;
+    case (mode)
+      ModeProduct, ModeExact, ModeShort: begin
+        longint unsigned a_len;
+        longint unsigned b_len;
+        longint unsigned a_digits[];
+        longint unsigned b_digits[];
+        int unsigned a_count;
+        int unsigned b_count;
+        a_len   = ($urandom_range(3) == 0) ? max_len : 1 + ($urandom() % max_len);
+        b_len   = ($urandom_range(3) == 0) ? max_len : 1 + ($urandom() % max_len);
+        a_count = int'((8 * a_len + bits - 1) / bits);
+        b_count = int'((8 * b_len + bits - 1) / bits);
+        random_digits(a_len, a_count, a_digits);
+        random_digits(b_len, b_count, b_digits);
+        for (int unsigned j = 0; j < a_count; j++) begin
+          for (int unsigned k = 0; k < b_count; k++) begin
+            coeffs[j+k] += a_digits[j] * b_digits[k];
+          end
+        end
+        case_bytes = a_len + b_len;
+      end
+      ModeMaxLegal: begin
+        foreach (coeffs[i]) coeffs[i] = largest;
+        case_bytes = longint'(bits) * points / 8;
+      end
+      ModeModulus: begin
+        foreach (coeffs[i]) coeffs[i] = Modulus - 1;
+        case_bytes = longint'(bits) * points / 8 - $urandom_range(3);
+      end
+      ModeCarryChain: begin
+        // Every digit all ones plus one at the bottom: the carry runs the
+        // whole length, partly through the high parts of the coefficients.
+        longint unsigned spill[];
+        spill = new[points];
+        foreach (spill[i]) spill[i] = (i + 1 < points - 1) ? longint'($urandom_range(7)) : 0;
+        foreach (coeffs[i]) begin
+          if (i < points - 1) begin
+            coeffs[i] = ((64'd1 << bits) - 1) + (spill[i] << bits) - ((i > 0) ? spill[i-1] : 0);
+          end
+        end
+        coeffs[0] += 1;
+        case_bytes = (longint'(bits) * (points - 1)) / 8 + 1;
+      end
+      default: begin
+        foreach (coeffs[i]) coeffs[i] = {$urandom(), $urandom()} % (largest + 1);
+        case_bytes = longint'(bits) * points / 8;
+      end
+    endcase
+    model_result();
+    if (mode == ModeExact || mode == ModeShort) begin
+      case_bytes = result_length();
+      if (mode == ModeShort && case_bytes > 1) begin
+        case_bytes = case_bytes - 1;
+      end
+    end
+    expect_overflow = model_overflow();
+  endfunction
+
+  // Producer: a read issued in cycle t returns in cycle t + SpmReadLatency
+  int unsigned issued;
+  logic [Latency-1:0] pending_valid;
+  word_t [Latency-1:0] pending_data;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_valid <= '0;
+      issued <= 0;
+    end else begin
+      logic  issue;
+      word_t word;
+      issue = running && in_ready && (issued < case_words) && ($urandom_range(99) < issue_percent);
+      for (int l = 0; l < int'(Lanes); l++) begin
+        word[l] = (issued < case_words) ? coeffs[issued*Lanes+l] : '0;
+      end
+      pending_valid <= {pending_valid[Latency-2:0], issue};
+      pending_data  <= {pending_data[Latency-2:0], word};
+      if (issue) begin
+        issued <= issued + 1;
+      end
+      if (start) begin
+        issued <= 0;
+      end
+    end
+  end
+
+  assign in_valid = pending_valid[Latency-1];
+  assign in_data  = pending_data[Latency-1];
+
+  // Consumer
+  longint unsigned received;
+  int unsigned     chunks;
+  bit              last_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_ready <= 1'b0;
+    end else begin
+      if (out_valid && out_ready) begin
+        longint unsigned want;
+        bit match;
+        want = (case_bytes - received >= 64) ? 64 : case_bytes - received;
+        check(running && !last_seen, "chunk outside a job");
+        check(out_bytes_chunk == 7'(want), $sformatf(
+              "chunk %0d has %0d bytes, want %0d", chunks, out_bytes_chunk, want));
+        check(out_last == (received + want == case_bytes), $sformatf(
+              "chunk %0d last flag %0b", chunks, out_last));
+        match = 1'b1;
+        for (int k = 0; k < 64; k++) begin
+          if (k < int'(want) && out_data[8*k+:8] != result_byte(received + k)) begin
+            match = 1'b0;
+          end
+        end
+        if (!match) begin
+          for (int k = 0; k < int'(want); k++) begin
+            if (out_data[8*k+:8] != result_byte(received + k)) begin
+              $display("crr: byte %0d got %02x, want %02x", received + k, out_data[8*k+:8],
+                       result_byte(received + k));
+            end
+          end
+        end
+        check(match, $sformatf("chunk %0d data differs", chunks));
+        received  <= received + want;
+        chunks    <= chunks + 1;
+        last_seen <= out_last;
+      end
+      out_ready <= ($urandom_range(99) < ready_percent);
+    end
+  end
+
+  // One job
+  task automatic run_case(input mode_e mode, input int unsigned bits, input int unsigned log2n,
+                          input int unsigned issue_pct, input int unsigned ready_pct);
+    int unsigned cycles;
+    make_case(mode, bits, 1 << log2n);
+    issue_percent = issue_pct;
+    ready_percent = ready_pct;
+    received      = 0;
+    chunks        = 0;
+    last_seen     = 1'b0;
+    @(posedge clk);
+    start      <= 1'b1;
+    digit_bits <= digit_bits_t'(bits);
+    log_n      <= log_n_t'(log2n);
+    out_bytes  <= 33'(case_bytes);
+    @(posedge clk);
+    start   <= 1'b0;
+    running <= 1'b1;
+    cycles = 0;
+    while (!done && cycles < TimeoutCycles) begin
+      @(posedge clk);
+      cycles++;
+    end
+    check(done, $sformatf("mode %s b %0d N %0d timed out", mode.name(), bits, 1 << log2n));
+    check(overflow == expect_overflow, $sformatf(
+          "mode %s b %0d N %0d overflow %0b, want %0b",
+          mode.name(),
+          bits,
+          1 << log2n,
+          overflow,
+          expect_overflow
+          ));
+    @(posedge clk);
+    running <= 1'b0;
+    check(received == case_bytes && last_seen == (case_bytes != 0), $sformatf(
+          "mode %s b %0d N %0d got %0d of %0d bytes",
+          mode.name(),
+          bits,
+          1 << log2n,
+          received,
+          case_bytes
+          ));
+    check(issued == case_words, "not every word was requested");
+    if (issue_pct == 100 && ready_pct == 100) begin
+      $display("crr: b %0d N %0d took %0d cycles for %0d words", bits, 1 << log2n, cycles,
+               case_words);
+      check(cycles <= case_words + case_words / 8 + 32, $sformatf(
+            "b %0d N %0d too slow", bits, 1 << log2n));
+    end
+    repeat ($urandom_range(3)) @(posedge clk);
+  endtask
+
+  // Stimulus
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) begin
+      void'($urandom(seed));
+    end
+    rst_n      = 1'b0;
+    start      = 1'b0;
+    digit_bits = '0;
+    log_n      = '0;
+    out_bytes  = '0;
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+
+    // Full speed
+    run_case(ModeProduct, 26, 12, 100, 100);
+    run_case(ModeProduct, 20, 12, 100, 100);
+    run_case(ModeProduct, 28, 8, 100, 100);
+
+    // Every digit width with stalls on both sides
+    for (int unsigned bits = MinDigitBits; bits <= MaxDigitBits; bits++) begin
+      run_case(ModeProduct, bits, 8, 40 + $urandom_range(60), 30 + $urandom_range(70));
+      run_case(ModeExact, bits, 8, 100, 50 + $urandom_range(50));
+      run_case(ModeShort, bits, 8, 80, 80);
+      run_case(ModeMaxLegal, bits, 8, 100, 70);
+      run_case(ModeCarryChain, bits, 8, 100, 100);
+      run_case(ModeRandom, bits, 8, 90, 90);
+      run_case(ModeModulus, bits, 8, 100, 60);
+    end
+
+    // Large transforms
+    run_case(ModeProduct, 8, 12, 70, 50);
+    run_case(ModeExact, 17, 12, 100, 20);
+    run_case(ModeShort, 23, 12, 60, 100);
+    run_case(ModeMaxLegal, 26, 12, 100, 100);
+    run_case(ModeModulus, 26, 12, 100, 100);
+    run_case(ModeCarryChain, 11, 12, 100, 90);
+
+    $display("crr: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,581 @@
+// Carry resolution of an integer product
+
+`include "mk_assert.svh"
+
+// Every input word holds sixteen coefficients c_i, and the product is
+// R = sum c_i * 2^(b*i). We add each word's coefficients into one group value,
+// pass the part above 16*b bits on to the next group, and resolve the single
+// carry bit left between groups in one cycle, so a word goes in every cycle.
+// A gearbox packs the 16*b result bits of each group into 64-byte chunks up to
+// the job's byte count, and every bit beyond that must be zero.
+module mk_crr
+  import mk_pkg::*;
+(
+    input  logic                clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // The assertions' disable iff reads the asynchronous reset
+    input  logic                rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    // Job
+    input  logic                start_i,
+    input  digit_bits_t         digit_bits_i,
+    input  log_n_t              log_n_i,
+    input  logic        [ 32:0] out_bytes_i,
+    // Coefficient words
+    input  logic                in_valid_i,
+    input  word_t               in_data_i,
+    output logic                in_ready_o,
+    // Result chunks
+    output logic                out_valid_o,
+    input  logic                out_ready_i,
+    output logic        [511:0] out_data_o,
+    output logic        [  6:0] out_bytes_o,
+    output logic                out_last_o,
+    // End of job
+    output logic                done_o,
+    output logic                overflow_o
+);
+
+  localparam int unsigned ChunkWidth = 32;
+  localparam int unsigned QuadWidth = 160;
+  localparam int unsigned GroupWidth = 512;
+  localparam int unsigned SumWidth = 480;
+  localparam int unsigned SumChunks = SumWidth / ChunkWidth;
+  localparam int unsigned DigitsWidth = Lanes * MaxDigitBits;
+  localparam int unsigned DigitChunks = DigitsWidth / ChunkWidth;
+  localparam int unsigned HighWidth = 64;
+  localparam int unsigned TreeLatency = 4;
+  localparam int unsigned WordCountWidth = MaxLogNLimit - LaneIdxWidth + 1;
+  localparam int unsigned RemainWidth = 36;
+  localparam int unsigned SlotWidth = 16;
+  localparam int unsigned ChunkSlots = AxiDataWidth / SlotWidth;
+  localparam int unsigned SlotIdxWidth = 5;
+  localparam int unsigned UnitsWidth = 16;
+  localparam int unsigned OutDepth = 16;
+  localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
+  localparam int unsigned OutBytesWidth = 7;
+  localparam int unsigned SplitBase = Lanes * MinDigitBits;
+  localparam int unsigned PendingWords = SpmReadLatency + 1;
+
+  typedef logic [DigitsWidth-1:0] digits_t;
+  typedef logic [SumWidth-1:0] sum_t;
+  typedef logic [RemainWidth-1:0] remain_t;
+  typedef logic [UnitsWidth-1:0] units_t;
+
+  typedef struct packed {
+    logic [AxiDataWidth-1:0] data;
+    logic [OutBytesWidth-1:0] bytes;
+    logic last;
+  } chunk_t;
+
+  // Job registers
+  logic                             active_q;
+  digit_bits_t                      digit_bits_q;
+  digit_bits_t                      digit_shift_q;
+  logic        [WordCountWidth-1:0] last_word_q;
+  logic        [WordCountWidth-1:0] word_count_q;
+  logic                             words_left_q;
+  logic                             job_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q      <= 1'b0;
+      digit_bits_q  <= digit_bits_t'(MinDigitBits);
+      digit_shift_q <= '0;
+      last_word_q   <= '0;
+      word_count_q  <= '0;
+      words_left_q  <= 1'b0;
+    end else begin
+      if (start_i) begin
+        active_q      <= 1'b1;
+        digit_bits_q  <= digit_bits_i;
+        digit_shift_q <= digit_bits_i - digit_bits_t'(MinDigitBits);
+        last_word_q   <= (WordCountWidth'(1) << (log_n_i - log_n_t'(LaneIdxWidth))) - 1'b1;
+        word_count_q  <= '0;
+        words_left_q  <= 1'b1;
+      end else begin
+        if (job_done) begin
+          active_q <= 1'b0;
+        end
+        if (in_valid_i) begin
+          word_count_q <= word_count_q + 1'b1;
+          if (word_count_q == last_word_q) begin
+            words_left_q <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  logic in_last;
+  assign in_last = (word_count_q == last_word_q);
+
+  // Bits below 16*b
+  function automatic sum_t group_mask(input digit_bits_t digit_bits);
+    for (int i = 0; i < int'(SumWidth); i++) begin
+      group_mask[i] = (i < int'(Lanes) * int'(digit_bits));
+    end
+  endfunction
+
+  sum_t split_mask;
+  assign split_mask = group_mask(digit_bits_q);
+
+  // Coefficient quads
+  logic [3:0] quad_valid;
+  logic [3:0][QuadWidth-1:0] quad_sum;
+
+  for (genvar j = 0; j < 4; j++) begin : g_quad
+    mk_crr_sum4 #(
+        .InWidth (PointWidth),
+        .OutWidth(QuadWidth),
+        .Step    (1)
+    ) u_sum4 (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .valid_i      (in_valid_i),
+        .digit_shift_i(digit_shift_q),
+        .operand_i    (in_data_i[4*j+:4]),
+        .valid_o      (quad_valid[j]),
+        .sum_o        (quad_sum[j])
+    );
+  end
+
+  // Group value
+  logic                  group_valid;
+  logic [GroupWidth-1:0] group_sum;
+
+  mk_crr_sum4 #(
+      .InWidth (QuadWidth),
+      .OutWidth(GroupWidth),
+      .Step    (4)
+  ) u_group (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (quad_valid[0]),
+      .digit_shift_i(digit_shift_q),
+      .operand_i    (quad_sum),
+      .valid_o      (group_valid),
+      .sum_o        (group_sum)
+  );
+
+  logic [TreeLatency-1:0] tree_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tree_last_q <= '0;
+    end else begin
+      tree_last_q <= {tree_last_q[TreeLatency-2:0], in_valid_i && in_last};
+    end
+  end
+
+  // Split at 16*b and add the previous group's high part
+  logic [HighWidth-1:0] high;
+  sum_t                 low_part;
+  logic [HighWidth-1:0] low_sum;
+  logic                 low_carry;
+  logic [SumChunks-3:0] upper_ones;
+  logic [HighWidth-1:0] high_prev_q;
+
+  always_comb begin
+    logic [GroupWidth-1:0] shifted;
+    shifted = group_sum >> SplitBase;
+    for (int i = 0; i < DigitWidthBits; i++) begin
+      if (digit_shift_q[i]) begin
+        shifted = shifted >> (int'(Lanes) * (1 << i));
+      end
+    end
+    high = shifted[HighWidth-1:0];
+    low_part = group_sum[SumWidth-1:0] & split_mask;
+    {low_carry, low_sum} = {1'b0, low_part[HighWidth-1:0]} + {1'b0, high_prev_q};
+    for (int j = 2; j < int'(SumChunks); j++) begin
+      upper_ones[j-2] = &low_part[j*ChunkWidth+:ChunkWidth];
+    end
+  end
+
+  logic                          add_valid_q;
+  logic                          add_last_q;
+  logic                          add_high_nonzero_q;
+  logic [         HighWidth-1:0] add_low_q;
+  logic                          add_carry_q;
+  logic [SumWidth-HighWidth-1:0] add_upper_q;
+  logic [         SumChunks-3:0] add_upper_ones_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      add_valid_q <= 1'b0;
+      add_last_q  <= 1'b0;
+      high_prev_q <= '0;
+    end else begin
+      add_valid_q <= group_valid;
+      add_last_q  <= group_valid && tree_last_q[TreeLatency-1];
+      if (start_i) begin
+        high_prev_q <= '0;
+      end else if (group_valid) begin
+        high_prev_q <= high;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (group_valid) begin
+      add_high_nonzero_q <= |high;
+      add_low_q          <= low_sum;
+      add_carry_q        <= low_carry;
+      add_upper_q        <= low_part[SumWidth-1:HighWidth];
+      add_upper_ones_q   <= upper_ones;
+    end
+  end
+
+  // Carry of the low add through the upper chunks
+  sum_t sum_zero;
+
+  always_comb begin
+    logic ripple;
+    ripple = add_carry_q;
+    sum_zero[HighWidth-1:0] = add_low_q;
+    for (int j = 2; j < int'(SumChunks); j++) begin
+      sum_zero[j*ChunkWidth+:ChunkWidth] = add_upper_q[(j-2)*ChunkWidth+:ChunkWidth]
+                                         + ChunkWidth'(ripple);
+      ripple = ripple & add_upper_ones_q[j-2];
+    end
+  end
+
+  logic sum_valid_q;
+  logic sum_last_q;
+  logic sum_high_nonzero_q;
+  sum_t sum_zero_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_valid_q <= 1'b0;
+      sum_last_q  <= 1'b0;
+    end else begin
+      sum_valid_q <= add_valid_q;
+      sum_last_q  <= add_last_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (add_valid_q) begin
+      sum_zero_q         <= sum_zero;
+      sum_high_nonzero_q <= add_high_nonzero_q;
+    end
+  end
+
+  // Group generate and propagate
+  logic                      group_generate;
+  logic                      group_propagate;
+  logic    [DigitChunks-1:0] chunk_below;
+  digits_t                   sum_digits;
+
+  always_comb begin
+    sum_t saturated;
+    logic ripple;
+    saturated = sum_zero_q | ~split_mask;
+    group_generate = 1'b0;
+    for (int shift = 0; shift <= int'(MaxDigitBits - MinDigitBits); shift++) begin
+      if (digit_shift_q == digit_bits_t'(shift)) begin
+        group_generate = sum_zero_q[int'(SplitBase)+int'(SlotWidth)*shift];
+      end
+    end
+    sum_digits = digits_t'(sum_zero_q & split_mask);
+    ripple = 1'b1;
+    for (int j = 0; j < int'(DigitChunks); j++) begin
+      chunk_below[j] = ripple;
+      ripple = ripple & (&saturated[j*ChunkWidth+:ChunkWidth]);
+    end
+    group_propagate = ripple;
+  end
+
+  logic                      resolve_valid_q;
+  logic                      resolve_last_q;
+  logic                      resolve_high_nonzero_q;
+  logic                      resolve_generate_q;
+  logic                      resolve_propagate_q;
+  logic    [DigitChunks-1:0] resolve_below_q;
+  digits_t                   resolve_digits_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resolve_valid_q <= 1'b0;
+      resolve_last_q  <= 1'b0;
+    end else begin
+      resolve_valid_q <= sum_valid_q;
+      resolve_last_q  <= sum_last_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sum_valid_q) begin
+      resolve_high_nonzero_q <= sum_high_nonzero_q;
+      resolve_generate_q     <= group_generate;
+      resolve_propagate_q    <= group_propagate;
+      resolve_below_q        <= chunk_below;
+      resolve_digits_q       <= sum_digits;
+    end
+  end
+
+  // Carry between groups
+  // This is the only loop: one AND-OR per cycle.
+  logic    carry_q;
+  logic    carry_next;
+  digits_t digits;
+
+  assign carry_next = resolve_generate_q || (resolve_propagate_q && carry_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_q <= 1'b0;
+    end else if (start_i) begin
+      carry_q <= 1'b0;
+    end else if (resolve_valid_q) begin
+      carry_q <= carry_next;
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < int'(DigitChunks); j++) begin
+      digits[j*ChunkWidth+:ChunkWidth] = resolve_digits_q[j*ChunkWidth+:ChunkWidth]
+                                       + ChunkWidth'(carry_q && resolve_below_q[j]);
+    end
+    digits = digits & split_mask[DigitsWidth-1:0];
+  end
+
+  logic    digits_valid_q;
+  logic    digits_last_q;
+  logic    digits_final_nonzero_q;
+  digits_t digits_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      digits_valid_q         <= 1'b0;
+      digits_last_q          <= 1'b0;
+      digits_final_nonzero_q <= 1'b0;
+    end else begin
+      digits_valid_q         <= resolve_valid_q;
+      digits_last_q          <= resolve_last_q;
+      digits_final_nonzero_q <= resolve_last_q && (carry_next || resolve_high_nonzero_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (resolve_valid_q) begin
+      digits_q <= digits;
+    end
+  end
+
+  // Byte limit
+  remain_t       remain_q;
+  logic    [8:0] group_bits;
+  logic    [8:0] keep_bits;
+  digits_t       keep_mask;
+  logic          keep_push;
+  logic          keep_final;
+  logic          keep_overflow;
+
+  always_comb begin
+    group_bits = 9'(Lanes * digit_bits_q);
+    if (remain_q >= remain_t'(group_bits)) begin
+      keep_bits = group_bits;
+    end else begin
+      keep_bits = remain_q[8:0];
+    end
+    for (int i = 0; i < int'(DigitsWidth); i++) begin
+      keep_mask[i] = (i < int'(keep_bits));
+    end
+    keep_push     = (remain_q != '0);
+    keep_final    = keep_push && (remain_q <= remain_t'(group_bits));
+    keep_overflow = (|(digits_q & ~keep_mask)) || digits_final_nonzero_q;
+  end
+
+  logic    pack_valid_q;
+  logic    pack_push_q;
+  logic    pack_final_q;
+  logic    pack_last_q;
+  digits_t pack_digits_q;
+  logic    overflow_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      remain_q     <= '0;
+      pack_valid_q <= 1'b0;
+      pack_push_q  <= 1'b0;
+      pack_final_q <= 1'b0;
+      pack_last_q  <= 1'b0;
+      overflow_q   <= 1'b0;
+    end else begin
+      pack_valid_q <= digits_valid_q;
+      pack_push_q  <= digits_valid_q && keep_push;
+      pack_final_q <= digits_valid_q && keep_final;
+      pack_last_q  <= digits_valid_q && digits_last_q;
+      if (start_i) begin
+        remain_q   <= remain_t'(out_bytes_i) << 3;
+        overflow_q <= 1'b0;
+      end else if (digits_valid_q) begin
+        remain_q   <= remain_q - remain_t'(keep_bits);
+        overflow_q <= overflow_q || keep_overflow;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (digits_valid_q) begin
+      pack_digits_q <= digits_q & keep_mask;
+    end
+  end
+
+  // Gearbox in 16-bit slots
+  logic   [            SlotIdxWidth-1:0] fill_q;
+  logic   [            AxiDataWidth-1:0] stash_q;
+  logic                                  flush_q;
+  logic   [                        32:0] bytes_left_q;
+  logic                                  groups_done_q;
+  logic   [2*AxiDataWidth-SlotWidth-1:0] merged;
+  logic   [              SlotIdxWidth:0] fill_total;
+  logic                                  chunk_full;
+  logic                                  out_push;
+  logic                                  out_full;
+  logic                                  out_empty;
+  logic   [           OutCountWidth-1:0] out_count;
+  chunk_t                                out_chunk_in;
+  chunk_t                                out_chunk;
+
+  always_comb begin
+    logic [2*AxiDataWidth-SlotWidth-1:0] shifted;
+    shifted = (2 * AxiDataWidth - SlotWidth)'(pack_digits_q);
+    for (int i = 0; i < int'(SlotIdxWidth); i++) begin
+      if (fill_q[i]) begin
+        shifted = shifted << (int'(SlotWidth) * (1 << i));
+      end
+    end
+    merged = shifted | (2 * AxiDataWidth - SlotWidth)'(stash_q);
+    fill_total = {1'b0, fill_q} + (SlotIdxWidth + 1)'(digit_bits_q);
+    chunk_full = fill_total[SlotIdxWidth];
+    out_push = flush_q || (pack_push_q && (bytes_left_q != '0) && (chunk_full || pack_final_q));
+    out_chunk_in.data = flush_q ? stash_q : merged[AxiDataWidth-1:0];
+    if (bytes_left_q >= 33'(DescBytes)) begin
+      out_chunk_in.bytes = OutBytesWidth'(DescBytes);
+    end else begin
+      out_chunk_in.bytes = OutBytesWidth'(bytes_left_q);
+    end
+    out_chunk_in.last = (bytes_left_q <= 33'(DescBytes));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_q        <= '0;
+      flush_q       <= 1'b0;
+      bytes_left_q  <= '0;
+      groups_done_q <= 1'b0;
+    end else if (start_i) begin
+      fill_q        <= '0;
+      flush_q       <= 1'b0;
+      bytes_left_q  <= out_bytes_i;
+      groups_done_q <= 1'b0;
+    end else begin
+      if (out_push) begin
+        bytes_left_q <= bytes_left_q - 33'(out_chunk_in.bytes);
+      end
+      if (flush_q) begin
+        fill_q  <= '0;
+        flush_q <= 1'b0;
+      end else if (pack_push_q) begin
+        fill_q  <= fill_total[SlotIdxWidth-1:0];
+        flush_q <= pack_final_q && chunk_full && (bytes_left_q > 33'(DescBytes));
+      end
+      if (pack_last_q) begin
+        groups_done_q <= 1'b1;
+      end
+    end
+  end
+
+  // The stash is ORed in whole, so it must be empty when the fill is zero
+  always_ff @(posedge clk_i) begin
+    if (start_i || flush_q) begin
+      stash_q <= '0;
+    end else if (pack_push_q) begin
+      stash_q <= chunk_full ? AxiDataWidth'(merged[2*AxiDataWidth-SlotWidth-1:AxiDataWidth])
+                            : merged[AxiDataWidth-1:0];
+    end
+  end
+
+  // Output queue
+  mk_fifo #(
+      .Width($bits(chunk_t)),
+      .Depth(OutDepth)
+  ) u_out (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .push_i (out_push),
+      .data_i (out_chunk_in),
+      .full_o (out_full),
+      .pop_i  (out_valid_o && out_ready_i),
+      .data_o (out_chunk),
+      .empty_o(out_empty),
+      .count_o(out_count)
+  );
+
+  assign out_valid_o = !out_empty;
+  assign out_data_o  = out_chunk.data;
+  assign out_bytes_o = out_chunk.bytes;
+  assign out_last_o  = out_chunk.last;
+
+  // Input credit in 16-bit slots
+  // A word is charged 16*b bits from acceptance until the gearbox takes it,
+  // and the words already requested but not yet here are charged up front.
+  // The extra chunk covers the partial last chunk.
+  units_t pipe_units_q;
+  units_t committed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_units_q <= '0;
+    end else begin
+      unique case ({
+        in_valid_i, pack_valid_q
+      })
+        2'b10:   pipe_units_q <= pipe_units_q + units_t'(digit_bits_q);
+        2'b01:   pipe_units_q <= pipe_units_q - units_t'(digit_bits_q);
+        default: pipe_units_q <= pipe_units_q;
+      endcase
+    end
+  end
+
+  assign committed = (units_t'(out_count) << SlotIdxWidth) + pipe_units_q
+                   + units_t'(PendingWords * digit_bits_q) + units_t'(fill_q)
+                   + units_t'(ChunkSlots - 1);
+  assign in_ready_o = active_q && words_left_q && (committed <= units_t'(OutDepth * ChunkSlots));
+
+  // Job end
+  assign job_done = active_q && groups_done_q && !flush_q && out_empty;
+  assign done_o = job_done;
+  assign overflow_o = overflow_q;
+
+  // Assertions
+  `MK_ASSERT(StartIdle, start_i |-> !active_q, clk_i, rst_ni)
+  `MK_ASSERT(
+      StartDigits,
+      start_i |-> digit_bits_i >= digit_bits_t'(MinDigitBits) && digit_bits_i <= digit_bits_t'(MaxDigitBits),
+      clk_i, rst_ni)
+  `MK_ASSERT(StartSize,
+             start_i |-> log_n_i >= log_n_t'(MinLogN) && log_n_i <= log_n_t'(MaxLogNLimit), clk_i,
+             rst_ni)
+  `MK_ASSERT(StartBytesFit,
+             start_i |-> ((remain_t'(out_bytes_i) << 3) <= (remain_t'(digit_bits_i) << log_n_i)),
+             clk_i, rst_ni)
+  `MK_ASSERT(InputExpected, in_valid_i |-> active_q && words_left_q && !start_i, clk_i, rst_ni)
+  `MK_ASSERT(OutputRoom, out_push |-> !out_full, clk_i, rst_ni)
+  `MK_ASSERT(QuadsInStep, quad_valid == {4{quad_valid[0]}}, clk_i, rst_ni)
+  `MK_ASSERT(OneSource, !(flush_q && pack_push_q), clk_i, rst_ni)
+  `MK_ASSERT(OutputBytes, out_valid_o |-> out_bytes_o != '0 && out_bytes_o <= 7'(DescBytes), clk_i,
+             rst_ni)
+  `MK_ASSERT(OutputFullChunk, out_valid_o && !out_last_o |-> out_bytes_o == 7'(DescBytes), clk_i,
+             rst_ni)
+  `MK_ASSERT_HANDSHAKE(OutHandshake, out_valid_o, out_ready_i, {out_data_o, out_bytes_o, out_last_o
+                       }, clk_i, rst_ni)
+  `MK_ASSERT_KNOWN(InValidKnown, in_valid_i, clk_i, rst_ni)
+  `MK_ASSERT_KNOWN(OutReadyKnown, out_ready_i, clk_i, rst_ni)
+  `MK_ASSERT_KNOWN(StartKnown, start_i, clk_i, rst_ni)
+
+endmodule

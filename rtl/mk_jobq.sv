@@ -1,0 +1,551 @@
+// Job queues: registers, descriptor fetch, arbitration and completion records
+
+`include "mk_assert.svh"
+
+// The host programs four rings through the AXI4-Lite port. A weighted round
+// robin picks one eligible queue per cycle and issues its descriptor read,
+// which accepts the job, and the descriptor is passed on to the sequencer
+// when it arrives. Finished jobs come back in acceptance order, wait in a
+// slot of their queue until the queue's previous record write has its
+// response, and then have their record written.
+module mk_jobq
+  import mk_pkg::*;
+#(
+    parameter int unsigned NumDatapaths = 2,
+    parameter bit CarrySupport = 1'b1,
+    parameter int unsigned MaxLogN = 16,
+    parameter int unsigned AxiAddrWidth = 48
+) (
+    input  logic                                 clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // The assertions' disable iff reads the asynchronous reset
+    input  logic                                 rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    // AXI4-Lite subordinate, named as the interface lists them
+    // verilator lint_off UNUSEDSIGNAL
+    // The two low address bits and the protection attributes are ignored
+    input  logic      [  AxilAddrWidth-1:0]      s_axil_awaddr,
+    input  logic      [                2:0]      s_axil_awprot,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                 s_axil_awvalid,
+    output logic                                 s_axil_awready,
+    input  logic      [  AxilDataWidth-1:0]      s_axil_wdata,
+    // verilator lint_off UNUSEDSIGNAL
+    // Every write is done as a full word
+    input  logic      [AxilDataWidth/8-1:0]      s_axil_wstrb,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                 s_axil_wvalid,
+    output logic                                 s_axil_wready,
+    output logic      [                1:0]      s_axil_bresp,
+    output logic                                 s_axil_bvalid,
+    input  logic                                 s_axil_bready,
+    // verilator lint_off UNUSEDSIGNAL
+    // The two low address bits and the protection attributes are ignored
+    input  logic      [  AxilAddrWidth-1:0]      s_axil_araddr,
+    input  logic      [                2:0]      s_axil_arprot,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                 s_axil_arvalid,
+    output logic                                 s_axil_arready,
+    output logic      [  AxilDataWidth-1:0]      s_axil_rdata,
+    output logic      [                1:0]      s_axil_rresp,
+    output logic                                 s_axil_rvalid,
+    input  logic                                 s_axil_rready,
+    // Descriptor reads
+    output logic                                 desc_req_valid_o,
+    input  logic                                 desc_req_ready_i,
+    output logic      [               63:0]      desc_req_addr_o,
+    input  logic                                 desc_rsp_valid_i,
+    input  desc_t                                desc_rsp_data_i,
+    input  logic                                 desc_rsp_error_i,
+    // Completion record writes
+    output logic                                 cpl_req_valid_o,
+    input  logic                                 cpl_req_ready_i,
+    output logic      [               63:0]      cpl_req_addr_o,
+    output cpl_t                                 cpl_req_data_o,
+    input  logic                                 cpl_rsp_valid_i,
+    input  logic                                 cpl_rsp_error_i,
+    // Jobs to the sequencer
+    output logic                                 job_valid_o,
+    output job_t                                 job_o,
+    // Finished jobs from the sequencer
+    input  logic                                 done_valid_i,
+    output logic                                 done_ready_o,
+    input  job_done_t                            done_i,
+    // Abort level per queue
+    output logic      [      NumQueues-1:0]      abort_o,
+    // Corrected scratchpad errors
+    input  logic      [                1:0][4:0] ecc_corrected_i,
+    output logic      [      NumQueues-1:0]      irq_o
+);
+
+  localparam int unsigned CountWidth = JobIdxWidth + 1;
+  localparam int unsigned TotalWidth = CountWidth + QueueIdxWidth;
+  localparam int unsigned GrantCountWidth = WeightWidth + 1;
+  localparam logic [3:0] QueuePage = 4'h1;
+
+  typedef logic [QueueIdxWidth-1:0] queue_t;
+  typedef logic [RingIdxWidth-1:0] index_t;
+
+  typedef struct packed {
+    queue_t ring;
+    index_t index;
+  } fetch_t;
+
+  typedef struct packed {
+    queue_t     ring;
+    logic       irq;
+    index_t     index;
+    logic [7:0] status;
+  } record_tag_t;
+
+  // AXI4-Lite front end
+  // One access at a time: the request is held for a cycle and applied, and
+  // the next one is taken after its response. Writes win over reads.
+  logic                     alive_q;
+  logic                     write_pending_q;
+  logic                     read_pending_q;
+  logic                     bvalid_q;
+  logic                     rvalid_q;
+  logic [AxilAddrWidth-1:2] addr_q;
+  logic [AxilDataWidth-1:0] wdata_q;
+  logic [AxilDataWidth-1:0] rdata_q;
+  logic [AxilDataWidth-1:0] rdata;
+  logic                     axil_idle;
+  logic                     write_take;
+  logic                     read_take;
+
+  assign axil_idle  = alive_q && !write_pending_q && !read_pending_q && !bvalid_q && !rvalid_q;
+  assign write_take = axil_idle && s_axil_awvalid && s_axil_wvalid;
+  assign read_take  = axil_idle && s_axil_arvalid && !(s_axil_awvalid && s_axil_wvalid);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q         <= 1'b0;
+      write_pending_q <= 1'b0;
+      read_pending_q  <= 1'b0;
+      bvalid_q        <= 1'b0;
+      rvalid_q        <= 1'b0;
+      addr_q          <= '0;
+      wdata_q         <= '0;
+      rdata_q         <= '0;
+    end else begin
+      alive_q         <= 1'b1;
+      write_pending_q <= write_take;
+      read_pending_q  <= read_take;
+      if (write_take) begin
+        addr_q  <= s_axil_awaddr[AxilAddrWidth-1:2];
+        wdata_q <= s_axil_wdata;
+      end else if (read_take) begin
+        addr_q <= s_axil_araddr[AxilAddrWidth-1:2];
+      end
+      if (write_pending_q) begin
+        bvalid_q <= 1'b1;
+      end else if (s_axil_bready) begin
+        bvalid_q <= 1'b0;
+      end
+      if (read_pending_q) begin
+        rvalid_q <= 1'b1;
+        rdata_q  <= rdata;
+      end else if (s_axil_rready) begin
+        rvalid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign s_axil_awready = write_take;
+  assign s_axil_wready  = write_take;
+  assign s_axil_arready = read_take;
+  assign s_axil_bvalid  = bvalid_q;
+  assign s_axil_bresp   = AxiRespOkay;
+  assign s_axil_rvalid  = rvalid_q;
+  assign s_axil_rdata   = rdata_q;
+  assign s_axil_rresp   = AxiRespOkay;
+
+  // Register decode
+  logic                       queue_page;
+  queue_t                     reg_queue;
+  logic   [              5:0] reg_offset;
+  logic   [    NumQueues-1:0] reg_write;
+  logic   [AxilAddrWidth-1:2] word_addr;
+
+  assign word_addr  = addr_q;
+  assign queue_page = (addr_q[AxilAddrWidth-1:8] == QueuePage);
+  assign reg_queue  = addr_q[QueueStrideLog2+:QueueIdxWidth];
+  assign reg_offset = {addr_q[QueueStrideLog2-1:2], 2'b00};
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_reg_write
+    assign reg_write[q] = write_pending_q && queue_page && (reg_queue == queue_t'(q));
+  end
+
+  // Corrected error count
+  logic [EccCountWidth-1:0] ecc_count_q;
+  logic [              5:0] ecc_new;
+  logic [  EccCountWidth:0] ecc_sum;
+
+  assign ecc_new = {1'b0, ecc_corrected_i[0]} + {1'b0, ecc_corrected_i[1]};
+  assign ecc_sum = {1'b0, ecc_count_q} + (EccCountWidth + 1)'(ecc_new);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_count_q <= '0;
+    end else if (write_pending_q && word_addr == RegEccCount[AxilAddrWidth-1:2]) begin
+      ecc_count_q <= '0;
+    end else if (ecc_sum[EccCountWidth]) begin
+      ecc_count_q <= '1;
+    end else begin
+      ecc_count_q <= ecc_sum[EccCountWidth-1:0];
+    end
+  end
+
+  // Queues
+  logic        [NumQueues-1:0]                    eligible;
+  logic        [NumQueues-1:0][  WeightWidth-1:0] weight_m1;
+  logic        [NumQueues-1:0][             63:0] fetch_addr;
+  index_t      [NumQueues-1:0]                    fetch_index;
+  logic        [NumQueues-1:0]                    accept;
+  logic        [NumQueues-1:0][   CountWidth-1:0] inflight;
+  logic        [NumQueues-1:0]                    arrive;
+  logic        [NumQueues-1:0]                    queue_done_ready;
+  logic        [NumQueues-1:0]                    done_push;
+  logic        [NumQueues-1:0]                    record_request;
+  logic        [NumQueues-1:0]                    record_load;
+  logic        [NumQueues-1:0][             63:0] record_addr;
+  cpl_t        [NumQueues-1:0]                    record;
+  logic        [NumQueues-1:0]                    record_irq;
+  logic        [NumQueues-1:0]                    record_okay;
+  logic        [NumQueues-1:0]                    record_error;
+  logic        [NumQueues-1:0][AxilDataWidth-1:0] queue_rdata;
+  record_tag_t                                    response_tag;
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_queue
+    mk_jobq_queue #(
+        .Index(q)
+    ) u_queue (
+        .clk_i                (clk_i),
+        .rst_ni               (rst_ni),
+        .reg_write_i          (reg_write[q]),
+        .reg_offset_i         (reg_offset),
+        .reg_wdata_i          (wdata_q),
+        .reg_rdata_o          (queue_rdata[q]),
+        .eligible_o           (eligible[q]),
+        .weight_m1_o          (weight_m1[q]),
+        .fetch_addr_o         (fetch_addr[q]),
+        .fetch_index_o        (fetch_index[q]),
+        .accept_i             (accept[q]),
+        .inflight_o           (inflight[q]),
+        .arrive_i             (arrive[q]),
+        .done_ready_o         (queue_done_ready[q]),
+        .done_push_i          (done_push[q]),
+        .done_i               (done_i),
+        .record_request_o     (record_request[q]),
+        .record_load_i        (record_load[q]),
+        .record_addr_o        (record_addr[q]),
+        .record_o             (record[q]),
+        .record_irq_o         (record_irq[q]),
+        .record_okay_i        (record_okay[q]),
+        .record_error_i       (record_error[q]),
+        .record_error_irq_i   (response_tag.irq),
+        .record_error_index_i (response_tag.index),
+        .record_error_status_i(response_tag.status),
+        .abort_o              (abort_o[q]),
+        .irq_o                (irq_o[q])
+    );
+  end
+
+  // Register reads
+  always_comb begin
+    rdata = '0;
+    if (queue_page) begin
+      rdata = queue_rdata[reg_queue];
+    end else begin
+      unique case (word_addr)
+        RegId[AxilAddrWidth-1:2]:       rdata = BlockId;
+        RegVersion[AxilAddrWidth-1:2]:  rdata = BlockVersion;
+        RegCapability[AxilAddrWidth-1:2]: begin
+          rdata[1:0]   = 2'(NumDatapaths);
+          rdata[4]     = CarrySupport;
+          rdata[12:8]  = 5'(MaxLogN);
+          rdata[18:16] = 3'(NumQueues);
+        end
+        RegEccCount[AxilAddrWidth-1:2]: rdata = ecc_count_q;
+        default:                        rdata = '0;
+      endcase
+    end
+  end
+
+  // Jobs in flight
+  logic [TotalWidth-1:0] total_inflight;
+
+  always_comb begin
+    total_inflight = '0;
+    for (int q = 0; q < NumQueues; q++) begin
+      total_inflight += TotalWidth'(inflight[q]);
+    end
+  end
+
+  // Weighted round robin
+  queue_t                       grant_q;
+  logic   [GrantCountWidth-1:0] grant_count_q;
+  logic                         grant_keep;
+  queue_t                       grant_next;
+  queue_t                       chosen;
+  logic                         take_job;
+  logic                         desc_valid_q;
+  queue_t                       desc_queue_q;
+  index_t                       desc_index_q;
+  logic   [   AxiAddrWidth-1:0] desc_addr_q;
+
+  assign grant_keep = eligible[grant_q] && (grant_count_q <= GrantCountWidth'(weight_m1[grant_q]));
+
+  always_comb begin
+    grant_next = grant_q;
+    for (int step = NumQueues; step >= 1; step--) begin
+      if (eligible[queue_t'(grant_q+queue_t'(step))]) begin
+        grant_next = queue_t'(grant_q + queue_t'(step));
+      end
+    end
+  end
+
+  assign chosen = grant_keep ? grant_q : grant_next;
+  assign take_job = (!desc_valid_q || desc_req_ready_i) && (|eligible)
+                  && (total_inflight < TotalWidth'(JobSlots));
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_accept
+    assign accept[q] = take_job && (chosen == queue_t'(q));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_q       <= '0;
+      grant_count_q <= '0;
+      desc_valid_q  <= 1'b0;
+      desc_queue_q  <= '0;
+      desc_index_q  <= '0;
+      desc_addr_q   <= '0;
+    end else begin
+      if (take_job) begin
+        grant_q       <= chosen;
+        grant_count_q <= grant_keep ? grant_count_q + 1'b1 : GrantCountWidth'(1);
+        desc_valid_q  <= 1'b1;
+        desc_queue_q  <= chosen;
+        desc_index_q  <= fetch_index[chosen];
+        desc_addr_q   <= fetch_addr[chosen][AxiAddrWidth-1:0];
+      end else begin
+        if (desc_req_ready_i) begin
+          desc_valid_q <= 1'b0;
+        end
+        // A holder that is no longer eligible has ended its run
+        if (!eligible[grant_q]) begin
+          grant_count_q <= '0;
+        end
+      end
+    end
+  end
+
+  assign desc_req_valid_o = desc_valid_q;
+  assign desc_req_addr_o  = 64'(desc_addr_q);
+
+  // Descriptor reads in flight
+  logic fetch_push;
+  logic fetch_full;
+  logic fetch_empty;
+  fetch_t fetch_head;
+  logic [CountWidth-1:0] fetch_count;
+
+  assign fetch_push = desc_valid_q && desc_req_ready_i;
+
+  mk_fifo #(
+      .Width($bits(fetch_t)),
+      .Depth(JobSlots)
+  ) u_fetch (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .push_i (fetch_push),
+      .data_i ({desc_queue_q, desc_index_q}),
+      .full_o (fetch_full),
+      .pop_i  (desc_rsp_valid_i),
+      .data_o (fetch_head),
+      .empty_o(fetch_empty),
+      .count_o(fetch_count)
+  );
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_arrive
+    assign arrive[q] = desc_rsp_valid_i && (fetch_head.ring == queue_t'(q));
+  end
+
+  // Job hand-over
+  logic job_valid_q;
+  job_t job_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_valid_q <= 1'b0;
+    end else begin
+      job_valid_q <= desc_rsp_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (desc_rsp_valid_i) begin
+      job_q.queue         <= fetch_head.ring;
+      job_q.sq_index      <= fetch_head.index;
+      job_q.desc_error    <= desc_rsp_error_i;
+      job_q.fetch_aborted <= abort_o[fetch_head.ring];
+      job_q.desc          <= desc_rsp_data_i;
+    end
+  end
+
+  assign job_valid_o  = job_valid_q;
+  assign job_o        = job_q;
+
+  // Finished jobs
+  assign done_ready_o = queue_done_ready[done_i.queue];
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_done
+    assign done_push[q] = done_valid_i && done_ready_o && (done_i.queue == queue_t'(q));
+  end
+
+  // Record writes
+  // Rotating priority between the queues' slots: the order of records of
+  // different queues is free, and a queue waiting for its B response does
+  // not hold up the others.
+  queue_t                         record_rr_q;
+  queue_t                         record_pick;
+  logic                           record_take;
+  logic                           cpl_valid_q;
+  logic        [AxiAddrWidth-1:0] cpl_addr_q;
+  cpl_t                           cpl_data_q;
+  logic                           response_full;
+  logic                           response_empty;
+  record_tag_t                    record_tag;
+  logic        [  CountWidth-1:0] response_count;
+
+  always_comb begin
+    record_pick = record_rr_q;
+    for (int step = NumQueues; step >= 1; step--) begin
+      if (record_request[queue_t'(record_rr_q+queue_t'(step))]) begin
+        record_pick = queue_t'(record_rr_q + queue_t'(step));
+      end
+    end
+  end
+
+  assign record_take = (!cpl_valid_q || cpl_req_ready_i) && (|record_request);
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_record_load
+    assign record_load[q] = record_take && (record_pick == queue_t'(q));
+  end
+
+  always_comb begin
+    record_tag.ring  = record_pick;
+    record_tag.irq    = record_irq[record_pick];
+    record_tag.index  = record[record_pick].sq_index;
+    record_tag.status = record[record_pick].status;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_rr_q <= '0;
+      cpl_valid_q <= 1'b0;
+    end else begin
+      if (record_take) begin
+        record_rr_q <= record_pick;
+        cpl_valid_q <= 1'b1;
+      end else if (cpl_req_ready_i) begin
+        cpl_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (record_take) begin
+      cpl_addr_q <= record_addr[record_pick][AxiAddrWidth-1:0];
+      cpl_data_q <= record[record_pick];
+    end
+  end
+
+  assign cpl_req_valid_o = cpl_valid_q;
+  assign cpl_req_addr_o  = 64'(cpl_addr_q);
+  assign cpl_req_data_o  = cpl_data_q;
+
+  // Record responses, in request order
+  mk_fifo #(
+      .Width($bits(record_tag_t)),
+      .Depth(NumQueues)
+  ) u_response (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .push_i (record_take),
+      .data_i (record_tag),
+      .full_o (response_full),
+      .pop_i  (cpl_rsp_valid_i),
+      .data_o (response_tag),
+      .empty_o(response_empty),
+      .count_o(response_count)
+  );
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_response
+    assign record_okay[q]  = cpl_rsp_valid_i && !cpl_rsp_error_i
+                           && (response_tag.ring == queue_t'(q));
+    assign record_error[q] = cpl_rsp_valid_i && cpl_rsp_error_i
+                           && (response_tag.ring == queue_t'(q));
+  end
+
+  // Assertions
+  `MK_ASSERT_HANDSHAKE(AxilB, s_axil_bvalid, s_axil_bready, s_axil_bresp, clk_i, rst_ni)
+  `MK_ASSERT_HANDSHAKE(AxilR, s_axil_rvalid, s_axil_rready, {s_axil_rdata, s_axil_rresp}, clk_i,
+                       rst_ni)
+  `MK_ASSERT_HANDSHAKE(DescRequest, desc_req_valid_o, desc_req_ready_i, desc_req_addr_o, clk_i,
+                       rst_ni)
+  `MK_ASSERT_HANDSHAKE(CplRequest, cpl_req_valid_o, cpl_req_ready_i, {
+                       cpl_req_addr_o, cpl_req_data_o}, clk_i, rst_ni)
+  `MK_ASSERT(AxilOneAccess, !(s_axil_awready && s_axil_arready), clk_i, rst_ni)
+  `MK_ASSERT(
+      AxilQuietInReset,
+      !rst_ni |-> !(s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid),
+      clk_i, 1'b1)
+  `MK_ASSERT(JobSlotLimit, total_inflight <= TotalWidth'(JobSlots), clk_i, rst_ni)
+  `MK_ASSERT(FetchRoom, fetch_push |-> !fetch_full, clk_i, rst_ni)
+  `MK_ASSERT(DescResponseExpected, desc_rsp_valid_i |-> !fetch_empty, clk_i, rst_ni)
+  `MK_ASSERT(ResponseRoom, record_take |-> !response_full, clk_i, rst_ni)
+  `MK_ASSERT(CplResponseExpected, cpl_rsp_valid_i |-> !response_empty, clk_i, rst_ni)
+  `MK_ASSERT(FetchWithinInflight, TotalWidth'(fetch_count) <= total_inflight, clk_i, rst_ni)
+  `MK_ASSERT(ResponsePerQueue, 32'(response_count) <= NumQueues, clk_i, rst_ni)
+  `MK_ASSERT(OneAcceptance, $onehot0(accept), clk_i, rst_ni)
+  `MK_ASSERT_KNOWN(DoneValidKnown, done_valid_i, clk_i, rst_ni)
+  `MK_ASSERT_KNOWN(DescRspValidKnown, desc_rsp_valid_i, clk_i, rst_ni)
+  `MK_ASSERT_KNOWN(CplRspValidKnown, cpl_rsp_valid_i, clk_i, rst_ni)
+
+`ifdef MK_ASSERT_ON
+  // Finished jobs must come back in acceptance order
+  logic order_full;
+  logic order_empty;
+  fetch_t order_head;
+  logic [CountWidth-1:0] order_count;
+
+  mk_fifo #(
+      .Width($bits(fetch_t)),
+      .Depth(JobSlots)
+  ) u_order (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .push_i (take_job),
+      .data_i ({chosen, fetch_index[chosen]}),
+      .full_o (order_full),
+      .pop_i  (done_valid_i && done_ready_o),
+      .data_o (order_head),
+      .empty_o(order_empty),
+      .count_o(order_count)
+  );
+
+  `MK_ASSERT(
+      DoneInOrder,
+      done_valid_i && done_ready_o |-> !order_empty && done_i.queue == order_head.ring && done_i.sq_index == order_head.index,
+      clk_i, rst_ni)
+  `MK_ASSERT(OrderRoom, take_job |-> !order_full, clk_i, rst_ni)
+  `MK_ASSERT(OrderWithinInflight, TotalWidth'(order_count) <= total_inflight, clk_i, rst_ni)
+`endif
+
+endmodule
