@@ -1,0 +1,4 @@
+-Irtl
+rtl/mk_pkg.sv
+rtl/mk_mulmod.sv
+dv/unit/mulmod/tb_mk_mulmod.sv

@@ -1,0 +1,236 @@
+// Twiddle, twist and scale factor generator
+
+`include "mk_assert.svh"
+
+// The assertion macros sample the reset in disable iff, which is not a sync use
+/* verilator lint_off SYNCASYNCNET */
+
+// Each request becomes one word of sixteen lane factors, and every lane factor
+// is a psi power times a power of two. The request stage works out each lane's
+// psi exponent x and rotation amount. A lane then looks up psi^x[11:0] in two
+// 64-entry tables, multiplies the two entries, and applies 2^(78 x[16:12])
+// together with the TwShift amount in its shifter. All ops take the same path,
+// so words leave in request order, one per cycle, into the stage FIFO.
+module mk_twg
+  import mk_pkg::*;
+#(
+    parameter int unsigned FifoDepth = 64,
+    localparam int unsigned LoadChannels = 2
+) (
+    input  logic    clk_i,
+    input  logic    rst_ni,
+    input  logic    req_valid_i,
+    output logic    req_ready_o,
+    input  tw_req_t req_i,
+    output logic    avail_o,
+    input  logic    claim_i,
+    input  logic    pop_i,
+    output word_t   factor_o,
+    input  logic    flush_i,
+    input  logic    ld_req_valid_i[LoadChannels],
+    output logic    ld_req_ready_o[LoadChannels],
+    input  tw_req_t ld_req_i      [LoadChannels],
+    output logic    ld_avail_o    [LoadChannels],
+    input  logic    ld_claim_i    [LoadChannels],
+    input  logic    ld_pop_i      [LoadChannels],
+    output word_t   ld_factor_o   [LoadChannels],
+    input  logic    ld_flush_i    [LoadChannels]
+);
+
+  localparam int unsigned LoadFifoDepth = 8;
+  localparam int unsigned BaseExpWidth = 12;
+  localparam int unsigned RootExpLsb = 9;
+  localparam int unsigned RootExpWidth = PsiExpWidth - RootExpLsb;
+  localparam int unsigned BaseStages = MulModStages + 1;
+  localparam int unsigned ShiftStages = 5;
+  localparam int unsigned Latency = 2 + BaseStages + ShiftStages;
+
+  typedef logic [Lanes-1:0][ShiftWidth-1:0] amounts_t;
+  typedef logic [RootExpWidth-1:0] root_exp_t;
+
+  // Exponent offset of TwRho lane l in units of psi^512 = omega_256:
+  // -(16 / r) * (k * (16 / r) + l / r) * (l mod r), mod 256
+  function automatic root_exp_t rho_offset(input logic [3:0] k, input radix_e radix,
+                                           input logic [LaneIdxWidth-1:0] lane);
+    root_exp_t index;
+    root_exp_t digit;
+    root_exp_t product;
+    unique case (radix)
+      Radix2: begin
+        index   = {k, 3'b000} + root_exp_t'(lane[3:1]);
+        digit   = root_exp_t'(lane[0]);
+        product = (index * digit) << 3;
+      end
+      Radix4: begin
+        index   = {2'b00, k, 2'b00} + root_exp_t'(lane[3:2]);
+        digit   = root_exp_t'(lane[1:0]);
+        product = (index * digit) << 2;
+      end
+      Radix8: begin
+        index   = {3'b000, k, 1'b0} + root_exp_t'(lane[3]);
+        digit   = root_exp_t'(lane[2:0]);
+        product = (index * digit) << 1;
+      end
+      Radix16: begin
+        index   = root_exp_t'(k);
+        digit   = root_exp_t'(lane);
+        product = index * digit;
+      end
+    endcase
+    return -product;
+  endfunction
+
+  // Request register
+  logic accept;
+  tw_req_t req_q;
+  logic req_valid_q;
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      req_q <= req_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+    end else begin
+      req_valid_q <= accept;
+    end
+  end
+
+  // Lane exponents and rotation amounts
+  logic is_shift;
+  logic [ShiftWidth-1:0] shift, step;
+  logic [Lanes-1:0][ PsiExpWidth-1:0] lane_exp;
+  logic [Lanes-1:0][BaseExpWidth-1:0] base_exp_q;
+  amounts_t amount_d, amount_q;
+  logic base_valid_q;
+
+  assign is_shift = req_q.op == TwShift;
+  assign shift = is_shift ? req_q.shift : '0;
+  assign step = is_shift ? req_q.step : '0;
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_exp
+    always_comb begin
+      unique case (req_q.op)
+        TwPower: lane_exp[lane] = PsiExpWidth'(req_q.exp * PsiExpWidth'(lane));
+        TwRho: begin
+          lane_exp[lane] = req_q.exp;
+          lane_exp[lane][PsiExpWidth-1:RootExpLsb] = req_q.exp[PsiExpWidth-1:RootExpLsb] +
+              rho_offset(req_q.k, req_q.radix, LaneIdxWidth'(lane));
+        end
+        default: lane_exp[lane] = req_q.exp;
+      endcase
+    end
+
+    mk_twg_amount #(
+        .Lane(lane)
+    ) u_amount (
+        .turns_i (lane_exp[lane][PsiExpWidth-1:BaseExpWidth]),
+        .shift_i (shift),
+        .step_i  (step),
+        .amount_o(amount_d[lane])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_valid_q) begin
+      amount_q <= amount_d;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        base_exp_q[lane] <= lane_exp[lane][BaseExpWidth-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_valid_q <= 1'b0;
+    end else begin
+      base_valid_q <= req_valid_q;
+    end
+  end
+
+  // Amounts wait for the table multipliers
+  amounts_t amount_delay_q[BaseStages];
+
+  always_ff @(posedge clk_i) begin
+    amount_delay_q[0] <= amount_q;
+    for (int stage = 1; stage < BaseStages; stage++) begin
+      amount_delay_q[stage] <= amount_delay_q[stage-1];
+    end
+  end
+
+  // Lane multipliers and shifters
+  word_t gen_word;
+  logic [Lanes-1:0] gen_valid;
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    logic   base_valid;
+    point_t base;
+
+    mk_twg_base u_base (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(base_valid_q),
+        .exp_i  (base_exp_q[lane]),
+        .valid_o(base_valid),
+        .value_o(base)
+    );
+
+    mk_twg_shift u_shift (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .valid_i (base_valid),
+        .value_i (base),
+        .amount_i(amount_delay_q[BaseStages-1][lane]),
+        .valid_o (gen_valid[lane]),
+        .value_o (gen_word[lane])
+    );
+  end
+
+  // Stage FIFO
+  mk_twg_queue #(
+      .Depth  (FifoDepth),
+      .Latency(Latency),
+      .UseRam (1'b1)
+  ) u_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_valid_i(req_valid_i),
+      .req_ready_o(req_ready_o),
+      .accept_o   (accept),
+      .gen_valid_i(gen_valid[0]),
+      .gen_word_i (gen_word),
+      .avail_o    (avail_o),
+      .claim_i    (claim_i),
+      .pop_i      (pop_i),
+      .factor_o   (factor_o),
+      .flush_i    (flush_i)
+  );
+
+  // Load channels
+  for (genvar channel = 0; channel < LoadChannels; channel++) begin : g_load
+    mk_twg_load #(
+        .FifoDepth(LoadFifoDepth)
+    ) u_load (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .req_valid_i(ld_req_valid_i[channel]),
+        .req_ready_o(ld_req_ready_o[channel]),
+        .req_i      (ld_req_i[channel]),
+        .avail_o    (ld_avail_o[channel]),
+        .claim_i    (ld_claim_i[channel]),
+        .pop_i      (ld_pop_i[channel]),
+        .factor_o   (ld_factor_o[channel]),
+        .flush_i    (ld_flush_i[channel])
+    );
+  end
+
+  `MK_ASSERT(OpKnown, req_valid_i |-> req_i.op inside {TwPower, TwRho, TwShift}, clk_i, rst_ni)
+  `MK_ASSERT(ShiftAmountsInRange, req_valid_i && req_i.op == TwShift |-> 32'(req_i.shift) < 192,
+             clk_i, rst_ni)
+  `MK_ASSERT_HANDSHAKE(Request, req_valid_i, req_ready_o, req_i, clk_i, rst_ni && !flush_i)
+  `MK_ASSERT(LanesInStep, gen_valid == '0 || gen_valid == '1, clk_i, rst_ni)
+
+endmodule
