@@ -1,0 +1,75 @@
+# Makiling-NTT build and test targets. Tool-specific rules live in tools/flow.mk.
+
+BUILD ?= build
+SEED ?= 1
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+
+BUILDS := default dp1 nocarry layout
+UNITS := mulmod bu twg spm swr agu crr jobq dma
+TOP_TESTS := $(shell cat dv/tests/top_tests.txt 2>/dev/null)
+
+UNIT_TOP_dma := tb
+
+VERILATOR ?= verilator
+SLANG ?= slang
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall dv/lint/waivers.vlt
+VERILATOR_SIM := $(VERILATOR) --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique -O1 --build-jobs $(JOBS)
+
+.PHONY: all lint test elab model unit top clean
+all: lint test elab
+
+include tools/flow.mk
+
+# ---------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on every shipped build
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR_LINT) -f rtl/build_$*.f --top-module mk_engine
+	$(SLANG) --quiet -f rtl/build_$*.f --top mk_engine
+
+# ---------------------------------------------------------------------------
+# Tests: reference model self-check, unit testbenches, top-level tests
+test: model unit top
+
+$(BUILD)/venv/.done:
+	$(PYTHON) -m venv $(BUILD)/venv
+	$(BUILD)/venv/bin/pip install --quiet galois
+	touch $@
+
+model: $(BUILD)/venv/.done
+	$(BUILD)/venv/bin/python dv/model/mk_model.py --self-check
+
+unit: $(addprefix unit-,$(UNITS))
+
+# The address generator's testbench replays vectors from the schedule model
+unit-agu: | $(BUILD)
+	mkdir -p $(BUILD)/unit/agu
+	$(PYTHON) dv/unit/agu/schedule.py --vectors $(CURDIR)/$(BUILD)/unit/agu/vec
+	$(VERILATOR_SIM) -f dv/unit/agu/files.f --top-module tb -Mdir $(BUILD)/unit/agu -o sim \
+	  >$(BUILD)/unit/agu.build.log 2>&1 || { tail -40 $(BUILD)/unit/agu.build.log; exit 1; }
+	cd $(BUILD)/unit/agu && ./sim +vectors=$(CURDIR)/$(BUILD)/unit/agu/vec +seed=$(SEED)
+
+unit-%: | $(BUILD)
+	mkdir -p $(BUILD)/unit/$*
+	$(VERILATOR_SIM) -f dv/unit/$*/files.f --top-module $(or $(UNIT_TOP_$*),tb_mk_$*) -Mdir $(BUILD)/unit/$* -o sim \
+	  >$(BUILD)/unit/$*.build.log 2>&1 || { tail -40 $(BUILD)/unit/$*.build.log; exit 1; }
+	cd $(BUILD)/unit/$* && ./sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+top: $(BUILD)/venv/.done $(BUILD)/top/Vtb_top
+	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --seed $(SEED) $(TOP_TESTS)
+
+$(BUILD)/top/Vtb_top: FORCE | $(BUILD)
+	mkdir -p $(BUILD)/top
+	$(VERILATOR_SIM) -f rtl/build_default.f -f dv/tb/files.f --top-module tb_top \
+	  -Mdir $(BUILD)/top -o Vtb_top >$(BUILD)/top.build.log 2>&1 || { tail -40 $(BUILD)/top.build.log; exit 1; }
+
+$(BUILD):
+	mkdir -p $(BUILD)
+
+FORCE:
+
+clean:
+	rm -rf $(BUILD)

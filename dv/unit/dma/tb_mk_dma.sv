@@ -1,0 +1,829 @@
+// Unit testbench of mk_dma with an AXI4 memory model
+
+`timescale 1ns / 1ps
+
+module tb;
+  import mk_pkg::*;
+
+  localparam int unsigned AxiAddrWidth = 48;
+  localparam int unsigned AxiIdWidth = 4;
+  localparam int unsigned MaxLogN = 16;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  initial #0.2 rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  // DUT ports
+  logic [AxiIdWidth-1:0] awid, arid, bid, rid;
+  logic [AxiAddrWidth-1:0] awaddr, araddr;
+  logic [7:0] awlen, arlen;
+  logic [2:0] awsize, arsize;
+  logic [1:0] awburst, arburst, bresp, rresp;
+  logic awvalid, awready, wvalid, wready, wlast, bvalid, bready;
+  logic arvalid, arready, rvalid, rready, rlast;
+  logic [511:0] wdata, rdata;
+  logic [63:0] wstrb;
+
+  logic desc_req_valid, desc_req_ready, desc_rsp_valid, desc_rsp_error;
+  logic [63:0] desc_req_addr;
+  desc_t desc_rsp_data;
+  logic cpl_req_valid, cpl_req_ready, cpl_rsp_valid, cpl_rsp_error;
+  logic [63:0] cpl_req_addr;
+  cpl_t cpl_req_data;
+  logic [1:0] load_valid, load_ready, load_abort, load_done;
+  load_cmd_t [1:0] load_cmd;
+  status_e [1:0] load_status;
+  logic [1:0][1:0] ld_valid;
+  logic [1:0] ld_ready;
+  loc_t [1:0][1:0] ld_index;
+  word_t [1:0][1:0] ld_data;
+  logic store_valid, store_ready, store_abort, store_done;
+  store_cmd_t store_cmd;
+  status_e store_status;
+  logic pts_valid, pts_ready;
+  word_t pts_data;
+  logic res_valid, res_ready, res_last;
+  logic [511:0] res_data;
+  logic [  6:0] res_bytes;
+
+  mk_dma #(
+      .AxiAddrWidth(AxiAddrWidth),
+      .AxiIdWidth  (AxiIdWidth),
+      .MaxLogN     (MaxLogN)
+  ) dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .m_axi_awid_o    (awid),
+      .m_axi_awaddr_o  (awaddr),
+      .m_axi_awlen_o   (awlen),
+      .m_axi_awsize_o  (awsize),
+      .m_axi_awburst_o (awburst),
+      .m_axi_awvalid_o (awvalid),
+      .m_axi_awready_i (awready),
+      .m_axi_wdata_o   (wdata),
+      .m_axi_wstrb_o   (wstrb),
+      .m_axi_wlast_o   (wlast),
+      .m_axi_wvalid_o  (wvalid),
+      .m_axi_wready_i  (wready),
+      .m_axi_bid_i     (bid),
+      .m_axi_bresp_i   (bresp),
+      .m_axi_bvalid_i  (bvalid),
+      .m_axi_bready_o  (bready),
+      .m_axi_arid_o    (arid),
+      .m_axi_araddr_o  (araddr),
+      .m_axi_arlen_o   (arlen),
+      .m_axi_arsize_o  (arsize),
+      .m_axi_arburst_o (arburst),
+      .m_axi_arvalid_o (arvalid),
+      .m_axi_arready_i (arready),
+      .m_axi_rid_i     (rid),
+      .m_axi_rdata_i   (rdata),
+      .m_axi_rresp_i   (rresp),
+      .m_axi_rlast_i   (rlast),
+      .m_axi_rvalid_i  (rvalid),
+      .m_axi_rready_o  (rready),
+      .desc_req_valid_i(desc_req_valid),
+      .desc_req_ready_o(desc_req_ready),
+      .desc_req_addr_i (desc_req_addr),
+      .desc_rsp_valid_o(desc_rsp_valid),
+      .desc_rsp_data_o (desc_rsp_data),
+      .desc_rsp_error_o(desc_rsp_error),
+      .cpl_req_valid_i (cpl_req_valid),
+      .cpl_req_ready_o (cpl_req_ready),
+      .cpl_req_addr_i  (cpl_req_addr),
+      .cpl_req_data_i  (cpl_req_data),
+      .cpl_rsp_valid_o (cpl_rsp_valid),
+      .cpl_rsp_error_o (cpl_rsp_error),
+      .load_valid_i    (load_valid),
+      .load_ready_o    (load_ready),
+      .load_cmd_i      (load_cmd),
+      .load_abort_i    (load_abort),
+      .load_done_o     (load_done),
+      .load_status_o   (load_status),
+      .ld_valid_o      (ld_valid),
+      .ld_ready_i      (ld_ready),
+      .ld_index_o      (ld_index),
+      .ld_data_o       (ld_data),
+      .store_valid_i   (store_valid),
+      .store_ready_o   (store_ready),
+      .store_cmd_i     (store_cmd),
+      .store_abort_i   (store_abort),
+      .store_done_o    (store_done),
+      .store_status_o  (store_status),
+      .pts_valid_i     (pts_valid),
+      .pts_data_i      (pts_data),
+      .pts_ready_o     (pts_ready),
+      .res_valid_i     (res_valid),
+      .res_ready_o     (res_ready),
+      .res_data_i      (res_data),
+      .res_bytes_i     (res_bytes),
+      .res_last_i      (res_last)
+  );
+
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  longint unsigned cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void check(input bit ok, input string what);
+    if (!ok) begin
+      failed++;
+      $error("check failed: %s", what);
+    end
+  endfunction
+
+  // Memory, one 64-byte line per key
+  logic [511:0] mem[longint unsigned];
+
+  function automatic logic [511:0] line_init(input longint unsigned line);
+    logic [511:0] v;
+    for (int k = 0; k < 8; k++) begin
+      v[64*k+:64] = (line * 64'h9E37_79B9_7F4A_7C15) ^ (64'(k) * 64'h0123_4567_89AB_CDEF);
+    end
+    return v;
+  endfunction
+
+  function automatic logic [511:0] get_line(input longint unsigned line);
+    if (mem.exists(line)) return mem[line];
+    return line_init(line);
+  endfunction
+
+  function automatic byte unsigned get_byte(input longint unsigned addr);
+    logic [511:0] l;
+    l = get_line(addr >> 6);
+    return l[8*(addr%64)+:8];
+  endfunction
+
+  function automatic void set_byte(input longint unsigned addr, input byte unsigned v);
+    logic [511:0] l;
+    l = get_line(addr >> 6);
+    l[8*(addr%64)+:8] = v;
+    mem[addr>>6] = l;
+  endfunction
+
+  // Memory knobs
+  int unsigned latency = 0;
+  int unsigned ar_stall = 0, r_gap = 0, aw_stall = 0, w_stall = 0, b_gap = 0;
+  longint unsigned read_err_lo = 0, read_err_hi = 0, write_err_lo = 0, write_err_hi = 0;
+
+  // Operand read windows that the DUT may touch
+  longint unsigned op_lo[2], op_hi[2];
+  bit op_check[2];
+
+  typedef struct {
+    longint unsigned addr;
+    int unsigned len;
+    int unsigned beat;
+    longint unsigned due;
+    logic [AxiIdWidth-1:0] id;
+  } burst_t;
+
+  burst_t rq0[$], rq1[$];
+  burst_t awq[$];
+  burst_t bq[$];
+  bit werr_cur = 0;
+
+  // Read address
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arready <= 1'b0;
+    end else begin
+      if (arvalid && arready) begin
+        burst_t b;
+        b.addr = araddr;
+        b.len  = arlen + 1;
+        b.beat = 0;
+        b.due  = cycle + latency;
+        b.id   = arid;
+        check(arsize == 3'd6 && arburst == 2'b01 && araddr[5:0] == 0, "AR size, burst, alignment");
+        check(arlen < 16 && (araddr % 4096) + 64 * (arlen + 1) <= 4096, "AR length and 4 KiB");
+        if (arid == 0) rq0.push_back(b);
+        else begin
+          bit in_range;
+          in_range = 0;
+          for (int s = 0; s < 2; s++) begin
+            if (op_check[s] && araddr >= op_lo[s] && araddr + 64 * (arlen + 1) <= op_hi[s])
+              in_range = 1;
+          end
+          check(in_range, $sformatf("operand read 0x%0h len %0d inside an operand", araddr, arlen));
+          rq1.push_back(b);
+        end
+      end
+      arready <= ($urandom_range(99) >= ar_stall);
+    end
+  end
+
+  // Read data, ID 0 and ID 1 interleaved
+  longint unsigned first_ar = 0, last_r = 0, r_beats = 0;
+  bit measuring = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rvalid <= 1'b0;
+    end else begin
+      if (rvalid && rready) begin
+        if (measuring && rid == 1) begin
+          r_beats++;
+          last_r = cycle;
+        end
+        if (rid == 0) begin
+          rq0[0].beat++;
+          if (rlast) void'(rq0.pop_front());
+        end else begin
+          rq1[0].beat++;
+          if (rlast) void'(rq1.pop_front());
+        end
+      end
+      if (!(rvalid && !rready)) begin
+        bit ok0, ok1, pick1;
+        ok0   = rq0.size() > 0 && rq0[0].due <= cycle;
+        ok1   = rq1.size() > 0 && rq1[0].due <= cycle;
+        pick1 = ok1 && (!ok0 || $urandom_range(1) == 1);
+        if ((ok0 || ok1) && $urandom_range(99) >= r_gap) begin
+          burst_t b;
+          longint unsigned a;
+          b = pick1 ? rq1[0] : rq0[0];
+          a = b.addr + 64 * b.beat;
+          rvalid <= 1'b1;
+          rid <= b.id;
+          rdata <= get_line(a >> 6);
+          rresp <= (a >= read_err_lo && a < read_err_hi) ? 2'b10 : 2'b00;
+          rlast <= (b.beat + 1 == b.len);
+        end else begin
+          rvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (measuring && arvalid && arready && arid == 1 && first_ar == 0) first_ar = cycle;
+  end
+
+  // Write address, data and response
+  int unsigned writes_seen = 0;
+  logic [511:0] wq_data[$];
+  logic [63:0] wq_strb[$];
+  bit wq_last[$];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      awready <= 1'b0;
+      wready  <= 1'b0;
+      bvalid  <= 1'b0;
+    end else begin
+      if (awvalid && awready) begin
+        burst_t b;
+        b.addr = awaddr;
+        b.len  = awlen + 1;
+        b.beat = 0;
+        b.id   = awid;
+        b.due  = 0;
+        check(awsize == 3'd6 && awburst == 2'b01 && awaddr[5:0] == 0, "AW size, burst, alignment");
+        check(awlen < 16 && (awaddr % 4096) + 64 * (awlen + 1) <= 4096, "AW length and 4 KiB");
+        awq.push_back(b);
+      end
+      if (wvalid && wready) begin
+        wq_data.push_back(wdata);
+        wq_strb.push_back(wstrb);
+        wq_last.push_back(wlast);
+      end
+      while (wq_data.size() > 0 && awq.size() > 0) begin
+        longint unsigned a;
+        logic [511:0] d;
+        logic [63:0] st;
+        bit last;
+        d = wq_data.pop_front();
+        st = wq_strb.pop_front();
+        last = wq_last.pop_front();
+        a = awq[0].addr + 64 * awq[0].beat;
+        check(last == (awq[0].beat + 1 == awq[0].len), "WLAST position");
+        if (a >= write_err_lo && a < write_err_hi) werr_cur = 1;
+        else begin
+          for (int k = 0; k < 64; k++) begin
+            if (st[k]) set_byte(a + k, d[8*k+:8]);
+          end
+        end
+        awq[0].beat++;
+        if (last) begin
+          burst_t b;
+          b = awq.pop_front();
+          b.due = cycle + latency / 2;
+          b.beat = werr_cur;
+          werr_cur = 0;
+          bq.push_back(b);
+          writes_seen++;
+        end
+      end
+      awready <= ($urandom_range(99) >= aw_stall);
+      wready  <= ($urandom_range(99) >= w_stall);
+      if (!(bvalid && !bready)) begin
+        if (bq.size() > 0 && bq[0].due <= cycle && $urandom_range(99) >= b_gap) begin
+          burst_t b;
+          b = bq.pop_front();
+          bvalid <= 1'b1;
+          bid <= b.id;
+          bresp <= b.beat ? 2'b10 : 2'b00;
+        end else begin
+          bvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Expected load words
+  function automatic logic [63:0] operand_point(input load_cmd_t c, input longint unsigned n);
+    logic [63:0] v = '0;
+    if (8 * n < c.len) begin
+      for (int k = 0; k < 8; k++) v[8*k+:8] = get_byte(c.addr + 8 * n + k);
+    end
+    return v;
+  endfunction
+
+  function automatic logic [63:0] operand_digit(input load_cmd_t c, input longint unsigned i);
+    logic [63:0] v = '0;
+    for (int k = 0; k < int'(c.digit_bits); k++) begin
+      longint unsigned bitpos = i * c.digit_bits + k;
+      if (bitpos / 8 < c.len) begin
+        byte unsigned by = get_byte(c.addr + bitpos / 8);
+        v[k] = by[bitpos%8];
+      end
+    end
+    return v;
+  endfunction
+
+  function automatic word_t expected_word(input load_cmd_t c, input int unsigned j);
+    word_t w = '0;
+    longint unsigned lane_points = 64'(1) << (c.log_n - 4);
+    for (int l = 0; l < 16; l++) begin
+      if (c.is_int) begin
+        if (l < 8) w[l] = operand_digit(c, l * lane_points + j);
+      end else begin
+        w[l] = operand_point(c, l * lane_points + j);
+      end
+    end
+    return w;
+  endfunction
+
+  // Load monitors
+  bit seen[2][];
+  int unsigned words_got[2];
+  int unsigned ld_stall[2];
+  load_cmd_t active_cmd[2];
+  int unsigned word_errors[2];
+
+  for (genvar s = 0; s < 2; s++) begin : g_mon
+    always @(posedge clk) begin
+      if (rst_n) begin
+        if (ld_valid[s][0] && ld_ready[s]) begin
+          for (int k = 0; k < 2; k++) begin
+            int unsigned j;
+            j = ld_index[s][k];
+            check(^ld_index[s][k] == 1'(k), "slot parity");
+            if (j < seen[s].size()) begin
+              check(!seen[s][j], $sformatf("load %0d word %0d delivered twice", s, j));
+              seen[s][j] = 1;
+              if (ld_data[s][k] !== expected_word(active_cmd[s], j)) begin
+                if (word_errors[s] < 4) begin
+                  $display("load %0d word %0d: got %h exp %h", s, j, ld_data[s][k], expected_word(
+                           active_cmd[s], j));
+                end
+                word_errors[s]++;
+              end
+            end else check(0, "word index out of range");
+            words_got[s]++;
+          end
+        end
+        ld_ready[s] <= ($urandom_range(99) >= ld_stall[s]);
+      end else begin
+        ld_ready[s] <= 1'b0;
+      end
+    end
+  end
+
+  task automatic start_load(input int s, input load_cmd_t c);
+    active_cmd[s] = c;
+    seen[s] = new[1 << (c.log_n - 4)];
+    words_got[s] = 0;
+    word_errors[s] = 0;
+    op_lo[s] = c.addr & ~64'h3f;
+    op_hi[s] = (c.addr + c.len + 63) & ~64'h3f;
+    op_check[s] = 1;
+    @(posedge clk);
+    load_cmd[s]   <= c;
+    load_valid[s] <= 1'b1;
+    do @(negedge clk); while (!(load_ready[s]));
+    @(posedge clk);
+    load_valid[s] <= 1'b0;
+  endtask
+
+  task automatic wait_load(input int s, input status_e exp_status, input string name);
+    int unsigned n = 1 << (active_cmd[s].log_n - 4);
+    do @(negedge clk); while (!(load_done[s]));
+    @(posedge clk);
+    op_check[s] = 0;
+    if (exp_status == StOk) begin
+      check(load_status[s] == StOk && words_got[s] == n && word_errors[s] == 0, $sformatf(
+            "%s: status %0d words %0d of %0d, %0d wrong",
+            name,
+            load_status[s],
+            words_got[s],
+            n,
+            word_errors[s]
+            ));
+    end else begin
+      check(load_status[s] == exp_status, $sformatf(
+            "%s: status %0d expected %0d", name, load_status[s], exp_status));
+    end
+    if (load_status[s] == exp_status && (exp_status != StOk || word_errors[s] == 0)) begin
+      passed++;
+      $display("%0d pass: %s", cycle, name);
+    end else $display("FAIL %s", name);
+  endtask
+
+  task automatic fill_random(input longint unsigned addr, input int unsigned len);
+    for (int unsigned i = 0; i < len; i++) set_byte(addr + i, 8'($urandom));
+  endtask
+
+  task automatic fill_points(input longint unsigned addr, input int unsigned count);
+    for (int unsigned i = 0; i < count; i++) begin
+      logic [63:0] v = {$urandom, $urandom};
+      if (v >= Modulus) v = v - Modulus;
+      for (int k = 0; k < 8; k++) set_byte(addr + 8 * i + k, v[8*k+:8]);
+    end
+  endtask
+
+  function automatic load_cmd_t int_cmd(input longint unsigned addr, input int unsigned len,
+                                        input int unsigned b, input int unsigned m);
+    load_cmd_t c = '0;
+    c.addr = addr;
+    c.len = len;
+    c.is_int = 1;
+    c.digit_bits = 5'(b);
+    c.log_n = 5'(m);
+    return c;
+  endfunction
+
+  function automatic load_cmd_t point_cmd(input longint unsigned addr, input int unsigned len,
+                                          input int unsigned m);
+    load_cmd_t c = '0;
+    c.addr  = addr;
+    c.len   = len;
+    c.log_n = 5'(m);
+    return c;
+  endfunction
+
+  task automatic int_load(input int s, input longint unsigned addr, input int unsigned len,
+                          input int unsigned b, input int unsigned m);
+    fill_random(addr, len);
+    start_load(s, int_cmd(addr, len, b, m));
+    wait_load(s, StOk, $sformatf("int load b=%0d N=%0d len=%0d addr=%0h", b, 1 << m, len, addr));
+  endtask
+
+  task automatic point_load(input int s, input longint unsigned addr, input int unsigned count,
+                            input int unsigned m);
+    fill_points(addr, count);
+    start_load(s, point_cmd(addr, 8 * count, m));
+    wait_load(s, StOk, $sformatf("point load N=%0d count=%0d", 1 << m, count));
+  endtask
+
+  // Store drivers. A point word read while pts_ready_o is high arrives SpmReadLatency cycles later.
+  byte unsigned store_bytes[];
+  int unsigned pts_sent;
+  word_t pts_pipe[$];
+  int unsigned pts_due[$];
+  int unsigned pts_rate = 100;
+  bit pts_on = 0;
+
+  always @(posedge clk) begin
+    pts_valid <= 1'b0;
+    if (pts_on) begin
+      if (pts_due.size() > 0 && pts_due[0] == 0) begin
+        void'(pts_due.pop_front());
+        pts_valid <= 1'b1;
+        pts_data  <= pts_pipe.pop_front();
+      end
+      foreach (pts_due[i]) pts_due[i]--;
+      if (pts_ready && pts_sent < store_bytes.size() / 128 && $urandom_range(99) < pts_rate) begin
+        word_t w;
+        for (int k = 0; k < 128; k++) w[k/8][8*(k%8)+:8] = store_bytes[128*pts_sent+k];
+        pts_pipe.push_back(w);
+        pts_due.push_back(SpmReadLatency - 2);
+        pts_sent++;
+      end
+    end
+  end
+
+  bit store_running = 0;
+
+  task automatic drive_res();
+    int unsigned off = 0;
+    while (off < store_bytes.size() && store_running) begin
+      int unsigned n = (store_bytes.size() - off > 64) ? 64 : store_bytes.size() - off;
+      logic [511:0] d = {16{$urandom}};
+      for (int k = 0; k < int'(n); k++) d[8*k+:8] = store_bytes[off+k];
+      if ($urandom_range(99) < 20) begin
+        res_valid <= 1'b0;
+        repeat ($urandom_range(1, 3)) @(posedge clk);
+      end
+      res_valid <= 1'b1;
+      res_data  <= d;
+      res_bytes <= 7'(n);
+      res_last  <= (off + n == store_bytes.size());
+      do @(negedge clk); while (!(res_ready || !store_running));
+      @(posedge clk);
+      off += n;
+    end
+    res_valid <= 1'b0;
+  endtask
+
+  task automatic run_store(input longint unsigned addr, input int unsigned len, input bit is_int,
+                           input int unsigned m, input status_e exp_status, input string name);
+    longint unsigned lo = (addr >= 256) ? addr - 256 : 0;
+    longint unsigned hi = addr + len + 256;
+    byte unsigned old_bytes[];
+    store_cmd_t c = '0;
+    bit ok = 1;
+    old_bytes = new[hi - lo];
+    for (longint unsigned a = lo; a < hi; a++) old_bytes[a-lo] = get_byte(a);
+    store_bytes = new[len];
+    foreach (store_bytes[i]) store_bytes[i] = 8'($urandom);
+    c.addr = addr;
+    c.len = 33'(len);
+    c.is_int = is_int;
+    c.log_n = 5'(m);
+    @(posedge clk);
+    store_cmd   <= c;
+    store_valid <= 1'b1;
+    do @(negedge clk); while (!(store_ready));
+    @(posedge clk);
+    store_valid <= 1'b0;
+    store_running = 1;
+    if (is_int) begin
+      fork
+        drive_res();
+      join_none
+    end else begin
+      pts_sent = 0;
+      pts_on   = 1;
+    end
+    do @(negedge clk); while (!(store_done));
+    store_running = 0;
+    @(posedge clk);
+    pts_on = 0;
+    pts_due.delete();
+    pts_pipe.delete();
+    if (exp_status == StOk) begin
+      for (longint unsigned a = lo; a < hi; a++) begin
+        byte unsigned e = (a >= addr && a < addr + len) ? store_bytes[a-addr] : old_bytes[a-lo];
+        if (get_byte(a) != e) begin
+          if (ok) $display("%s: byte 0x%0h got %02h exp %02h", name, a, get_byte(a), e);
+          ok = 0;
+        end
+      end
+    end
+    ok = ok && (store_status == exp_status);
+    check(ok, $sformatf("%s: status %0d", name, store_status));
+    if (ok) begin
+      passed++;
+      $display("%0d pass: %s", cycle, name);
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Descriptor reads and completion records on the side
+  longint unsigned desc_exp[$];
+  int unsigned desc_got = 0, desc_sent = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && desc_rsp_valid) begin
+      longint unsigned a;
+      a = desc_exp.pop_front();
+      check(desc_rsp_error == (a >= read_err_lo && a < read_err_hi), "descriptor error flag");
+      if (!desc_rsp_error) begin
+        check(desc_rsp_data == get_line(a >> 6), $sformatf(
+              "descriptor data at 0x%0h: %h vs %h",
+              a,
+              desc_rsp_data[63:0],
+              get_line(
+                  a >> 6
+              ) & 64'hffff_ffff_ffff_ffff
+              ));
+      end
+      desc_got++;
+    end
+  end
+
+  task automatic desc_reads(input int unsigned n, input longint unsigned base);
+    for (int unsigned i = 0; i < n; i++) begin
+      longint unsigned a = base + 64 * $urandom_range(200);
+      if ($urandom_range(3) != 0) begin
+        desc_req_valid <= 1'b0;
+        repeat ($urandom_range(1, 30)) @(posedge clk);
+      end
+      desc_req_valid <= 1'b1;
+      desc_req_addr  <= a;
+      desc_exp.push_back(a);
+      do @(negedge clk); while (!(desc_req_ready));
+      @(posedge clk);
+      desc_sent++;
+    end
+    desc_req_valid <= 1'b0;
+  endtask
+
+  int unsigned cpl_got = 0, cpl_err = 0;
+  cpl_t cpl_exp[int unsigned];
+  always @(posedge clk) begin
+    if (rst_n && cpl_rsp_valid) begin
+      cpl_got++;
+      if (cpl_rsp_error) cpl_err++;
+    end
+  end
+
+  task automatic cpl_writes(input int unsigned n, input longint unsigned base);
+    for (int unsigned i = 0; i < n; i++) begin
+      longint unsigned a = base + 16 * i;
+      cpl_t r;
+      r = {$urandom, $urandom, $urandom, $urandom};
+      if ($urandom_range(3) != 0) begin
+        cpl_req_valid <= 1'b0;
+        repeat ($urandom_range(1, 20)) @(posedge clk);
+      end
+      cpl_req_valid <= 1'b1;
+      cpl_req_addr  <= a;
+      cpl_req_data  <= r;
+      do @(negedge clk); while (!(cpl_req_ready));
+      @(posedge clk);
+      cpl_exp[i] = r;
+    end
+    cpl_req_valid <= 1'b0;
+  endtask
+
+  task automatic set_random_stalls(input bit on);
+    ar_stall = on ? 30 : 0;
+    r_gap = on ? 20 : 0;
+    aw_stall = on ? 30 : 0;
+    w_stall = on ? 25 : 0;
+    b_gap = on ? 30 : 0;
+    ld_stall[0] = on ? 20 : 0;
+    ld_stall[1] = on ? 35 : 0;
+  endtask
+
+  // Test sequence
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    load_valid = '0;
+    load_abort = '0;
+    load_cmd = '0;
+    store_valid = 0;
+    store_abort = 0;
+    store_cmd = '0;
+    res_valid = 0;
+    res_data = '0;
+    res_bytes = '0;
+    res_last = 0;
+    desc_req_valid = 0;
+    desc_req_addr = '0;
+    cpl_req_valid = 0;
+    cpl_req_addr = '0;
+    cpl_req_data = '0;
+    op_check = '{0, 0};
+    ld_stall = '{0, 0};
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+
+    // Integer loads at N = 256, with descriptor reads alongside
+    latency = 20;
+    set_random_stalls(1);
+    fork
+      desc_reads(8, 64'h5000_0000);
+    join_none
+    int_load(0, 64'h1000_0003, 300, 8, 8);
+    int_load(1, 64'h1001_0011, 384, 24, 8);
+    int_load(0, 64'h1002_003f, 41, 13, 8);
+    int_load(1, 64'h1003_0020, 448, 28, 8);
+    int_load(0, 64'h1004_0ff9, 1, 8, 8);
+    int_load(0, 64'h1005_0fc1, 411, 13, 8);
+    int_load(1, 64'h1006_0001, 5000, 13, 12);
+    int_load(0, 64'h1007_0005, 9000, 24, 12);
+
+    // Integer store at N = 256 sizes, then completion writes
+    for (int unsigned len = 1; len <= 200; len += 1 + len / 4) begin
+      run_store(64'h2000_0000 + 64'(len * 4099 % 4096), len, 1, 8, StOk, $sformatf(
+                "int store len %0d", len));
+    end
+    fork
+      cpl_writes(6, 64'h7000_0000);
+    join_none
+    run_store(64'h2100_0fe3, 777, 1, 8, StOk, "int store across 4 KiB");
+    repeat (400) @(posedge clk);
+    check(cpl_got == 6 && cpl_err == 0, "completion responses");
+    begin
+      bit ok;
+      ok = (cpl_got == 6);
+      for (int unsigned i = 0; i < 6; i++) begin
+        for (int k = 0; k < 16; k++)
+        ok &= (get_byte(64'h7000_0000 + 16 * i + k) == cpl_exp[i][8*k+:8]);
+      end
+      check(ok, "completion records in memory");
+      if (ok) passed++;
+    end
+    wait (desc_sent == 8);
+    repeat (300) @(posedge clk);
+    check(desc_got == 8, "descriptor responses");
+    if (desc_got == 8) passed++;
+
+    // Point loads
+    point_load(0, 64'h3000_0008, 256, 8);
+    point_load(1, 64'h3100_0040, 100, 8);
+    point_load(0, 64'h3200_0018, 4096, 12);
+    point_load(1, 64'h3300_0000, 3000, 12);
+
+    // Two loads at once
+    fill_random(64'h4000_0007, 700);
+    fill_points(64'h4100_0008, 4096);
+    fork
+      begin
+        start_load(0, int_cmd(64'h4000_0007, 700, 26, 12));
+        wait_load(0, StOk, "two loads, integer");
+      end
+      begin
+        start_load(1, point_cmd(64'h4100_0008, 8 * 4096, 12));
+        wait_load(1, StOk, "two loads, points");
+      end
+      desc_reads(6, 64'h5000_0000);
+    join
+
+    // Point stores
+    run_store(64'h6000_0000, 8 * 256, 0, 8, StOk, "point store N=256");
+    run_store(64'h6100_0008, 8 * 4096, 0, 12, StOk, "point store N=4096 unaligned");
+
+    // Error paths
+    fill_points(64'h3400_0000, 4096);
+    set_byte(64'h3400_0000 + 8 * 3000 + 7, 8'hff);
+    set_byte(64'h3400_0000 + 8 * 3000 + 6, 8'hff);
+    set_byte(64'h3400_0000 + 8 * 3000 + 5, 8'hff);
+    set_byte(64'h3400_0000 + 8 * 3000 + 4, 8'hff);
+    start_load(0, point_cmd(64'h3400_0000, 8 * 4096, 12));
+    wait_load(0, StNoncanonical, "noncanonical point");
+    read_err_lo = 64'h3500_1000;
+    read_err_hi = 64'h3500_1040;
+    fill_points(64'h3500_0000, 4096);
+    start_load(1, point_cmd(64'h3500_0000, 8 * 4096, 12));
+    wait_load(1, StReadError, "read error");
+    read_err_lo  = 0;
+    read_err_hi  = 0;
+    write_err_lo = 64'h6200_0400;
+    write_err_hi = 64'h6200_0440;
+    run_store(64'h6200_0010, 8000, 1, 12, StWriteError, "write error");
+    write_err_lo = 0;
+    write_err_hi = 0;
+    fill_points(64'h3600_0000, 4096);
+    start_load(0, point_cmd(64'h3600_0000, 8 * 4096, 12));
+    repeat (300) @(posedge clk);
+    load_abort[0] <= 1'b1;
+    @(posedge clk);
+    load_abort[0] <= 1'b0;
+    wait_load(0, StAborted, "load abort");
+    int_load(0, 64'h1008_0005, 1000, 20, 12);
+
+    // Large store and the throughput case
+    set_random_stalls(0);
+    latency = 0;
+    run_store(64'h6300_0021, 196608, 1, 16, StOk, "int store 196608 bytes");
+    latency = 200;
+    fill_points(64'h8000_0000, 65536);
+    measuring = 1;
+    first_ar  = 0;
+    r_beats   = 0;
+    start_load(0, point_cmd(64'h8000_0000, 8 * 65536, 16));
+    wait_load(0, StOk, "point load N=65536, latency 200");
+    measuring = 0;
+    $display("dma: throughput %0d beats in %0d cycles (%0.1f%%)", r_beats, last_r - first_ar + 1,
+             100.0 * r_beats / (last_r - first_ar + 1));
+    check(r_beats * 10 >= (last_r - first_ar + 1) * 9, "throughput at least 90%");
+    if (r_beats * 10 >= (last_r - first_ar + 1) * 9) passed++;
+    set_random_stalls(1);
+    latency = 200;
+    int_load(1, 64'h1009_0003, 98304, 24, 16);
+
+    $display("dma: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "dma: failures");
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $display(
+        "wr state %0d buf %0d comm %0d writes %0d results %0d packed %b run %b flush %b rem %0d burst_empty %b aw %b w %b worder_empty %b",
+        dut.u_wr.state_q, dut.u_wr.buf_count_q, dut.u_wr.committed_q, dut.u_wr.writes_q,
+        dut.u_wr.results_q, dut.u_wr.pack_done, dut.u_wr.u_pack.run_q, dut.u_wr.u_pack.flush_q,
+        dut.u_wr.u_pack.remaining_q, dut.u_wr.burst_empty, awvalid, wvalid, dut.u_wr.worder_empty);
+    $display("dma: timeout, %0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "timeout");
+  end
+
+endmodule

@@ -1,0 +1,332 @@
+// Load control of one scratchpad: lane plan, read bursts in rounds, and the load status
+//
+// A load is cut into 16 lanes (8 for integers) of N/16 points each. We first walk the lanes
+// once to find each lane's first beat, beat count and byte offsets, then issue the reads in
+// rounds of up to 16 beats per lane, one round slot of the gather buffer per round. Errors,
+// noncanonical points and aborts stop the issue, and the load ends once its reads have drained.
+
+`include "mk_assert.svh"
+
+module mk_dma_issue
+  import mk_pkg::*;
+#(
+    parameter int unsigned AxiAddrWidth = 48,
+    parameter int unsigned MaxLogN = 16,
+    localparam int unsigned BeatAddrWidth = AxiAddrWidth - AxiBeatBytesLog2,
+    localparam int unsigned BeatCountWidth = MaxLogN - 5,
+    localparam int unsigned RoundCountWidth = BeatCountWidth - 3
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Load command
+    input  logic      load_valid_i,
+    output logic      load_ready_o,
+    input  load_cmd_t load_cmd_i,
+    input  logic      load_abort_i,
+    output logic      load_done_o,
+    output status_e   load_status_o,
+
+    // Lane plan for the unpacker
+    output logic                                                  plan_clear_o,
+    output logic                                                  plan_start_o,
+    output logic                                                  plan_is_int_o,
+    output digit_bits_t                                           plan_digit_bits_o,
+    output log_n_t                                                plan_log_n_o,
+    output logic        [RoundCountWidth-1:0]                     plan_rounds_o,
+    output logic        [          Lanes-1:0][               5:0] plan_offset_o,
+    output logic        [          Lanes-1:0][               5:0] plan_end_offset_o,
+    output logic        [          Lanes-1:0][BeatCountWidth-1:0] plan_fetch_o,
+    output logic                                                  halt_o,
+
+    // Round slots of the gather buffer
+    output logic round_req_o,
+    input  logic round_gnt_i,
+    output logic round_active_o,
+
+    // Read bursts
+    output logic                     burst_valid_o,
+    input  logic                     burst_ready_i,
+    output logic [BeatAddrWidth-1:0] burst_beat_o,
+    output logic [              4:0] burst_len_o,
+    output logic [ LaneIdxWidth-1:0] burst_lane_o,
+    output logic [              3:0] burst_pos_o,
+
+    // Events
+    input logic read_error_i,
+    input logic drained_i,
+    input logic unpack_finished_i,
+    input logic unpack_noncanonical_i
+);
+
+  typedef enum logic [2:0] {
+    LoadIdle,
+    LoadPlan,
+    LoadRound,
+    LoadIssue,
+    LoadWait,
+    LoadDrain
+  } load_state_e;
+
+  localparam int unsigned PosWidth = AxiAddrWidth + 1;
+  localparam int unsigned TotalWidth = BeatCountWidth + LaneIdxWidth;
+
+  load_state_e state_q, state_d;
+  status_e status_q, status_d;
+  // verilator lint_off UNUSEDSIGNAL  // addr and len are taken apart when the command is accepted
+  load_cmd_t cmd_q;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Plan walk
+  logic [LaneIdxWidth:0] plan_lane_q;
+  logic [PosWidth-1:0] lane_start_q, lane_end_q, op_end_q, lane_bytes_q;
+  logic plan_b_valid_q;
+  logic [LaneIdxWidth-1:0] plan_b_lane_q;
+  logic plan_b_empty_q;
+  logic [BeatAddrWidth-1:0] plan_b_first_q;
+  logic [PosWidth-1:0] plan_b_end_q;
+
+  // Lane tables
+  logic [Lanes-1:0][BeatAddrWidth-1:0] next_beat_q;
+  logic [Lanes-1:0][BeatCountWidth-1:0] fetch_q, issued_q;
+  logic [Lanes-1:0][5:0] offset_q, end_offset_q;
+  logic [BeatCountWidth-1:0] max_fetch_q;
+  logic [TotalWidth-1:0] remaining_q;
+
+  // Round walk
+  logic [LaneIdxWidth-1:0] issue_lane_q;
+  logic plan_done;
+  logic stop;
+  logic last_lane;
+
+  assign stop = (status_q != StOk);
+  assign last_lane = cmd_q.is_int ? (issue_lane_q == LaneIdxWidth'(Lanes / 2 - 1))
+                                  : (issue_lane_q == LaneIdxWidth'(Lanes - 1));
+
+  // Lane geometry
+  // verilator lint_off UNUSEDSIGNAL  // only the size fields matter here
+  function automatic logic [PosWidth-1:0] lane_bytes(input load_cmd_t cmd);
+    logic [PosWidth-1:0] bytes;
+    if (cmd.is_int) begin
+      bytes = PosWidth'(cmd.digit_bits) << (cmd.log_n - log_n_t'(7));
+    end else begin
+      bytes = PosWidth'(1) << (cmd.log_n - log_n_t'(1));
+    end
+    return bytes;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // First stage of the plan: clip the lane to the operand
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plan_lane_q <= '0;
+      plan_b_valid_q <= 1'b0;
+    end else begin
+      plan_b_valid_q <= 1'b0;
+      if (state_q == LoadIdle && load_valid_i) begin
+        plan_lane_q <= '0;
+      end else if (state_q == LoadPlan && !plan_lane_q[LaneIdxWidth]) begin
+        plan_lane_q <= plan_lane_q + 1'b1;
+        plan_b_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == LoadIdle && load_valid_i) begin
+      cmd_q <= load_cmd_i;
+      lane_bytes_q <= lane_bytes(load_cmd_i);
+      lane_start_q <= PosWidth'(load_cmd_i.addr[AxiAddrWidth-1:0]);
+      lane_end_q <= PosWidth'(load_cmd_i.addr[AxiAddrWidth-1:0]) + lane_bytes(load_cmd_i);
+      op_end_q <= PosWidth'(load_cmd_i.addr[AxiAddrWidth-1:0]) + PosWidth'(load_cmd_i.len);
+    end else if (state_q == LoadPlan && !plan_lane_q[LaneIdxWidth]) begin
+      lane_start_q <= lane_end_q;
+      lane_end_q <= lane_end_q + lane_bytes_q;
+      plan_b_lane_q <= plan_lane_q[LaneIdxWidth-1:0];
+      plan_b_first_q <= lane_start_q[AxiAddrWidth-1:AxiBeatBytesLog2];
+      plan_b_end_q <= (lane_end_q < op_end_q) ? lane_end_q : op_end_q;
+      plan_b_empty_q <= (lane_start_q >= op_end_q) || (cmd_q.is_int && plan_lane_q[LaneIdxWidth-1]);
+      offset_q[plan_lane_q[LaneIdxWidth-1:0]] <= lane_start_q[AxiBeatBytesLog2-1:0];
+    end
+  end
+
+  // Second stage: beat counts
+  logic [BeatAddrWidth:0] plan_b_end_beat;
+  logic [BeatCountWidth-1:0] plan_b_fetch;
+
+  assign plan_b_end_beat = plan_b_end_q[PosWidth-1:AxiBeatBytesLog2] +
+      (BeatAddrWidth + 1)'(plan_b_end_q[AxiBeatBytesLog2-1:0] != '0);
+  assign plan_b_fetch = plan_b_empty_q ? '0
+                      : BeatCountWidth'(plan_b_end_beat - (BeatAddrWidth + 1)'(plan_b_first_q));
+  assign plan_done = plan_lane_q[LaneIdxWidth] && !plan_b_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      max_fetch_q <= '0;
+      remaining_q <= '0;
+      issued_q <= '0;
+    end else begin
+      if (state_q == LoadIdle && load_valid_i) begin
+        max_fetch_q <= '0;
+        remaining_q <= '0;
+        issued_q <= '0;
+      end else if (plan_b_valid_q) begin
+        if (plan_b_fetch > max_fetch_q) begin
+          max_fetch_q <= plan_b_fetch;
+        end
+        remaining_q <= remaining_q + TotalWidth'(plan_b_fetch);
+      end else if (burst_valid_o && burst_ready_i) begin
+        remaining_q <= remaining_q - TotalWidth'(burst_len_o);
+        issued_q[issue_lane_q] <= issued_q[issue_lane_q] + BeatCountWidth'(burst_len_o);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (plan_b_valid_q) begin
+      fetch_q[plan_b_lane_q] <= plan_b_fetch;
+      next_beat_q[plan_b_lane_q] <= plan_b_first_q;
+      end_offset_q[plan_b_lane_q] <= plan_b_end_q[AxiBeatBytesLog2-1:0];
+    end else if (burst_valid_o && burst_ready_i) begin
+      next_beat_q[issue_lane_q] <= next_beat_q[issue_lane_q] + BeatAddrWidth'(burst_len_o);
+    end
+  end
+
+  // Next burst of the current lane, cut at the round's end and at 4 KiB
+  logic [BeatCountWidth-1:0] lane_issued, lane_left;
+  logic [4:0] to_round_end;
+  logic [6:0] to_page_end;
+  logic [4:0] len;
+  logic lane_has_beats;
+  logic lane_round_done;
+
+  assign lane_issued = issued_q[issue_lane_q];
+  assign lane_left = fetch_q[issue_lane_q] - lane_issued;
+  assign lane_has_beats = (lane_left != '0);
+  assign to_round_end = 5'd16 - 5'(lane_issued[3:0]);
+  assign to_page_end = 7'd64 - 7'(next_beat_q[issue_lane_q][5:0]);
+
+  always_comb begin
+    len = to_round_end;
+    if (7'(len) > to_page_end) begin
+      len = 5'(to_page_end);
+    end
+    if (BeatCountWidth'(len) > lane_left) begin
+      len = 5'(lane_left);
+    end
+  end
+
+  assign lane_round_done = !lane_has_beats ||
+      (burst_ready_i && (5'(lane_issued[3:0]) + len == 5'd16 || BeatCountWidth'(len) == lane_left));
+
+  assign burst_valid_o = (state_q == LoadIssue) && !stop && lane_has_beats;
+  assign burst_beat_o = next_beat_q[issue_lane_q];
+  assign burst_len_o = len;
+  assign burst_lane_o = issue_lane_q;
+  assign burst_pos_o = lane_issued[3:0];
+
+  // Load sequence
+  always_comb begin
+    state_d  = state_q;
+    status_d = status_q;
+    unique case (state_q)
+      LoadIdle: begin
+        if (load_valid_i) begin
+          state_d  = LoadPlan;
+          status_d = StOk;
+        end
+      end
+      LoadPlan: begin
+        if (plan_done) begin
+          state_d = LoadRound;
+        end
+      end
+      LoadRound: begin
+        if (remaining_q == '0) begin
+          state_d = LoadWait;
+        end else if (round_gnt_i) begin
+          state_d = LoadIssue;
+        end
+      end
+      LoadIssue: begin
+        if (lane_round_done && last_lane) begin
+          state_d = LoadRound;
+        end
+      end
+      LoadWait: begin
+        if (unpack_finished_i) begin
+          state_d = LoadDrain;
+        end
+      end
+      LoadDrain: begin
+        if (drained_i) begin
+          state_d = LoadIdle;
+        end
+      end
+      default: state_d = LoadIdle;
+    endcase
+
+    // The first failure wins and sends the load to drain
+    if (state_q != LoadIdle && status_q == StOk) begin
+      if (read_error_i) begin
+        status_d = StReadError;
+      end else if (unpack_noncanonical_i) begin
+        status_d = StNoncanonical;
+      end else if (load_abort_i) begin
+        status_d = StAborted;
+      end
+    end
+    if (state_q != LoadIdle && status_d != StOk) begin
+      state_d = drained_i && state_q == LoadDrain ? LoadIdle : LoadDrain;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= LoadIdle;
+      status_q <= StOk;
+      issue_lane_q <= '0;
+    end else begin
+      state_q  <= state_d;
+      status_q <= status_d;
+      if (state_q == LoadRound) begin
+        issue_lane_q <= '0;
+      end else if (state_q == LoadIssue && lane_round_done) begin
+        issue_lane_q <= issue_lane_q + 1'b1;
+      end
+    end
+  end
+
+  assign load_ready_o = (state_q == LoadIdle);
+  assign load_done_o = (state_q == LoadDrain) && drained_i;
+  assign load_status_o = status_q;
+  assign round_req_o = (state_q == LoadRound) && !stop && (remaining_q != '0);
+  assign round_active_o = (state_q == LoadIssue);
+  assign halt_o = stop;
+
+  // Plan outputs
+  assign plan_clear_o = (state_q == LoadIdle) && load_valid_i;
+  assign plan_start_o = (state_q == LoadPlan) && plan_done;
+  assign plan_is_int_o = cmd_q.is_int;
+  assign plan_digit_bits_o = cmd_q.digit_bits;
+  assign plan_log_n_o = cmd_q.log_n;
+  assign plan_rounds_o = RoundCountWidth'((max_fetch_q + BeatCountWidth'(15)) >> 4);
+  assign plan_offset_o = offset_q;
+  assign plan_end_offset_o = end_offset_q;
+  assign plan_fetch_o = fetch_q;
+
+  // Assertions
+  `MK_ASSERT_HANDSHAKE(BurstHandshake, burst_valid_o, burst_ready_i, {
+                       burst_beat_o, burst_len_o, burst_lane_o, burst_pos_o}, clk_i, rst_ni)
+  `MK_ASSERT(BurstLenRange, burst_valid_o |-> burst_len_o != '0 && burst_len_o <= 5'd16, clk_i,
+             rst_ni)
+  `MK_ASSERT(BurstInPage, burst_valid_o |-> 7'(burst_beat_o[5:0]) + 7'(burst_len_o) <= 7'd64,
+             clk_i, rst_ni)
+  `MK_ASSERT(BurstInRound, burst_valid_o |-> 5'(burst_pos_o) + burst_len_o <= 5'd16, clk_i, rst_ni)
+  `MK_ASSERT(IssuedWithinFetch, state_q == LoadIssue |-> lane_issued <= fetch_q[issue_lane_q],
+             clk_i, rst_ni)
+  `MK_ASSERT(GrantOnlyOnRequest, round_gnt_i |-> round_req_o, clk_i, rst_ni)
+  `MK_ASSERT_KNOWN(LoadValidKnown, load_valid_i, clk_i, rst_ni)
+  `MK_ASSERT_KNOWN(AbortKnown, load_abort_i, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,239 @@
+// Result byte packer: realigns point words or result chunks to 64-byte beats with strobes
+//
+// Chunks of up to 64 bytes are rotated to the destination's byte offset and merged into the
+// partial beat held in lo_q. A full beat goes to the write buffer, and the chunk's overflow
+// becomes the next partial beat. Beats are grouped into bursts that end on 1 KiB boundaries,
+// so no burst is longer than 16 beats or crosses 4 KiB.
+
+`include "mk_assert.svh"
+
+// verilator lint_off PINCONNECTEMPTY  // FIFO status outputs that a block does not need stay open
+
+module mk_dma_pack
+  import mk_pkg::*;
+#(
+    parameter  int unsigned AxiAddrWidth  = 48,
+    localparam int unsigned BeatAddrWidth = AxiAddrWidth - AxiBeatBytesLog2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Store control
+    input  logic       start_i,
+    // verilator lint_off UNUSEDSIGNAL  // log_n is implied by the length
+    input  store_cmd_t cmd_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic       discard_i,
+    input  logic       finish_i,
+    output logic       packed_o,
+
+    // Point words and result bytes
+    input  logic          pts_valid_i,
+    input  word_t         pts_data_i,
+    output logic          pts_ready_o,
+    input  logic          res_valid_i,
+    output logic          res_ready_o,
+    input  logic  [511:0] res_data_i,
+    input  logic  [  6:0] res_bytes_i,
+    input  logic          res_last_i,
+
+    // Beats to the write buffer
+    output logic                     beat_valid_o,
+    input  logic                     beat_ready_i,
+    output logic [ AxiDataWidth-1:0] beat_data_o,
+    output logic [ AxiStrbWidth-1:0] beat_strb_o,
+    output logic                     beat_burst_end_o,
+    output logic [BeatAddrWidth-1:0] beat_burst_addr_o,
+    output logic [              3:0] beat_burst_len_o
+);
+
+  localparam int unsigned PointFifoDepth = SpmReadLatency + 3;
+  localparam int unsigned PointFifoCountWidth = $clog2(PointFifoDepth + 1);
+
+  logic run_q;
+  logic is_int_q;
+  logic flush_q;
+  logic packed_q;
+  logic [32:0] remaining_q;
+  logic [5:0] fill_q;
+  logic [AxiDataWidth-1:0] lo_q;
+  logic [AxiStrbWidth-1:0] lo_strb_q;
+  logic [BeatAddrWidth-1:0] beat_addr_q, burst_addr_q;
+  logic [3:0] burst_len_q;
+  logic half_q;
+
+  // Point words
+  word_t point_word;
+  logic point_empty;
+  logic point_pop;
+  logic [PointFifoCountWidth-1:0] point_count;
+
+  mk_fifo #(
+      .Width($bits(word_t)),
+      .Depth(PointFifoDepth)
+  ) u_points (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(start_i || discard_i),
+      .push_i (pts_valid_i && run_q && !discard_i),
+      .data_i (pts_data_i),
+      .full_o (),
+      .pop_i  (point_pop),
+      .data_o (point_word),
+      .empty_o(point_empty),
+      .count_o(point_count)
+  );
+
+  assign pts_ready_o = run_q && (discard_i ||
+      32'(point_count) + SpmReadLatency + 1 <= PointFifoDepth);
+
+  // Chunk selection
+  logic chunk_valid;
+  logic [AxiDataWidth-1:0] chunk;
+  logic [6:0] chunk_bytes;
+  logic chunk_last;
+  logic take;
+
+  always_comb begin
+    if (is_int_q) begin
+      chunk_valid = res_valid_i;
+      chunk = res_data_i;
+      chunk_bytes = res_bytes_i;
+    end else begin
+      chunk_valid = !point_empty;
+      chunk = half_q ? point_word[Lanes-1:Lanes/2] : point_word[Lanes/2-1:0];
+      chunk_bytes = 7'd64;
+    end
+    chunk_last = (remaining_q == 33'(chunk_bytes));
+  end
+
+  assign take = run_q && !discard_i && !flush_q && !packed_q && chunk_valid && beat_ready_i;
+  assign point_pop = take && !is_int_q && half_q;
+  assign res_ready_o = run_q && is_int_q && (discard_i || (!flush_q && !packed_q && beat_ready_i));
+
+  // Rotate to the fill position and merge
+  // verilator lint_off UNUSEDSIGNAL  // the upper halves of the doubled shifts are the rotations
+  logic [2*AxiDataWidth-1:0] rotate_wide;
+  logic [2*AxiStrbWidth-1:0] mask_wide;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [  AxiDataWidth-1:0] rotated;
+  logic [AxiStrbWidth-1:0] rotated_mask, in_mask, upper, this_part, over_part;
+  logic [AxiDataWidth-1:0] merged;
+  logic [AxiStrbWidth-1:0] merged_strb;
+  logic [6:0] fill_sum;
+  logic chunk_emit;
+
+  assign in_mask = (chunk_bytes[6]) ? '1 : ((AxiStrbWidth'(1) << chunk_bytes[5:0]) - 1'b1);
+  assign rotate_wide = {chunk, chunk} << {fill_q, 3'd0};
+  assign mask_wide = {in_mask, in_mask} << fill_q;
+  assign rotated = rotate_wide[2*AxiDataWidth-1:AxiDataWidth];
+  assign rotated_mask = mask_wide[2*AxiStrbWidth-1:AxiStrbWidth];
+  assign upper = '1 << fill_q;
+  assign this_part = rotated_mask & upper;
+  assign over_part = rotated_mask & ~upper;
+  assign fill_sum = 7'(fill_q) + chunk_bytes;
+  assign chunk_emit = fill_sum[6];
+
+  always_comb begin
+    for (int unsigned b = 0; b < AxiStrbWidth; b++) begin
+      merged[8*b+:8] = this_part[b] ? rotated[8*b+:8] : lo_q[8*b+:8];
+    end
+    merged_strb = lo_strb_q | this_part;
+  end
+
+  // Beat output
+  logic emit;
+  logic final_beat;
+  assign emit = (take && chunk_emit) || (run_q && !discard_i && flush_q && beat_ready_i);
+  assign final_beat = flush_q || (chunk_last && over_part == '0);
+
+  assign beat_valid_o = emit;
+  assign beat_data_o = flush_q ? lo_q : merged;
+  assign beat_strb_o = flush_q ? lo_strb_q : merged_strb;
+  assign beat_burst_end_o = final_beat || (beat_addr_q[3:0] == 4'hf);
+  assign beat_burst_addr_o = (burst_len_q == '0) ? beat_addr_q : burst_addr_q;
+  assign beat_burst_len_o = burst_len_q;
+  assign packed_o = packed_q;
+
+  // Control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+      flush_q <= 1'b0;
+      packed_q <= 1'b0;
+      half_q <= 1'b0;
+      fill_q <= '0;
+      lo_strb_q <= '0;
+      burst_len_q <= '0;
+    end else if (start_i) begin
+      run_q <= 1'b1;
+      flush_q <= 1'b0;
+      packed_q <= 1'b0;
+      half_q <= 1'b0;
+      fill_q <= cmd_i.addr[5:0];
+      lo_strb_q <= '0;
+      burst_len_q <= '0;
+    end else if (finish_i) begin
+      run_q <= 1'b0;
+    end else if (!discard_i) begin
+      if (take) begin
+        half_q <= !half_q;
+        fill_q <= fill_sum[5:0];
+        lo_strb_q <= chunk_emit ? over_part : merged_strb;
+        if (chunk_last) begin
+          if (chunk_emit && over_part == '0) begin
+            packed_q <= 1'b1;
+          end else begin
+            flush_q <= 1'b1;
+          end
+        end
+      end else if (emit) begin
+        flush_q   <= 1'b0;
+        packed_q  <= 1'b1;
+        lo_strb_q <= '0;
+      end
+      if (emit) begin
+        burst_len_q <= beat_burst_end_o ? '0 : burst_len_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      remaining_q <= cmd_i.len;
+      is_int_q <= cmd_i.is_int;
+      beat_addr_q <= cmd_i.addr[AxiAddrWidth-1:AxiBeatBytesLog2];
+    end else if (!discard_i) begin
+      if (take) begin
+        remaining_q <= remaining_q - 33'(chunk_bytes);
+        lo_q <= chunk_emit ? rotated : merged;
+      end
+      if (emit) begin
+        beat_addr_q <= beat_addr_q + 1'b1;
+        if (burst_len_q == '0) begin
+          burst_addr_q <= beat_addr_q;
+        end
+      end
+    end
+  end
+
+  // Assertions
+  `MK_ASSERT(PointNoOverflow,
+             pts_valid_i && run_q && !discard_i |-> 32'(point_count) < PointFifoDepth || point_pop,
+             clk_i, rst_ni)
+  `MK_ASSERT(ChunkBytesRange, take |-> chunk_bytes != '0 && chunk_bytes <= 7'd64, clk_i, rst_ni)
+  `MK_ASSERT(ChunkWithinLength, take |-> 33'(chunk_bytes) <= remaining_q, clk_i, rst_ni)
+  `MK_ASSERT(ResultLastAgrees, take && is_int_q |-> res_last_i == chunk_last, clk_i, rst_ni)
+  `MK_ASSERT(ResultFullChunks, take && is_int_q && !res_last_i |-> res_bytes_i == 7'd64, clk_i,
+             rst_ni)
+  `MK_ASSERT(BeatHasStrobes, beat_valid_o |-> beat_strb_o != '0, clk_i, rst_ni)
+  `MK_ASSERT(BurstLength, beat_valid_o |-> 4'(beat_addr_q - beat_burst_addr_o) == beat_burst_len_o,
+             clk_i, rst_ni)
+  `MK_ASSERT(
+      BurstWithinKiB,
+      beat_valid_o |-> beat_addr_q[BeatAddrWidth-1:4] == beat_burst_addr_o[BeatAddrWidth-1:4],
+      clk_i, rst_ni)
+  `MK_ASSERT_KNOWN(PointValidKnown, pts_valid_i, clk_i, rst_ni)
+  `MK_ASSERT_KNOWN(ResultValidKnown, res_valid_i, clk_i, rst_ni)
+
+endmodule

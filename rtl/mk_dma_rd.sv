@@ -1,0 +1,401 @@
+// AXI4 read engine: descriptor fetches, operand bursts and the gather buffer
+//
+// Descriptor reads use ID 0 and go straight back to the queues. Operand bursts use ID 1 and
+// land in the gather buffer, which has three round slots of 16 lanes by 16 beats. Each slot is
+// a 1R1W RAM, so the R beat write and the unpackers' lane read never contend. A slot is taken
+// for each round before its bursts go out, so RREADY stays high.
+
+`include "mk_assert.svh"
+
+// verilator lint_off PINCONNECTEMPTY  // FIFO status outputs that a block does not need stay open
+
+module mk_dma_rd
+  import mk_pkg::*;
+#(
+    parameter int unsigned AxiAddrWidth = 48,
+    parameter int unsigned AxiIdWidth = 4,
+    parameter int unsigned MaxLogN = 16,
+    localparam int unsigned BeatAddrWidth = AxiAddrWidth - AxiBeatBytesLog2,
+    localparam int unsigned BeatCountWidth = MaxLogN - 5
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // AXI4 read channels
+    output logic [  AxiIdWidth-1:0] m_axi_arid_o,
+    output logic [AxiAddrWidth-1:0] m_axi_araddr_o,
+    output logic [ AxiLenWidth-1:0] m_axi_arlen_o,
+    output logic [             2:0] m_axi_arsize_o,
+    output logic [             1:0] m_axi_arburst_o,
+    output logic                    m_axi_arvalid_o,
+    input  logic                    m_axi_arready_i,
+    input  logic [  AxiIdWidth-1:0] m_axi_rid_i,
+    input  logic [AxiDataWidth-1:0] m_axi_rdata_i,
+    // verilator lint_off UNUSEDSIGNAL  // SLVERR and DECERR both have bit 1 set
+    input  logic [             1:0] m_axi_rresp_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                    m_axi_rlast_i,
+    input  logic                    m_axi_rvalid_i,
+    output logic                    m_axi_rready_o,
+
+    // Descriptor reads
+    input  logic         desc_req_valid_i,
+    output logic         desc_req_ready_o,
+    // verilator lint_off UNUSEDSIGNAL  // descriptors are 64-byte aligned and below 2^AxiAddrWidth
+    input  logic  [63:0] desc_req_addr_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic         desc_rsp_valid_o,
+    output desc_t        desc_rsp_data_o,
+    output logic         desc_rsp_error_o,
+
+    // Load control, one per scratchpad
+    input  logic [1:0]                    round_req_i,
+    input  logic [1:0]                    round_active_i,
+    output logic [1:0]                    round_gnt_o,
+    input  logic [1:0]                    burst_valid_i,
+    output logic [1:0]                    burst_ready_o,
+    input  logic [1:0][BeatAddrWidth-1:0] burst_beat_i,
+    input  logic [1:0][              4:0] burst_len_i,
+    input  logic [1:0][ LaneIdxWidth-1:0] burst_lane_i,
+    input  logic [1:0][              3:0] burst_pos_i,
+    input  logic [1:0]                    load_end_i,
+    output logic [1:0]                    read_error_o,
+    output logic [1:0]                    drained_o,
+
+    // Unpackers
+    input  logic [             1:0]                     release_i,
+    input  logic [             1:0]                     gather_req_i,
+    input  logic [             1:0][  LaneIdxWidth-1:0] gather_lane_i,
+    input  logic [             1:0][BeatCountWidth-1:0] gather_beat_i,
+    output logic [             1:0]                     gather_gnt_o,
+    output logic [             1:0]                     gather_valid_o,
+    output logic [AxiDataWidth-1:0]                     gather_data_o,
+    output logic [             1:0]                     arrive_valid_o,
+    output logic [LaneIdxWidth-1:0]                     arrive_lane_o
+);
+
+  localparam int unsigned Slots = 3;
+  localparam int unsigned SlotIdxWidth = 2;
+  localparam int unsigned SlotDepth = Lanes * MaxBurstBeats;
+  localparam int unsigned MaxReads = 32;
+  localparam int unsigned ReadCountWidth = $clog2(MaxReads + 1);
+  localparam int unsigned RoundTags = 4;
+
+  typedef struct packed {
+    logic                    load;
+    logic [LaneIdxWidth-1:0] lane;
+    logic [SlotIdxWidth-1:0] slot;
+    logic [3:0]              pos;
+  } track_t;
+
+  // Read address channel
+  logic ar_load;
+  logic ar_take_desc;
+  logic ar_take_burst;
+  logic burst_sel;
+  logic [ReadCountWidth-1:0] reads_q;
+  logic [1:0][ReadCountWidth-1:0] load_reads_q;
+  logic [AxiIdWidth-1:0] ar_id_q;
+  logic [AxiAddrWidth-1:0] ar_addr_q;
+  logic [AxiLenWidth-1:0] ar_len_q;
+  logic ar_valid_q;
+
+  assign burst_sel = round_active_i[1];
+  assign ar_load = (!ar_valid_q || m_axi_arready_i) && (32'(reads_q) < MaxReads);
+  assign ar_take_desc = ar_load && desc_req_valid_i;
+  assign ar_take_burst = ar_load && !desc_req_valid_i && burst_valid_i[burst_sel];
+  assign desc_req_ready_o = ar_load;
+  always_comb begin
+    burst_ready_o = '0;
+    burst_ready_o[burst_sel] = ar_load && !desc_req_valid_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+    end else if (ar_take_desc || ar_take_burst) begin
+      ar_valid_q <= 1'b1;
+    end else if (m_axi_arready_i) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_take_desc) begin
+      ar_id_q   <= AxiIdWidth'(RdIdRing);
+      ar_addr_q <= {desc_req_addr_i[AxiAddrWidth-1:AxiBeatBytesLog2], 6'd0};
+      ar_len_q  <= '0;
+    end else if (ar_take_burst) begin
+      ar_id_q   <= AxiIdWidth'(RdIdOperand);
+      ar_addr_q <= {burst_beat_i[burst_sel], 6'd0};
+      ar_len_q  <= AxiLenWidth'(burst_len_i[burst_sel] - 5'd1);
+    end
+  end
+
+  assign m_axi_arid_o = ar_id_q;
+  assign m_axi_araddr_o = ar_addr_q;
+  assign m_axi_arlen_o = ar_len_q;
+  assign m_axi_arsize_o = 3'(AxiBeatBytesLog2);
+  assign m_axi_arburst_o = AxiBurstIncr;
+  assign m_axi_arvalid_o = ar_valid_q;
+
+  // Read data channel, registered
+  logic r_valid_q;
+  logic r_operand_q;
+  logic [AxiDataWidth-1:0] r_data_q;
+  logic r_error_q;
+  logic r_last_q;
+  logic r_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_ready_q <= 1'b0;
+      r_valid_q <= 1'b0;
+    end else begin
+      r_ready_q <= 1'b1;
+      r_valid_q <= m_axi_rvalid_i && r_ready_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m_axi_rvalid_i && r_ready_q) begin
+      r_operand_q <= (m_axi_rid_i == AxiIdWidth'(RdIdOperand));
+      r_data_q <= m_axi_rdata_i;
+      r_error_q <= m_axi_rresp_i[1];
+      r_last_q <= m_axi_rlast_i;
+    end
+  end
+
+  assign m_axi_rready_o   = r_ready_q;
+  assign desc_rsp_valid_o = r_valid_q && !r_operand_q;
+  assign desc_rsp_data_o  = desc_t'(r_data_q);
+  assign desc_rsp_error_o = r_error_q;
+
+  // Outstanding operand bursts in issue order
+  track_t track_in, track_head;
+  logic track_full, track_empty;
+  logic track_pop;
+  logic [3:0] beat_q;
+  logic [SlotIdxWidth-1:0] cur_slot_q;
+  logic r_operand_beat;
+
+  assign r_operand_beat = r_valid_q && r_operand_q;
+  assign track_pop = r_operand_beat && r_last_q;
+  assign track_in = '{
+          load: burst_sel,
+          lane: burst_lane_i[burst_sel],
+          slot: cur_slot_q,
+          pos: burst_pos_i[burst_sel]
+      };
+
+  mk_fifo #(
+      .Width($bits(track_t)),
+      .Depth(MaxReads)
+  ) u_track (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .push_i (ar_take_burst),
+      .data_i (track_in),
+      .full_o (track_full),
+      .pop_i  (track_pop),
+      .data_o (track_head),
+      .empty_o(track_empty),
+      .count_o()
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q <= '0;
+    end else if (r_operand_beat) begin
+      beat_q <= r_last_q ? '0 : beat_q + 1'b1;
+    end
+  end
+
+  // Outstanding read counts
+  logic r_done;
+  assign r_done = r_valid_q && r_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads_q <= '0;
+      load_reads_q <= '0;
+    end else begin
+      reads_q <= reads_q + ReadCountWidth'(ar_take_desc || ar_take_burst) - ReadCountWidth'(r_done);
+      for (int unsigned s = 0; s < 2; s++) begin
+        load_reads_q[s] <= load_reads_q[s] +
+            ReadCountWidth'(ar_take_burst && burst_sel == 1'(s)) -
+            ReadCountWidth'(track_pop && track_head.load == 1'(s));
+      end
+    end
+  end
+
+  for (genvar s = 0; s < 2; s++) begin : g_load_status
+    assign drained_o[s] = (load_reads_q[s] == '0);
+    assign read_error_o[s] = r_operand_beat && track_head.load == 1'(s) && r_error_q;
+    assign arrive_valid_o[s] = r_operand_beat && track_head.load == 1'(s);
+  end
+  assign arrive_lane_o = track_head.lane;
+
+  // Round slots
+  logic [Slots-1:0] busy_q, busy_d;
+  logic [Slots-1:0] owner_q;
+  logic [1:0][RoundTags-1:0][SlotIdxWidth-1:0] slot_of_q;
+  logic [1:0][1:0] alloc_tag_q, head_tag_q;
+  logic last_gnt_q;
+  logic have_free;
+  logic [SlotIdxWidth-1:0] free_slot;
+  logic gnt_any;
+  logic gnt_load;
+
+  always_comb begin
+    have_free = 1'b0;
+    free_slot = '0;
+    for (int unsigned i = Slots; i > 0; i--) begin
+      if (!busy_q[i-1]) begin
+        have_free = 1'b1;
+        free_slot = SlotIdxWidth'(i - 1);
+      end
+    end
+  end
+
+  // Rounds alternate between two active loads
+  always_comb begin
+    gnt_any = have_free && (round_active_i == '0) && (round_req_i != '0);
+    if (round_req_i == 2'b11) begin
+      gnt_load = !last_gnt_q;
+    end else begin
+      gnt_load = round_req_i[1];
+    end
+    round_gnt_o = '0;
+    round_gnt_o[gnt_load] = gnt_any;
+  end
+
+  always_comb begin
+    busy_d = busy_q;
+    for (int unsigned s = 0; s < 2; s++) begin
+      if (load_end_i[s]) begin
+        for (int unsigned i = 0; i < Slots; i++) begin
+          if (owner_q[i] == 1'(s)) begin
+            busy_d[i] = 1'b0;
+          end
+        end
+      end else if (release_i[s]) begin
+        busy_d[slot_of_q[s][head_tag_q[s]]] = 1'b0;
+      end
+    end
+    if (gnt_any) begin
+      busy_d[free_slot] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+      owner_q <= '0;
+      slot_of_q <= '0;
+      alloc_tag_q <= '0;
+      head_tag_q <= '0;
+      last_gnt_q <= 1'b0;
+      cur_slot_q <= '0;
+    end else begin
+      busy_q <= busy_d;
+      for (int unsigned s = 0; s < 2; s++) begin
+        if (load_end_i[s]) begin
+          alloc_tag_q[s] <= '0;
+          head_tag_q[s]  <= '0;
+        end else begin
+          if (release_i[s]) begin
+            head_tag_q[s] <= head_tag_q[s] + 1'b1;
+          end
+          if (gnt_any && gnt_load == 1'(s)) begin
+            alloc_tag_q[s] <= alloc_tag_q[s] + 1'b1;
+          end
+        end
+      end
+      if (gnt_any) begin
+        owner_q[free_slot] <= gnt_load;
+        slot_of_q[gnt_load][alloc_tag_q[gnt_load]] <= free_slot;
+        last_gnt_q <= gnt_load;
+        cur_slot_q <= free_slot;
+      end
+    end
+  end
+
+  // Gather buffer
+  logic gather_sel;
+  logic gather_any;
+  logic last_gather_q;
+  logic [SlotIdxWidth-1:0] gather_slot;
+  logic [SlotIdxWidth-1:0] gather_slot_q;
+  logic [1:0] gather_valid_q;
+  logic [Slots-1:0][AxiDataWidth-1:0] slot_rdata;
+
+  always_comb begin
+    if (gather_req_i == 2'b11) begin
+      gather_sel = !last_gather_q;
+    end else begin
+      gather_sel = gather_req_i[1];
+    end
+    gather_any = (gather_req_i != '0);
+    gather_gnt_o = '0;
+    gather_gnt_o[gather_sel] = gather_any;
+    gather_slot = slot_of_q[gather_sel][gather_beat_i[gather_sel][5:4]];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_gather_q  <= 1'b0;
+      gather_valid_q <= '0;
+      gather_slot_q  <= '0;
+    end else begin
+      gather_valid_q <= gather_gnt_o;
+      if (gather_any) begin
+        last_gather_q <= gather_sel;
+        gather_slot_q <= gather_slot;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < Slots; i++) begin : g_slot
+    mk_ram_2p #(
+        .Depth(SlotDepth),
+        .Width(AxiDataWidth)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .we_i   (r_operand_beat && track_head.slot == SlotIdxWidth'(i)),
+        .waddr_i({track_head.lane, track_head.pos + beat_q}),
+        .wdata_i(r_data_q),
+        .re_i   (gather_any && gather_slot == SlotIdxWidth'(i)),
+        .raddr_i({gather_lane_i[gather_sel], gather_beat_i[gather_sel][3:0]}),
+        .rdata_o(slot_rdata[i])
+    );
+  end
+
+  assign gather_valid_o = gather_valid_q;
+  assign gather_data_o  = slot_rdata[gather_slot_q];
+
+  // Assertions
+  `MK_ASSERT_HANDSHAKE(ArHandshake, m_axi_arvalid_o, m_axi_arready_i, {
+                       m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o}, clk_i, rst_ni)
+  `MK_ASSERT(ArLenRange, m_axi_arvalid_o |-> 32'(m_axi_arlen_o) < MaxBurstBeats, clk_i, rst_ni)
+  `MK_ASSERT(ArNoPageCross, m_axi_arvalid_o |-> 32'(m_axi_araddr_o[11:6]) + 32'(m_axi_arlen_o) < 64,
+             clk_i, rst_ni)
+  `MK_ASSERT(ArAligned, m_axi_arvalid_o |-> m_axi_araddr_o[5:0] == '0, clk_i, rst_ni)
+  `MK_ASSERT(ReadsInRange, 32'(reads_q) <= MaxReads, clk_i, rst_ni)
+  `MK_ASSERT(RIdKnown, m_axi_rvalid_i && m_axi_rready_o |-> 32'(m_axi_rid_i) < 2, clk_i, rst_ni)
+  `MK_ASSERT(ROperandTracked, r_operand_beat |-> !track_empty, clk_i, rst_ni)
+  `MK_ASSERT(TrackNoOverflow, ar_take_burst |-> !track_full, clk_i, rst_ni)
+  `MK_ASSERT(ReadsPerLoad, load_reads_q[0] + load_reads_q[1] <= reads_q, clk_i, rst_ni)
+  `MK_ASSERT(RoundSlotFree, gnt_any |-> !busy_q[free_slot], clk_i, rst_ni)
+  `MK_ASSERT(
+      ReleaseOwnSlot,
+      release_i[0] && !load_end_i[0] |-> busy_q[slot_of_q[0][head_tag_q[0]]] && !owner_q[slot_of_q[0][head_tag_q[0]]],
+      clk_i, rst_ni)
+  `MK_ASSERT(OneRoundActive, round_active_i != 2'b11, clk_i, rst_ni)
+  `MK_ASSERT(BurstFromActive, burst_valid_i != '0 |-> (burst_valid_i & ~round_active_i) == '0,
+             clk_i, rst_ni)
+  `MK_ASSERT_KNOWN(DescReqKnown, desc_req_valid_i, clk_i, rst_ni)
+  `MK_ASSERT_KNOWN(RValidKnown, m_axi_rvalid_i, clk_i, rst_ni)
+
+endmodule

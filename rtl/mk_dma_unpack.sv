@@ -1,0 +1,411 @@
+// Digit unpacker of one scratchpad
+//
+// Every lane keeps a window of two beats, refilled one lane read per cycle from the gather
+// buffer. Once every lane holds the bits of words j and j+1 (j even), we take one b-bit digit
+// or 64-bit point per lane and word, and hand both words to the scratchpad in one cycle, word j
+// on the slot of its bank parity. Lanes past the operand's end are filled with zero beats.
+
+`include "mk_assert.svh"
+
+module mk_dma_unpack
+  import mk_pkg::*;
+#(
+    parameter int unsigned MaxLogN = 16,
+    localparam int unsigned BeatCountWidth = MaxLogN - 5,
+    localparam int unsigned RoundCountWidth = BeatCountWidth - 3
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Lane plan
+    input logic                                                  plan_clear_i,
+    input logic                                                  plan_start_i,
+    input logic                                                  plan_is_int_i,
+    input digit_bits_t                                           plan_digit_bits_i,
+    input log_n_t                                                plan_log_n_i,
+    input logic        [RoundCountWidth-1:0]                     plan_rounds_i,
+    input logic        [          Lanes-1:0][               5:0] plan_offset_i,
+    input logic        [          Lanes-1:0][               5:0] plan_end_offset_i,
+    input logic        [          Lanes-1:0][BeatCountWidth-1:0] plan_fetch_i,
+    input logic                                                  halt_i,
+
+    // Gather buffer
+    output logic                      gather_req_o,
+    output logic [  LaneIdxWidth-1:0] gather_lane_o,
+    output logic [BeatCountWidth-1:0] gather_beat_o,
+    input  logic                      gather_gnt_i,
+    input  logic                      gather_valid_i,
+    input  logic [  AxiDataWidth-1:0] gather_data_i,
+    input  logic                      arrive_valid_i,
+    input  logic [  LaneIdxWidth-1:0] arrive_lane_i,
+    output logic                      release_o,
+
+    // Words to the scratchpad
+    output logic  [1:0] ld_valid_o,
+    input  logic        ld_ready_i,
+    output loc_t  [1:0] ld_index_o,
+    output word_t [1:0] ld_data_o,
+
+    output logic finished_o,
+    output logic noncanonical_o
+);
+
+  localparam int unsigned BeatBits = AxiDataWidth;
+  localparam int unsigned ChunkBits = PointWidth;
+  localparam int unsigned Chunks = 2 * BeatBits / ChunkBits;
+  localparam int unsigned PosWidth = $clog2(BeatBits);
+  localparam int unsigned PairWidth = LocWidth - 1;
+
+  typedef logic [BeatBits-1:0] beat_t;
+
+  logic run_q;
+  logic finished_q;
+
+  // Lane windows
+  beat_t [Lanes-1:0][1:0] window_q;
+  logic [Lanes-1:0][1:0] fill_q;
+  logic [Lanes-1:0] head_q, tail_q;
+  logic [Lanes-1:0][PosWidth-1:0] pos_q;
+  logic [Lanes-1:0][BeatCountWidth-1:0] requested_q, arrived_q;
+  logic [Lanes-1:0][BeatCountWidth:0] popped_q;
+  logic [Lanes-1:0][1:0] inflight_q;
+
+  logic [Lanes-1:0] active;
+  logic [Lanes-1:0] eligible;
+  logic [Lanes-1:0] zero_fill;
+  logic [Lanes-1:0] lane_ready;
+  logic [Lanes-1:0] pop;
+  logic [Lanes-1:0][PosWidth-1:0] pos_next;
+
+  logic [9:0] step_bits;
+  logic step;
+  logic enable;
+  logic [PairWidth:0] pairs_total;
+  logic [PairWidth:0] pairs_issued_q, pairs_done_q;
+
+  assign step_bits   = plan_is_int_i ? 10'(plan_digit_bits_i) << 1 : 10'(2 * PointWidth);
+  assign pairs_total = (PairWidth + 1)'(1) << (plan_log_n_i - log_n_t'(5));
+
+  function automatic logic [1:0] fill_count(input logic [1:0] fill);
+    return 2'(fill[0]) + 2'(fill[1]);
+  endfunction
+
+  always_comb begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      logic [1:0] held;
+      logic [PosWidth:0] reach;
+      held = fill_count(fill_q[l]);
+      active[l] = !plan_is_int_i || (l < Lanes / 2);
+      eligible[l] = run_q && active[l] && (held + inflight_q[l] < 2'd2) &&
+          (requested_q[l] < plan_fetch_i[l]) && (requested_q[l] < arrived_q[l]);
+      zero_fill[l] = run_q && active[l] && (requested_q[l] == plan_fetch_i[l]) &&
+          (inflight_q[l] == '0) && (held < 2'd2);
+      reach = (PosWidth + 1)'(pos_q[l]) + (PosWidth + 1)'(step_bits);
+      lane_ready[l] = !active[l] || (fill_q[l][head_q[l]] &&
+          (reach <= (PosWidth + 1)'(BeatBits) || fill_q[l][!head_q[l]]));
+    end
+  end
+
+  always_comb begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      logic [PosWidth:0] reach;
+      reach = (PosWidth + 1)'(pos_q[l]) + (PosWidth + 1)'(step_bits);
+      pop[l] = step && active[l] && reach[PosWidth];
+      pos_next[l] = reach[PosWidth-1:0];
+    end
+  end
+
+  // Lane reads, round robin
+  logic [LaneIdxWidth-1:0] rr_q;
+  logic [LaneIdxWidth-1:0] pick;
+  logic pick_valid;
+
+  always_comb begin
+    logic [Lanes-1:0] upper;
+    upper = eligible & ~((Lanes'(1) << rr_q) - Lanes'(1));
+    pick = '0;
+    pick_valid = 1'b0;
+    for (int unsigned l = Lanes; l > 0; l--) begin
+      if (eligible[l-1]) begin
+        pick = LaneIdxWidth'(l - 1);
+        pick_valid = 1'b1;
+      end
+    end
+    for (int unsigned l = Lanes; l > 0; l--) begin
+      if (upper[l-1]) begin
+        pick = LaneIdxWidth'(l - 1);
+      end
+    end
+  end
+
+  assign gather_req_o  = pick_valid;
+  assign gather_lane_o = pick;
+  assign gather_beat_o = requested_q[pick];
+
+  // Returned beats, with the operand's tail bytes cleared
+  logic [LaneIdxWidth-1:0] return_lane_q;
+  logic [BeatCountWidth-1:0] return_beat_q;
+  beat_t return_data;
+
+  always_ff @(posedge clk_i) begin
+    if (gather_req_o && gather_gnt_i) begin
+      return_lane_q <= pick;
+      return_beat_q <= requested_q[pick];
+    end
+  end
+
+  always_comb begin
+    logic [5:0] end_offset;
+    end_offset  = plan_end_offset_i[return_lane_q];
+    return_data = gather_data_i;
+    if (return_beat_q + 1'b1 == plan_fetch_i[return_lane_q] && end_offset != '0) begin
+      for (int unsigned b = 0; b < AxiStrbWidth; b++) begin
+        if (6'(b) >= end_offset) begin
+          return_data[8*b+:8] = '0;
+        end
+      end
+    end
+  end
+
+  // Window control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_q <= '0;
+      head_q <= '0;
+      tail_q <= '0;
+      pos_q <= '0;
+      requested_q <= '0;
+      arrived_q <= '0;
+      popped_q <= '0;
+      inflight_q <= '0;
+      rr_q <= '0;
+    end else if (plan_clear_i) begin
+      fill_q <= '0;
+      head_q <= '0;
+      tail_q <= '0;
+      requested_q <= '0;
+      arrived_q <= '0;
+      popped_q <= '0;
+      inflight_q <= '0;
+      rr_q <= '0;
+    end else begin
+      if (plan_start_i) begin
+        for (int unsigned l = 0; l < Lanes; l++) begin
+          pos_q[l] <= {plan_offset_i[l], 3'd0};
+        end
+      end
+      if (gather_req_o && gather_gnt_i) begin
+        rr_q <= pick + 1'b1;
+      end
+      for (int unsigned l = 0; l < Lanes; l++) begin
+        logic granted, returned, pushed;
+        granted  = gather_req_o && gather_gnt_i && (pick == LaneIdxWidth'(l));
+        returned = gather_valid_i && (return_lane_q == LaneIdxWidth'(l));
+        pushed   = returned || zero_fill[l];
+        if (arrive_valid_i && arrive_lane_i == LaneIdxWidth'(l)) begin
+          arrived_q[l] <= arrived_q[l] + 1'b1;
+        end
+        if (granted) begin
+          requested_q[l] <= requested_q[l] + 1'b1;
+        end
+        inflight_q[l] <= inflight_q[l] + 2'(granted) - 2'(returned);
+        if (step && active[l]) begin
+          pos_q[l] <= pos_next[l];
+        end
+        if (pushed) begin
+          fill_q[l][tail_q[l]] <= 1'b1;
+          tail_q[l] <= !tail_q[l];
+        end
+        if (pop[l]) begin
+          fill_q[l][head_q[l]] <= 1'b0;
+          head_q[l] <= !head_q[l];
+          popped_q[l] <= popped_q[l] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      if (gather_valid_i && return_lane_q == LaneIdxWidth'(l)) begin
+        window_q[l][tail_q[l]] <= return_data;
+      end else if (zero_fill[l]) begin
+        window_q[l][tail_q[l]] <= '0;
+      end
+    end
+  end
+
+  // Round release once every lane has left the oldest round
+  logic [RoundCountWidth-1:0] head_round_q;
+  logic round_left;
+
+  always_comb begin
+    logic [BeatCountWidth:0] limit;
+    limit = (BeatCountWidth + 1)'(head_round_q + 1'b1) << 4;
+    round_left = run_q && (head_round_q < plan_rounds_i);
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      logic [BeatCountWidth:0] need;
+      need = (limit < (BeatCountWidth + 1)'(plan_fetch_i[l])) ? limit
+           : (BeatCountWidth + 1)'(plan_fetch_i[l]);
+      if (popped_q[l] < need) begin
+        round_left = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_round_q <= '0;
+    end else if (plan_clear_i) begin
+      head_round_q <= '0;
+    end else if (round_left) begin
+      head_round_q <= head_round_q + 1'b1;
+    end
+  end
+
+  assign release_o = round_left;
+
+  // Pair issue and the two-stage extract pipeline
+  logic s1_valid_q, s2_valid_q, s2_bad_q;
+  logic [PairWidth-1:0] s1_pair_q, s2_pair_q;
+  logic [Lanes-1:0][2*ChunkBits-1:0] s1_bits_q;
+  logic [Lanes-1:0][5:0] s1_shift_q;
+  word_t [1:0] s2_word_q;
+  word_t [1:0] s2_word;
+  logic s2_bad;
+
+  assign enable = !s2_valid_q || (ld_ready_i && !s2_bad_q);
+  assign step   = run_q && !halt_i && enable && (pairs_issued_q != pairs_total) && (&lane_ready);
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      logic [LaneIdxWidth-1:0] chunk;
+      logic [Chunks-1:0][ChunkBits-1:0] chunks;
+      chunks = window_q[l];
+      chunk  = {head_q[l], pos_q[l][PosWidth-1:6]};
+      if (step) begin
+        s1_bits_q[l]  <= {chunks[chunk+1'b1], chunks[chunk]};
+        s1_shift_q[l] <= pos_q[l][5:0];
+      end
+    end
+    if (step) begin
+      s1_pair_q <= pairs_issued_q[PairWidth-1:0];
+    end
+  end
+
+  always_comb begin
+    logic [MaxDigitBits-1:0] digit_mask;
+    digit_mask = MaxDigitBits'((1 << plan_digit_bits_i) - 1);
+    s2_word = '0;
+    s2_bad = 1'b0;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      // verilator lint_off UNUSEDSIGNAL  // two digits never reach past 2 * MaxDigitBits
+      logic [2*ChunkBits-1:0] aligned;
+      logic [2*MaxDigitBits-1:0] upper;
+      // verilator lint_on UNUSEDSIGNAL
+      aligned = '0;
+      upper   = '0;
+      if (plan_is_int_i) begin
+        if (l < Lanes / 2) begin
+          aligned = s1_bits_q[l] >> s1_shift_q[l];
+          upper = (2 * MaxDigitBits)'(aligned) >> plan_digit_bits_i;
+          s2_word[0][l] = PointWidth'(aligned[MaxDigitBits-1:0] & digit_mask);
+          s2_word[1][l] = PointWidth'(upper[MaxDigitBits-1:0] & digit_mask);
+        end
+      end else begin
+        s2_word[0][l] = s1_bits_q[l][ChunkBits-1:0];
+        s2_word[1][l] = s1_bits_q[l][2*ChunkBits-1:ChunkBits];
+        if (!canonical(s2_word[0][l]) || !canonical(s2_word[1][l])) begin
+          s2_bad = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (enable && s1_valid_q) begin
+      s2_word_q <= s2_word;
+      s2_pair_q <= s1_pair_q;
+    end
+  end
+
+  logic delivered;
+  assign delivered = s2_valid_q && !s2_bad_q && !halt_i && ld_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+      finished_q <= 1'b0;
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s2_bad_q <= 1'b0;
+      pairs_issued_q <= '0;
+      pairs_done_q <= '0;
+    end else if (plan_clear_i) begin
+      run_q <= 1'b0;
+      finished_q <= 1'b0;
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s2_bad_q <= 1'b0;
+      pairs_issued_q <= '0;
+      pairs_done_q <= '0;
+    end else begin
+      if (plan_start_i) begin
+        run_q <= 1'b1;
+      end else if (halt_i || finished_q) begin
+        run_q <= 1'b0;
+      end
+      if (enable) begin
+        s1_valid_q <= step;
+        s2_valid_q <= s1_valid_q;
+        s2_bad_q   <= s1_valid_q && s2_bad;
+      end
+      if (step) begin
+        pairs_issued_q <= pairs_issued_q + 1'b1;
+      end
+      if (delivered) begin
+        pairs_done_q <= pairs_done_q + 1'b1;
+        if (pairs_done_q + 1'b1 == pairs_total) begin
+          finished_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Word j on the slot of its bank parity
+  loc_t first_index;
+  logic first_parity;
+
+  assign first_index  = loc_t'({s2_pair_q, 1'b0});
+  assign first_parity = ^first_index;
+
+  always_comb begin
+    ld_valid_o = {2{s2_valid_q && !s2_bad_q && !halt_i}};
+    ld_index_o[first_parity] = first_index;
+    ld_index_o[!first_parity] = first_index | loc_t'(1);
+    ld_data_o[first_parity] = s2_word_q[0];
+    ld_data_o[!first_parity] = s2_word_q[1];
+  end
+
+  assign finished_o = finished_q;
+  assign noncanonical_o = s2_valid_q && s2_bad_q;
+
+  // Assertions
+  for (genvar l = 0; l < Lanes; l++) begin : g_lane_checks
+    `MK_ASSERT(InflightBound, fill_count(fill_q[l]) + inflight_q[l] <= 2'd2, clk_i, rst_ni)
+    `MK_ASSERT(NoPushIntoFull,
+               gather_valid_i && return_lane_q == LaneIdxWidth'(l) |-> !fill_q[l][tail_q[l]], clk_i,
+               rst_ni)
+    `MK_ASSERT(ArrivedWithinFetch, arrived_q[l] <= plan_fetch_i[l] || !run_q, clk_i, rst_ni)
+    `MK_ASSERT(RequestedWithinArrived, requested_q[l] <= arrived_q[l], clk_i, rst_ni)
+  end
+  `MK_ASSERT_HANDSHAKE(LoadWords, ld_valid_o[0] && !halt_i, ld_ready_i, {ld_index_o, ld_data_o},
+                       clk_i, rst_ni)
+  `MK_ASSERT(SlotParity, ld_valid_o[0] |-> !(^ld_index_o[0]) && (^ld_index_o[1]), clk_i, rst_ni)
+  `MK_ASSERT(PairsInRange,
+             run_q |-> pairs_done_q <= pairs_issued_q && pairs_issued_q <= pairs_total, clk_i,
+             rst_ni)
+  `MK_ASSERT(ReturnMatchesRequest, gather_valid_i |-> $past(gather_req_o && gather_gnt_i), clk_i,
+             rst_ni)
+
+endmodule
