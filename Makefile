@@ -26,8 +26,11 @@ include tools/flow.mk
 # Lint: Verilator -Wall and slang on every shipped build
 lint: $(addprefix lint-,$(BUILDS))
 
+LINT_EXTRA_dp1 := dv/lint/reduced.vlt
+LINT_EXTRA_nocarry := dv/lint/reduced.vlt
+
 lint-%:
-	$(VERILATOR_LINT) -f rtl/build_$*.f --top-module mk_engine
+	$(VERILATOR_LINT) $(LINT_EXTRA_$*) -f rtl/build_$*.f --top-module mk_engine
 	$(SLANG) --quiet -f rtl/build_$*.f --top mk_engine
 
 # ---------------------------------------------------------------------------

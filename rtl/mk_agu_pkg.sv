@@ -49,8 +49,11 @@ package mk_agu_pkg;
 
   function automatic loc_t apply_map(input loc_t value, input bit_map_t bit_map, input loc_t mask);
     loc_t out;
+    // Widened so that every index the map can hold reads a defined bit
+    logic [2**MapIdxWidth-1:0] wide;
+    wide = (2 ** MapIdxWidth)'(value);
     for (int b = 0; b < LocWidth; b++) begin
-      out[b] = value[bit_map[b]] & mask[b];
+      out[b] = wide[bit_map[b]] & mask[b];
     end
     return out;
   endfunction

@@ -373,7 +373,15 @@ module mk_dma_rd
   end
 
   assign gather_valid_o = gather_valid_q;
-  assign gather_data_o  = slot_rdata[gather_slot_q];
+  // Three slots: select with a case so that the unused fourth code reads zero
+  always_comb begin
+    gather_data_o = '0;
+    for (int i = 0; i < Slots; i++) begin
+      if (32'(gather_slot_q) == i) begin
+        gather_data_o = slot_rdata[i];
+      end
+    end
+  end
 
   // Assertions
   `MK_ASSERT_HANDSHAKE(ArHandshake, m_axi_arvalid_o, m_axi_arready_i, {

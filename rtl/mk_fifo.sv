@@ -20,7 +20,8 @@ module mk_fifo #(
     output logic [CountWidth-1:0] count_o
 );
 
-  logic [Width-1:0] mem_q[Depth];
+  // Rounded up to a power of two so that every pointer value reads a defined entry
+  logic [Width-1:0] mem_q[2**PtrWidth];
   logic [PtrWidth-1:0] wr_ptr_q, rd_ptr_q;
   logic [CountWidth-1:0] count_q;
 

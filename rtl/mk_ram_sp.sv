@@ -32,7 +32,8 @@ module mk_ram_sp #(
   end
 
 `ifndef SYNTHESIS
-  // Testbench backdoor
+  // Testbench backdoor, with plain integer arguments for the testbench's convenience
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic [Width-1:0] peek(input int unsigned addr);
     return mem_q[addr];
   endfunction
@@ -44,6 +45,7 @@ module mk_ram_sp #(
   function automatic void flip(input int unsigned addr, input int unsigned bit_idx);
     mem_q[addr][bit_idx] = ~mem_q[addr][bit_idx];
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 `endif
 
   `MK_ASSERT(AddrInRange, req_i |-> (32'(addr_i) < Depth), clk_i, 1'b1)

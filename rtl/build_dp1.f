@@ -1,0 +1,3 @@
+// One datapath; the second scratchpad stays
+-GNumDatapaths=1
+-f rtl/mk_engine.f

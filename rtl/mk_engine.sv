@@ -1,0 +1,552 @@
+// Makiling-NTT top level: queues, sequencer, DMA, two scratchpads with their
+// address generators, the NTT datapaths, the twiddle generator and carry
+// resolution, connected by name. The only logic here is the choice of the
+// lane multipliers' factor between the stage and load-twist channels.
+
+`include "mk_assert.svh"
+
+module mk_engine
+  import mk_pkg::*;
+#(
+    parameter int unsigned NumDatapaths = 2,
+    parameter bit CarrySupport = 1'b1,
+    parameter int unsigned MaxLogN = 16,
+    parameter int unsigned AxiAddrWidth = 48,
+    parameter int unsigned AxiIdWidth = 4
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    // AXI4-Lite subordinate
+    input  logic [AxilAddrWidth-1:0] s_axil_awaddr,
+    input  logic [              2:0] s_axil_awprot,
+    input  logic                     s_axil_awvalid,
+    output logic                     s_axil_awready,
+    input  logic [AxilDataWidth-1:0] s_axil_wdata,
+    input  logic [              3:0] s_axil_wstrb,
+    input  logic                     s_axil_wvalid,
+    output logic                     s_axil_wready,
+    output logic [              1:0] s_axil_bresp,
+    output logic                     s_axil_bvalid,
+    input  logic                     s_axil_bready,
+    input  logic [AxilAddrWidth-1:0] s_axil_araddr,
+    input  logic [              2:0] s_axil_arprot,
+    input  logic                     s_axil_arvalid,
+    output logic                     s_axil_arready,
+    output logic [AxilDataWidth-1:0] s_axil_rdata,
+    output logic [              1:0] s_axil_rresp,
+    output logic                     s_axil_rvalid,
+    input  logic                     s_axil_rready,
+    // AXI4 manager
+    output logic [   AxiIdWidth-1:0] m_axi_awid,
+    output logic [ AxiAddrWidth-1:0] m_axi_awaddr,
+    output logic [  AxiLenWidth-1:0] m_axi_awlen,
+    output logic [              2:0] m_axi_awsize,
+    output logic [              1:0] m_axi_awburst,
+    output logic                     m_axi_awvalid,
+    input  logic                     m_axi_awready,
+    output logic [ AxiDataWidth-1:0] m_axi_wdata,
+    output logic [ AxiStrbWidth-1:0] m_axi_wstrb,
+    output logic                     m_axi_wlast,
+    output logic                     m_axi_wvalid,
+    input  logic                     m_axi_wready,
+    input  logic [   AxiIdWidth-1:0] m_axi_bid,
+    input  logic [              1:0] m_axi_bresp,
+    input  logic                     m_axi_bvalid,
+    output logic                     m_axi_bready,
+    output logic [   AxiIdWidth-1:0] m_axi_arid,
+    output logic [ AxiAddrWidth-1:0] m_axi_araddr,
+    output logic [  AxiLenWidth-1:0] m_axi_arlen,
+    output logic [              2:0] m_axi_arsize,
+    output logic [              1:0] m_axi_arburst,
+    output logic                     m_axi_arvalid,
+    input  logic                     m_axi_arready,
+    input  logic [   AxiIdWidth-1:0] m_axi_rid,
+    input  logic [ AxiDataWidth-1:0] m_axi_rdata,
+    input  logic [              1:0] m_axi_rresp,
+    input  logic                     m_axi_rlast,
+    input  logic                     m_axi_rvalid,
+    output logic                     m_axi_rready,
+    // Interrupts
+    output logic [    NumQueues-1:0] irq_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Queues to sequencer and DMA
+  logic desc_req_valid, desc_req_ready;
+  logic [63:0] desc_req_addr;
+  logic desc_rsp_valid, desc_rsp_error;
+  desc_t desc_rsp_data;
+  logic cpl_req_valid, cpl_req_ready;
+  logic [63:0] cpl_req_addr;
+  cpl_t cpl_req_data;
+  logic cpl_rsp_valid, cpl_rsp_error;
+  logic job_valid;
+  job_t job;
+  logic done_valid, done_ready;
+  job_done_t done;
+  logic [NumQueues-1:0] queue_abort;
+
+  // Loads and stores
+  logic [1:0] load_valid, load_ready, load_abort, load_done;
+  load_cmd_t [1:0] load_cmd;
+  status_e [1:0] load_status;
+  logic [1:0][1:0] dma_ld_valid;
+  logic [1:0] dma_ld_ready;
+  loc_t [1:0][1:0] dma_ld_index;
+  word_t [1:0][1:0] dma_ld_data;
+  logic store_valid, store_ready, store_abort, store_done;
+  store_cmd_t store_cmd;
+  status_e store_status;
+  logic pts_valid, pts_ready;
+  logic res_valid, res_ready, res_last;
+  logic [AxiDataWidth-1:0] res_data;
+  logic [6:0] res_bytes;
+
+  // Carry resolution
+  logic crr_start, crr_done, crr_overflow;
+  digit_bits_t crr_digit_bits;
+  log_n_t crr_log_n;
+  logic [32:0] crr_out_bytes;
+  logic crr_in_valid, crr_in_ready;
+
+  // Address generators
+  logic [1:0] pass_valid, pass_ready, pass_abort, pass_done;
+  pass_cmd_t [1:0] pass_cmd;
+  logic [1:0] rd_valid;
+  spm_loc_t [1:0] rd_loc;
+  bu_mode_t [1:0] bu_mode;
+  mm_sel_e [1:0] mm_sel;
+  swr_mode_t [1:0] swr_mode;
+  logic [1:0] swr_in_valid;
+  word_tag_t [1:0] swr_in_tag;
+  logic [1:0][1:0] ld_wr_valid;
+  spm_addr_t [1:0][1:0] ld_wr_addr;
+  word_t [1:0][1:0] ld_wr_data;
+  logic [1:0] tl_valid;
+  word_t [1:0] tl_data;
+  logic [1:0] st_valid, st_ready;
+  spm_loc_t [1:0] st_loc;
+  logic st_ready_route;
+
+  // Twiddles
+  logic [1:0] tw_req_valid, tw_claim, tw_pop;
+  // Only datapath 0's address generator requests twiddles
+  // verilator lint_off UNUSEDSIGNAL
+  tw_req_t [1:0] tw_req;
+  // verilator lint_on UNUSEDSIGNAL
+  logic tw_req_ready, tw_avail, tw_flush;
+  word_t tw_factor;
+  logic tw_ld_req_valid[2], tw_ld_req_ready[2], tw_ld_avail[2], tw_ld_claim[2], tw_ld_pop[2];
+  logic tw_ld_flush[2];
+  tw_req_t tw_ld_req[2];
+  word_t tw_ld_factor[2];
+
+  // Scratchpads
+  logic [1:0] spm_rd_valid;
+  word_t [1:0] spm_rd_data;
+  // Results are stored from scratchpad 0 only
+  // verilator lint_off UNUSEDSIGNAL
+  logic [1:0] spm_st_valid;
+  word_t [1:0] spm_st_data;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [1:0][4:0] ecc_corrected;
+  logic [1:0] ecc_fatal;
+
+  // Datapaths
+  logic [1:0] bu_valid;
+  word_t [1:0] bu_y, bu_side;
+  logic [1:0][Lanes-1:0] mm_valid;
+  word_t [1:0] mm_product, mm_factor, mm_partner;
+  logic [1:0] swr_wr_valid;
+  // Kept visible for debug, the address generators count writes instead
+  // verilator lint_off UNUSEDSIGNAL
+  logic [1:0] swr_empty;
+  // verilator lint_on UNUSEDSIGNAL
+  spm_loc_t [1:0] swr_wr_loc;
+  word_t [1:0] swr_wr_data;
+
+  // ---------------------------------------------------------------------------
+  mk_jobq #(
+      .NumDatapaths(NumDatapaths),
+      .CarrySupport(CarrySupport),
+      .MaxLogN     (MaxLogN),
+      .AxiAddrWidth(AxiAddrWidth)
+  ) u_jobq (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .s_axil_awaddr   (s_axil_awaddr),
+      .s_axil_awprot   (s_axil_awprot),
+      .s_axil_awvalid  (s_axil_awvalid),
+      .s_axil_awready  (s_axil_awready),
+      .s_axil_wdata    (s_axil_wdata),
+      .s_axil_wstrb    (s_axil_wstrb),
+      .s_axil_wvalid   (s_axil_wvalid),
+      .s_axil_wready   (s_axil_wready),
+      .s_axil_bresp    (s_axil_bresp),
+      .s_axil_bvalid   (s_axil_bvalid),
+      .s_axil_bready   (s_axil_bready),
+      .s_axil_araddr   (s_axil_araddr),
+      .s_axil_arprot   (s_axil_arprot),
+      .s_axil_arvalid  (s_axil_arvalid),
+      .s_axil_arready  (s_axil_arready),
+      .s_axil_rdata    (s_axil_rdata),
+      .s_axil_rresp    (s_axil_rresp),
+      .s_axil_rvalid   (s_axil_rvalid),
+      .s_axil_rready   (s_axil_rready),
+      .desc_req_valid_o(desc_req_valid),
+      .desc_req_ready_i(desc_req_ready),
+      .desc_req_addr_o (desc_req_addr),
+      .desc_rsp_valid_i(desc_rsp_valid),
+      .desc_rsp_data_i (desc_rsp_data),
+      .desc_rsp_error_i(desc_rsp_error),
+      .cpl_req_valid_o (cpl_req_valid),
+      .cpl_req_ready_i (cpl_req_ready),
+      .cpl_req_addr_o  (cpl_req_addr),
+      .cpl_req_data_o  (cpl_req_data),
+      .cpl_rsp_valid_i (cpl_rsp_valid),
+      .cpl_rsp_error_i (cpl_rsp_error),
+      .job_valid_o     (job_valid),
+      .job_o           (job),
+      .done_valid_i    (done_valid),
+      .done_ready_o    (done_ready),
+      .done_i          (done),
+      .abort_o         (queue_abort),
+      .ecc_corrected_i (ecc_corrected),
+      .irq_o           (irq_o)
+  );
+
+  mk_seq #(
+      .NumDatapaths(NumDatapaths),
+      .CarrySupport(CarrySupport),
+      .MaxLogN     (MaxLogN),
+      .AxiAddrWidth(AxiAddrWidth)
+  ) u_seq (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .job_valid_i     (job_valid),
+      .job_i           (job),
+      .done_valid_o    (done_valid),
+      .done_ready_i    (done_ready),
+      .done_o          (done),
+      .abort_i         (queue_abort),
+      .load_valid_o    (load_valid),
+      .load_ready_i    (load_ready),
+      .load_cmd_o      (load_cmd),
+      .load_abort_o    (load_abort),
+      .load_done_i     (load_done),
+      .load_status_i   (load_status),
+      .pass_valid_o    (pass_valid),
+      .pass_ready_i    (pass_ready),
+      .pass_cmd_o      (pass_cmd),
+      .pass_abort_o    (pass_abort),
+      .pass_done_i     (pass_done),
+      .store_valid_o   (store_valid),
+      .store_ready_i   (store_ready),
+      .store_cmd_o     (store_cmd),
+      .store_abort_o   (store_abort),
+      .store_done_i    (store_done),
+      .store_status_i  (store_status),
+      .crr_start_o     (crr_start),
+      .crr_digit_bits_o(crr_digit_bits),
+      .crr_log_n_o     (crr_log_n),
+      .crr_out_bytes_o (crr_out_bytes),
+      .crr_done_i      (crr_done),
+      .crr_overflow_i  (crr_overflow),
+      .spm_st_valid_i  (spm_st_valid[0]),
+      .crr_in_ready_i  (crr_in_ready),
+      .dma_pts_ready_i (pts_ready),
+      .crr_in_valid_o  (crr_in_valid),
+      .dma_pts_valid_o (pts_valid),
+      .st_ready_o      (st_ready_route),
+      .ecc_fatal_i     (ecc_fatal),
+      .ecc_corrected_i (ecc_corrected),
+      .tw_flush_o      (tw_flush)
+  );
+
+  mk_dma #(
+      .AxiAddrWidth(AxiAddrWidth),
+      .AxiIdWidth  (AxiIdWidth),
+      .MaxLogN     (MaxLogN)
+  ) u_dma (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .m_axi_awid_o    (m_axi_awid),
+      .m_axi_awaddr_o  (m_axi_awaddr),
+      .m_axi_awlen_o   (m_axi_awlen),
+      .m_axi_awsize_o  (m_axi_awsize),
+      .m_axi_awburst_o (m_axi_awburst),
+      .m_axi_awvalid_o (m_axi_awvalid),
+      .m_axi_awready_i (m_axi_awready),
+      .m_axi_wdata_o   (m_axi_wdata),
+      .m_axi_wstrb_o   (m_axi_wstrb),
+      .m_axi_wlast_o   (m_axi_wlast),
+      .m_axi_wvalid_o  (m_axi_wvalid),
+      .m_axi_wready_i  (m_axi_wready),
+      .m_axi_bid_i     (m_axi_bid),
+      .m_axi_bresp_i   (m_axi_bresp),
+      .m_axi_bvalid_i  (m_axi_bvalid),
+      .m_axi_bready_o  (m_axi_bready),
+      .m_axi_arid_o    (m_axi_arid),
+      .m_axi_araddr_o  (m_axi_araddr),
+      .m_axi_arlen_o   (m_axi_arlen),
+      .m_axi_arsize_o  (m_axi_arsize),
+      .m_axi_arburst_o (m_axi_arburst),
+      .m_axi_arvalid_o (m_axi_arvalid),
+      .m_axi_arready_i (m_axi_arready),
+      .m_axi_rid_i     (m_axi_rid),
+      .m_axi_rdata_i   (m_axi_rdata),
+      .m_axi_rresp_i   (m_axi_rresp),
+      .m_axi_rlast_i   (m_axi_rlast),
+      .m_axi_rvalid_i  (m_axi_rvalid),
+      .m_axi_rready_o  (m_axi_rready),
+      .desc_req_valid_i(desc_req_valid),
+      .desc_req_ready_o(desc_req_ready),
+      .desc_req_addr_i (desc_req_addr),
+      .desc_rsp_valid_o(desc_rsp_valid),
+      .desc_rsp_data_o (desc_rsp_data),
+      .desc_rsp_error_o(desc_rsp_error),
+      .cpl_req_valid_i (cpl_req_valid),
+      .cpl_req_ready_o (cpl_req_ready),
+      .cpl_req_addr_i  (cpl_req_addr),
+      .cpl_req_data_i  (cpl_req_data),
+      .cpl_rsp_valid_o (cpl_rsp_valid),
+      .cpl_rsp_error_o (cpl_rsp_error),
+      .load_valid_i    (load_valid),
+      .load_ready_o    (load_ready),
+      .load_cmd_i      (load_cmd),
+      .load_abort_i    (load_abort),
+      .load_done_o     (load_done),
+      .load_status_o   (load_status),
+      .ld_valid_o      (dma_ld_valid),
+      .ld_ready_i      (dma_ld_ready),
+      .ld_index_o      (dma_ld_index),
+      .ld_data_o       (dma_ld_data),
+      .store_valid_i   (store_valid),
+      .store_ready_o   (store_ready),
+      .store_cmd_i     (store_cmd),
+      .store_abort_i   (store_abort),
+      .store_done_o    (store_done),
+      .store_status_o  (store_status),
+      .pts_valid_i     (pts_valid),
+      .pts_data_i      (spm_st_data[0]),
+      .pts_ready_o     (pts_ready),
+      .res_valid_i     (res_valid),
+      .res_ready_o     (res_ready),
+      .res_data_i      (res_data),
+      .res_bytes_i     (res_bytes),
+      .res_last_i      (res_last)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Scratchpads and address generators, one pair per operand
+  for (genvar s = 0; s < 2; s++) begin : g_spm
+    mk_agu #(
+        .MaxLogN(MaxLogN),
+        .Index  (s)
+    ) u_agu (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .cmd_valid_i      (pass_valid[s]),
+        .cmd_ready_o      (pass_ready[s]),
+        .cmd_i            (pass_cmd[s]),
+        .done_o           (pass_done[s]),
+        .abort_i          (pass_abort[s]),
+        .rd_valid_o       (rd_valid[s]),
+        .rd_loc_o         (rd_loc[s]),
+        .bu_mode_o        (bu_mode[s]),
+        .mm_sel_o         (mm_sel[s]),
+        .swr_mode_o       (swr_mode[s]),
+        .swr_valid_o      (swr_in_valid[s]),
+        .swr_tag_o        (swr_in_tag[s]),
+        .wr_done_i        (swr_wr_valid[s]),
+        .tw_req_valid_o   (tw_req_valid[s]),
+        .tw_req_ready_i   (tw_req_ready),
+        .tw_req_o         (tw_req[s]),
+        .tw_avail_i       (tw_avail),
+        .tw_claim_o       (tw_claim[s]),
+        .tw_pop_o         (tw_pop[s]),
+        .ld_valid_i       (dma_ld_valid[s]),
+        .ld_ready_o       (dma_ld_ready[s]),
+        .ld_index_i       (dma_ld_index[s]),
+        .ld_data_i        (dma_ld_data[s]),
+        .ld_wr_valid_o    (ld_wr_valid[s]),
+        .ld_wr_addr_o     (ld_wr_addr[s]),
+        .ld_wr_data_o     (ld_wr_data[s]),
+        .tl_valid_o       (tl_valid[s]),
+        .tl_data_o        (tl_data[s]),
+        .tw_ld_req_valid_o(tw_ld_req_valid[s]),
+        .tw_ld_req_ready_i(tw_ld_req_ready[s]),
+        .tw_ld_req_o      (tw_ld_req[s]),
+        .tw_ld_avail_i    (tw_ld_avail[s]),
+        .tw_ld_claim_o    (tw_ld_claim[s]),
+        .tw_ld_pop_o      (tw_ld_pop[s]),
+        .st_ready_i       (st_ready[s]),
+        .st_valid_o       (st_valid[s]),
+        .st_loc_o         (st_loc[s])
+    );
+
+    mk_spm #(
+        .MaxLogN(MaxLogN)
+    ) u_spm (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .rd_valid_i     (rd_valid[s]),
+        .rd_loc_i       (rd_loc[s]),
+        .rd_valid_o     (spm_rd_valid[s]),
+        .rd_data_o      (spm_rd_data[s]),
+        .wr_valid_i     (swr_wr_valid[s]),
+        .wr_loc_i       (swr_wr_loc[s]),
+        .wr_data_i      (swr_wr_data[s]),
+        .ld_valid_i     (ld_wr_valid[s]),
+        .ld_addr_i      (ld_wr_addr[s]),
+        .ld_data_i      (ld_wr_data[s]),
+        .st_valid_i     (st_valid[s]),
+        .st_loc_i       (st_loc[s]),
+        .st_valid_o     (spm_st_valid[s]),
+        .st_data_o      (spm_st_data[s]),
+        .ecc_corrected_o(ecc_corrected[s]),
+        .ecc_fatal_o    (ecc_fatal[s])
+    );
+  end
+
+  // Only scratchpad 0 is ever stored from
+  assign st_ready[0] = st_ready_route;
+  assign st_ready[1] = 1'b0;
+
+  // ---------------------------------------------------------------------------
+  // Datapaths
+  for (genvar d = 0; d < 2; d++) begin : g_dp
+    if (d < NumDatapaths) begin : g_on
+      mk_bu u_bu (
+          .clk_i     (clk_i),
+          .rst_ni    (rst_ni),
+          .rd_valid_i(spm_rd_valid[d]),
+          .rd_data_i (spm_rd_data[d]),
+          .ld_valid_i(tl_valid[d]),
+          .ld_data_i (tl_data[d]),
+          .mode_i    (bu_mode[d]),
+          .side_i    ('0),
+          .valid_o   (bu_valid[d]),
+          .y_o       (bu_y[d]),
+          .side_o    (bu_side[d])
+      );
+
+      // The load-twist channel is popped exactly when its factor is consumed
+      assign mm_factor[d] = tw_ld_pop[d] ? tw_ld_factor[d] : tw_factor;
+
+      for (genvar l = 0; l < Lanes; l++) begin : g_lane
+        mk_mulmod u_mulmod (
+            .clk_i    (clk_i),
+            .rst_ni   (rst_ni),
+            .valid_i  (bu_valid[d]),
+            .sel_i    (mm_sel[d]),
+            .a_i      (bu_y[d][l]),
+            .factor_i (mm_factor[d][l]),
+            .partner_i(mm_partner[d][l]),
+            .delayed_i(bu_side[d][l]),
+            .valid_o  (mm_valid[d][l]),
+            .p_o      (mm_product[d][l])
+        );
+      end
+
+      mk_swr u_swr (
+          .clk_i     (clk_i),
+          .rst_ni    (rst_ni),
+          .mode_i    (swr_mode[d]),
+          .in_valid_i(swr_in_valid[d]),
+          .in_data_i (mm_product[d]),
+          .in_tag_i  (swr_in_tag[d]),
+          .rd_valid_i(rd_valid[d]),
+          .rd_bank_i (rd_loc[d].bank),
+          .wr_valid_o(swr_wr_valid[d]),
+          .wr_loc_o  (swr_wr_loc[d]),
+          .wr_data_o (swr_wr_data[d]),
+          .empty_o   (swr_empty[d]),
+          .flush_i   (pass_abort[d])
+      );
+    end else begin : g_off
+      // The second scratchpad stays; its datapath is left out
+      assign bu_valid[d] = 1'b0;
+      assign bu_y[d] = '0;
+      assign bu_side[d] = '0;
+      assign mm_factor[d] = '0;
+      assign mm_valid[d] = '0;
+      assign mm_product[d] = '0;
+      assign swr_wr_valid[d] = 1'b0;
+      assign swr_wr_loc[d] = '0;
+      assign swr_wr_data[d] = '0;
+      assign swr_empty[d] = 1'b1;
+    end
+  end
+
+  // Datapath 0 multiplies by datapath 1's butterfly output in the fused stage
+  assign mm_partner[0] = bu_y[1];
+  assign mm_partner[1] = '0;
+
+  // ---------------------------------------------------------------------------
+  mk_twg u_twg (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .req_valid_i   (tw_req_valid[0]),
+      .req_ready_o   (tw_req_ready),
+      .req_i         (tw_req[0]),
+      .avail_o       (tw_avail),
+      .claim_i       (tw_claim[0]),
+      .pop_i         (tw_pop[0]),
+      .factor_o      (tw_factor),
+      .flush_i       (tw_flush),
+      .ld_req_valid_i(tw_ld_req_valid),
+      .ld_req_ready_o(tw_ld_req_ready),
+      .ld_req_i      (tw_ld_req),
+      .ld_avail_o    (tw_ld_avail),
+      .ld_claim_i    (tw_ld_claim),
+      .ld_pop_i      (tw_ld_pop),
+      .ld_factor_o   (tw_ld_factor),
+      .ld_flush_i    (tw_ld_flush)
+  );
+
+  assign tw_ld_flush[0] = load_abort[0];
+  assign tw_ld_flush[1] = load_abort[1];
+
+  // ---------------------------------------------------------------------------
+  if (CarrySupport) begin : g_crr
+    mk_crr u_crr (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .start_i     (crr_start),
+        .digit_bits_i(crr_digit_bits),
+        .log_n_i     (crr_log_n),
+        .out_bytes_i (crr_out_bytes),
+        .in_valid_i  (crr_in_valid),
+        .in_data_i   (spm_st_data[0]),
+        .in_ready_o  (crr_in_ready),
+        .out_valid_o (res_valid),
+        .out_ready_i (res_ready),
+        .out_data_o  (res_data),
+        .out_bytes_o (res_bytes),
+        .out_last_o  (res_last),
+        .done_o      (crr_done),
+        .overflow_o  (crr_overflow)
+    );
+  end else begin : g_no_crr
+    assign crr_in_ready = 1'b0;
+    assign res_valid = 1'b0;
+    assign res_data = '0;
+    assign res_bytes = '0;
+    assign res_last = 1'b0;
+    assign crr_done = 1'b0;
+    assign crr_overflow = 1'b0;
+  end
+
+  `MK_ASSERT_INIT(DatapathCount, NumDatapaths == 1 || NumDatapaths == 2)
+  `MK_ASSERT_INIT(MaxLogNRange, MaxLogN >= 12 && MaxLogN <= MaxLogNLimit)
+  // The lane multipliers and the address generator's tag delay line must agree
+  for (genvar d = 0; d < NumDatapaths; d++) begin : g_check
+    `MK_ASSERT(TagAlignedWithProducts, swr_in_valid[d] |-> mm_valid[d][0], clk_i, rst_ni)
+    `MK_ASSERT(ProductsAllLanes, (mm_valid[d] == '0) || (mm_valid[d] == '1), clk_i, rst_ni)
+  end
+
+  `MK_ASSERT(OnlyLeaderRequestsTwiddles, !tw_req_valid[1] && !tw_claim[1] && !tw_pop[1], clk_i,
+             rst_ni)
+
+endmodule

@@ -1,0 +1,837 @@
+// Sequencer: the in-order job table and the phases of every job.
+// Jobs enter the table in acceptance order, get their checks, and then pass
+// load, forward, inverse, store and complete, each phase taking jobs in table
+// order. A scratchpad is owned by one job at a time (scratchpad 0 from the A
+// load to the last store read, scratchpad 1 from the B load to the end of the
+// forward phase), so the next job's B load runs under the previous inverse.
+
+`include "mk_assert.svh"
+
+module mk_seq
+  import mk_pkg::*;
+#(
+    parameter int unsigned NumDatapaths = 2,
+    parameter bit CarrySupport = 1'b1,
+    parameter int unsigned MaxLogN = 16,
+    parameter int unsigned AxiAddrWidth = 48
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    // Jobs from the queues
+    input  logic                             job_valid_i,
+    input  job_t                             job_i,
+    output logic                             done_valid_o,
+    input  logic                             done_ready_i,
+    output job_done_t                        done_o,
+    input  logic        [NumQueues-1:0]      abort_i,
+    // Operand loads
+    output logic        [          1:0]      load_valid_o,
+    input  logic        [          1:0]      load_ready_i,
+    output load_cmd_t   [          1:0]      load_cmd_o,
+    output logic        [          1:0]      load_abort_o,
+    input  logic        [          1:0]      load_done_i,
+    input  status_e     [          1:0]      load_status_i,
+    // Address generator passes, one per scratchpad
+    output logic        [          1:0]      pass_valid_o,
+    input  logic        [          1:0]      pass_ready_i,
+    output pass_cmd_t   [          1:0]      pass_cmd_o,
+    output logic        [          1:0]      pass_abort_o,
+    input  logic        [          1:0]      pass_done_i,
+    // Result store
+    output logic                             store_valid_o,
+    input  logic                             store_ready_i,
+    output store_cmd_t                       store_cmd_o,
+    output logic                             store_abort_o,
+    input  logic                             store_done_i,
+    input  status_e                          store_status_i,
+    // Carry resolution
+    output logic                             crr_start_o,
+    output digit_bits_t                      crr_digit_bits_o,
+    output log_n_t                           crr_log_n_o,
+    output logic        [         32:0]      crr_out_bytes_o,
+    input  logic                             crr_done_i,
+    input  logic                             crr_overflow_i,
+    // Store read routing: scratchpad 0 to carry resolution or straight to the DMA
+    input  logic                             spm_st_valid_i,
+    input  logic                             crr_in_ready_i,
+    input  logic                             dma_pts_ready_i,
+    output logic                             crr_in_valid_o,
+    output logic                             dma_pts_valid_o,
+    output logic                             st_ready_o,
+    // Scratchpad errors, aligned with read data
+    input  logic        [          1:0]      ecc_fatal_i,
+    input  logic        [          1:0][4:0] ecc_corrected_i,
+    // Twiddle generator
+    output logic                             tw_flush_o
+);
+
+  localparam int unsigned SlotCountWidth = JobIdxWidth + 1;
+  localparam int unsigned EccJobWidth = EccCountWidth;
+
+  // Job table
+  typedef struct packed {
+    logic [QueueIdxWidth-1:0] queue;
+    logic [RingIdxWidth-1:0]  sq_index;
+    logic [31:0]              tag;
+    logic                     irq;
+    opcode_e                  opcode;
+    log_n_t                   log_n;
+    digit_bits_t              digit_bits;
+    logic [63:0]              a_addr;
+    logic [31:0]              a_len;
+    logic [63:0]              b_addr;
+    logic [31:0]              b_len;
+    logic [63:0]              r_addr;
+    logic [32:0]              r_len;
+  } slot_t;
+
+  typedef logic [JobIdxWidth-1:0] slot_idx_t;
+
+  slot_t   [JobSlots-1:0] slot_q;
+  status_e [JobSlots-1:0] status_q;
+  logic    [JobSlots-1:0] valid_q;
+  logic [JobSlots-1:0] load_a_done_q, load_b_done_q, compute_done_q, store_done_q;
+  logic [JobSlots-1:0][EccJobWidth-1:0] ecc_q;
+
+  slot_idx_t head_q, tail_q;
+  slot_idx_t load_a_ptr_q, load_b_ptr_q, compute_ptr_q, store_ptr_q;
+
+  // Checks
+  logic    chk_valid;
+  job_t    chk_job;
+  status_e chk_status;
+
+  mk_seq_check #(
+      .NumDatapaths(NumDatapaths),
+      .CarrySupport(CarrySupport),
+      .MaxLogN     (MaxLogN),
+      .AxiAddrWidth(AxiAddrWidth)
+  ) u_check (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .job_valid_i(job_valid_i),
+      .job_i      (job_i),
+      .job_valid_o(chk_valid),
+      .job_o      (chk_job),
+      .status_o   (chk_status)
+  );
+
+  function automatic logic is_two_operand(input opcode_e opcode);
+    return (opcode == OpIntMul) || (opcode == OpPolyCyclic) || (opcode == OpPolyNegacyclic);
+  endfunction
+
+  function automatic slot_t make_slot(input job_t job);
+    slot_t slot;
+    logic  no_desc;
+    no_desc = job.desc_error || job.fetch_aborted;
+    slot.queue = job.queue;
+    slot.sq_index = job.sq_index;
+    slot.tag = no_desc ? '0 : job.desc.tag;
+    slot.irq = no_desc ? 1'b1 : job.desc.flags[DescFlagIrq];
+    slot.opcode = opcode_e'(job.desc.opcode);
+    slot.log_n = log_n_t'(job.desc.log_n);
+    slot.digit_bits = digit_bits_t'(job.desc.digit_bits);
+    slot.a_addr = job.desc.a_addr;
+    slot.a_len = job.desc.a_len;
+    slot.b_addr = job.desc.b_addr;
+    slot.b_len = job.desc.b_len;
+    slot.r_addr = job.desc.r_addr;
+    slot.r_len = (job.desc.opcode == OpIntMul) ? (33'(job.desc.a_len) + 33'(job.desc.b_len)) :
+        (33'(1) << (job.desc.log_n[4:0] + 5'd3));
+    return slot;
+  endfunction
+
+  // Age of a slot relative to the head of the table
+  function automatic slot_idx_t age(input slot_idx_t idx, input slot_idx_t head);
+    return idx - head;
+  endfunction
+
+  function automatic logic overlaps(input logic [63:0] lo_a, input logic [32:0] len_a,
+                                    input logic [63:0] lo_b, input logic [32:0] len_b);
+    logic [65:0] hi_a, hi_b;
+    hi_a = 66'(lo_a) + 66'(len_a);
+    hi_b = 66'(lo_b) + 66'(len_b);
+    return (66'(lo_a) < hi_b) && (66'(lo_b) < hi_a) && (len_a != '0) && (len_b != '0);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Memory ordering: operand reads wait for older jobs' result writes
+  logic [JobSlots-1:0] hazard_a_q, hazard_b_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hazard_a_q <= '1;
+      hazard_b_q <= '1;
+    end else begin
+      for (int e = 0; e < JobSlots; e++) begin
+        hazard_a_q[e] <= 1'b0;
+        hazard_b_q[e] <= 1'b0;
+        for (int k = 0; k < JobSlots; k++) begin
+          if (valid_q[k] && !store_done_q[k] && (status_q[k] == StOk) && (age(
+                  slot_idx_t'(k), head_q
+              ) < age(
+                  slot_idx_t'(e), head_q
+              ))) begin
+            if (overlaps(
+                    slot_q[e].a_addr, 33'(slot_q[e].a_len), slot_q[k].r_addr, slot_q[k].r_len
+                )) begin
+              hazard_a_q[e] <= 1'b1;
+            end
+            if (overlaps(
+                    slot_q[e].b_addr, 33'(slot_q[e].b_len), slot_q[k].r_addr, slot_q[k].r_len
+                )) begin
+              hazard_b_q[e] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phase engines
+  typedef enum logic [1:0] {
+    LoadIdle,
+    LoadRun,
+    LoadDrain
+  } load_state_e;
+
+  typedef enum logic [2:0] {
+    CompIdle,
+    CompIssue,
+    CompWait,
+    CompDrain,
+    CompFlush
+  } comp_state_e;
+
+  typedef enum logic [2:0] {
+    StoreIdle,
+    StoreIssue,
+    StoreRun,
+    StoreDrain
+  } store_state_e;
+
+  // Scratchpad ownership
+  logic spm0_busy_q, spm1_busy_q;
+  logic spm0_release, spm1_release;
+  logic [JobSlots-1:0] slot_loaded_a, slot_loaded_b;
+
+  // Load engines, index 0 loads A into scratchpad 0, index 1 loads B into scratchpad 1
+  load_state_e [1:0] load_state_q;
+  logic [1:0] load_dma_done_q, load_agu_done_q;
+  logic [1:0] load_cmd_sent_q, load_pass_sent_q;
+  slot_idx_t [1:0] load_ptr;
+  logic [1:0] load_done_set;
+  logic [1:0] load_needed, load_ready_to_start;
+  logic [1:0] load_fail;
+  status_e [1:0] load_fail_status;
+
+  assign load_ptr[0] = load_a_ptr_q;
+  assign load_ptr[1] = load_b_ptr_q;
+
+  // ---------------------------------------------------------------------------
+  // Table bookkeeping
+  logic    alloc;
+  logic    retire;
+  logic    [JobSlots-1:0] status_err_set;
+  status_e [JobSlots-1:0] status_err_value;
+  logic    [JobSlots-1:0] abort_hit;
+  logic [JobSlots-1:0] compute_done_set, store_done_set;
+  logic [JobSlots-1:0][EccJobWidth-1:0] ecc_add;
+
+  assign alloc = chk_valid;
+
+  // A job whose queue is being aborted completes as ABORTED unless it has a status
+  always_comb begin
+    for (int e = 0; e < JobSlots; e++) begin
+      abort_hit[e] = valid_q[e] && abort_i[slot_q[e].queue] && (status_q[e] == StOk);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      status_q <= '{default: StOk};
+      load_a_done_q <= '0;
+      load_b_done_q <= '0;
+      compute_done_q <= '0;
+      store_done_q <= '0;
+      ecc_q <= '0;
+      head_q <= '0;
+      tail_q <= '0;
+    end else begin
+      if (alloc) begin
+        valid_q[tail_q] <= 1'b1;
+        status_q[tail_q] <= chk_status;
+        load_a_done_q[tail_q] <= 1'b0;
+        load_b_done_q[tail_q] <= 1'b0;
+        compute_done_q[tail_q] <= 1'b0;
+        store_done_q[tail_q] <= 1'b0;
+        ecc_q[tail_q] <= '0;
+        tail_q <= tail_q + 1'b1;
+      end
+      for (int e = 0; e < JobSlots; e++) begin
+        if (abort_hit[e]) begin
+          status_q[e] <= StAborted;
+        end else if (status_err_set[e] && (status_q[e] == StOk)) begin
+          status_q[e] <= status_err_value[e];
+        end
+        if (load_done_set[0] && (slot_idx_t'(e) == load_a_ptr_q)) begin
+          load_a_done_q[e] <= 1'b1;
+        end
+        if (load_done_set[1] && (slot_idx_t'(e) == load_b_ptr_q)) begin
+          load_b_done_q[e] <= 1'b1;
+        end
+        if (compute_done_set[e]) begin
+          compute_done_q[e] <= 1'b1;
+        end
+        if (store_done_set[e]) begin
+          store_done_q[e] <= 1'b1;
+        end
+        if (valid_q[e]) begin
+          ecc_q[e] <= (ecc_q[e] + ecc_add[e] < ecc_q[e]) ? '1 : ecc_q[e] + ecc_add[e];
+        end
+      end
+      if (retire) begin
+        valid_q[head_q] <= 1'b0;
+        head_q <= head_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      slot_q[tail_q] <= make_slot(chk_job);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Loads
+  logic [1:0] load_ptr_advance;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      automatic slot_idx_t e = load_ptr[s];
+      automatic logic has_job = valid_q[e] && ((s == 0) ? !load_a_done_q[e] : !load_b_done_q[e]);
+      load_needed[s] = has_job && (status_q[e] == StOk) &&
+          ((s == 0) || is_two_operand(slot_q[e].opcode));
+      load_ready_to_start[s] = load_needed[s] && ((s == 0) ? !spm0_busy_q : !spm1_busy_q) &&
+          ((s == 0) ? !hazard_a_q[e] : !hazard_b_q[e]);
+      // A job that needs no load here passes straight on
+      load_ptr_advance[s] = has_job && !load_needed[s] && (load_state_q[s] == LoadIdle);
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      load_fail[s] = load_done_i[s] && (load_status_i[s] != StOk);
+      load_fail_status[s] = load_status_i[s];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_state_q <= '{default: LoadIdle};
+      load_dma_done_q <= '0;
+      load_agu_done_q <= '0;
+      load_cmd_sent_q <= '0;
+      load_pass_sent_q <= '0;
+      load_a_ptr_q <= '0;
+      load_b_ptr_q <= '0;
+    end else begin
+      for (int s = 0; s < 2; s++) begin
+        unique case (load_state_q[s])
+          LoadIdle: begin
+            if (load_ready_to_start[s]) begin
+              load_state_q[s] <= LoadRun;
+              load_dma_done_q[s] <= 1'b0;
+              load_agu_done_q[s] <= 1'b0;
+              load_cmd_sent_q[s] <= 1'b0;
+              load_pass_sent_q[s] <= 1'b0;
+            end
+          end
+          LoadRun: begin
+            if (load_valid_o[s] && load_ready_i[s]) begin
+              load_cmd_sent_q[s] <= 1'b1;
+            end
+            if (pass_valid_o[s] && pass_ready_i[s]) begin
+              load_pass_sent_q[s] <= 1'b1;
+            end
+            if (load_done_i[s]) begin
+              load_dma_done_q[s] <= 1'b1;
+            end
+            if (pass_done_i[s]) begin
+              load_agu_done_q[s] <= 1'b1;
+            end
+            if ((load_dma_done_q[s] || load_done_i[s]) && (load_agu_done_q[s] || pass_done_i[s])) begin
+              load_state_q[s] <= LoadIdle;
+            end else if ((status_q[load_ptr[s]] != StOk) || load_fail[s]) begin
+              load_state_q[s] <= LoadDrain;
+            end
+          end
+          LoadDrain: begin
+            if (load_done_i[s]) begin
+              load_dma_done_q[s] <= 1'b1;
+            end
+            if (pass_done_i[s]) begin
+              load_agu_done_q[s] <= 1'b1;
+            end
+            if ((load_dma_done_q[s] || load_done_i[s] || !load_cmd_sent_q[s]) &&
+                (load_agu_done_q[s] || pass_done_i[s] || !load_pass_sent_q[s])) begin
+              load_state_q[s] <= LoadIdle;
+            end
+          end
+          default: load_state_q[s] <= LoadIdle;
+        endcase
+      end
+      if (load_done_set[0] || load_ptr_advance[0]) begin
+        load_a_ptr_q <= load_a_ptr_q + 1'b1;
+      end
+      if (load_done_set[1] || load_ptr_advance[1]) begin
+        load_b_ptr_q <= load_b_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  // A load ends when both the DMA and the address generator have finished
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      load_done_set[s] = 1'b0;
+      if (load_ptr_advance[s]) begin
+        load_done_set[s] = 1'b1;
+      end else if (load_state_q[s] == LoadRun) begin
+        load_done_set[s] = (load_dma_done_q[s] || load_done_i[s]) &&
+            (load_agu_done_q[s] || pass_done_i[s]);
+      end else if (load_state_q[s] == LoadDrain) begin
+        load_done_set[s] = (load_dma_done_q[s] || load_done_i[s] || !load_cmd_sent_q[s]) &&
+            (load_agu_done_q[s] || pass_done_i[s] || !load_pass_sent_q[s]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      // verilator lint_off UNUSEDSIGNAL
+      automatic slot_t job = slot_q[load_ptr[s]];
+      // verilator lint_on UNUSEDSIGNAL
+      load_cmd_o[s].addr = (s == 0) ? job.a_addr : job.b_addr;
+      load_cmd_o[s].len = (s == 0) ? job.a_len : job.b_len;
+      load_cmd_o[s].is_int = job.opcode == OpIntMul;
+      load_cmd_o[s].digit_bits = job.digit_bits;
+      load_cmd_o[s].log_n = job.log_n;
+      load_cmd_o[s].twist = job.opcode == OpPolyNegacyclic;
+      load_valid_o[s] = (load_state_q[s] == LoadRun) && !load_cmd_sent_q[s] &&
+          (status_q[load_ptr[s]] == StOk);
+      load_abort_o[s] = (load_state_q[s] != LoadIdle) &&
+          ((status_q[load_ptr[s]] != StOk) || load_fail[s] || (load_state_q[s] == LoadDrain));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Forward and inverse phases
+  comp_state_e comp_state_q;
+  logic comp_inverse_q;
+  logic [StageIdxWidth-1:0] comp_stage_q;
+  logic [1:0] comp_sent_q, comp_done_q, comp_use_q;
+  // Each phase reads only the fields of the job that it needs
+  // verilator lint_off UNUSEDSIGNAL
+  slot_t comp_job;
+  // verilator lint_on UNUSEDSIGNAL
+  logic comp_has_job, comp_ready, comp_skip;
+  logic comp_two_operand;
+  logic [StageIdxWidth-1:0] comp_last_stage;
+  xform_e comp_xform;
+  logic comp_all_done;
+  logic comp_failed;
+
+  assign comp_job = slot_q[compute_ptr_q];
+  assign comp_has_job = valid_q[compute_ptr_q] && !compute_done_q[compute_ptr_q] &&
+      load_a_done_q[compute_ptr_q] && load_b_done_q[compute_ptr_q];
+  assign comp_two_operand = is_two_operand(comp_job.opcode);
+  assign comp_skip = comp_has_job && (status_q[compute_ptr_q] != StOk);
+  assign comp_ready = comp_has_job && (status_q[compute_ptr_q] == StOk);
+  assign comp_last_stage = num_stages(comp_job.log_n) - 1'b1;
+  assign comp_failed = status_q[compute_ptr_q] != StOk;
+
+  always_comb begin
+    unique case (comp_job.opcode)
+      OpNttForward: comp_xform = XformNttForward;
+      OpNttInverse: comp_xform = XformNttInverse;
+      default: comp_xform = comp_inverse_q ? XformMulInverse : XformMulForward;
+    endcase
+  end
+
+  assign comp_all_done = ((comp_done_q | pass_done_i) & comp_use_q) == comp_use_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      comp_state_q <= CompIdle;
+      comp_inverse_q <= 1'b0;
+      comp_stage_q <= '0;
+      comp_sent_q <= '0;
+      comp_done_q <= '0;
+      comp_use_q <= '0;
+      compute_ptr_q <= '0;
+    end else begin
+      unique case (comp_state_q)
+        CompIdle: begin
+          if (comp_skip) begin
+            compute_ptr_q <= compute_ptr_q + 1'b1;
+          end else if (comp_ready) begin
+            comp_state_q <= CompIssue;
+            comp_inverse_q <= 1'b0;
+            comp_stage_q <= '0;
+            comp_sent_q <= '0;
+            comp_done_q <= '0;
+            comp_use_q <= (comp_two_operand && (NumDatapaths > 1)) ? 2'b11 : 2'b01;
+          end
+        end
+        CompIssue: begin
+          comp_sent_q <= comp_sent_q | (pass_valid_o & pass_ready_i);
+          comp_done_q <= comp_done_q | pass_done_i;
+          if (comp_failed) begin
+            comp_state_q <= CompDrain;
+          end else if (((comp_sent_q | (pass_valid_o & pass_ready_i)) & comp_use_q) == comp_use_q) begin
+            comp_state_q <= CompWait;
+          end
+        end
+        CompWait: begin
+          comp_done_q <= comp_done_q | pass_done_i;
+          if (comp_all_done) begin
+            comp_sent_q <= '0;
+            comp_done_q <= '0;
+            if (comp_failed) begin
+              comp_state_q <= CompFlush;
+            end else if (comp_stage_q != comp_last_stage) begin
+              comp_stage_q <= comp_stage_q + 1'b1;
+              comp_state_q <= CompIssue;
+            end else if (!comp_inverse_q && comp_two_operand) begin
+              comp_inverse_q <= 1'b1;
+              comp_stage_q <= '0;
+              comp_use_q <= 2'b01;
+              comp_state_q <= CompIssue;
+            end else begin
+              comp_state_q  <= CompIdle;
+              compute_ptr_q <= compute_ptr_q + 1'b1;
+            end
+          end
+        end
+        CompDrain: begin
+          // Passes not yet issued are dropped; issued ones finish their drain
+          comp_done_q <= comp_done_q | pass_done_i;
+          if ((((comp_done_q | pass_done_i) & comp_sent_q) == comp_sent_q)) begin
+            comp_state_q <= CompFlush;
+          end
+        end
+        CompFlush: begin
+          comp_state_q  <= CompIdle;
+          compute_ptr_q <= compute_ptr_q + 1'b1;
+        end
+        default: comp_state_q <= CompIdle;
+      endcase
+    end
+  end
+
+  always_comb begin
+    compute_done_set = '0;
+    if (comp_skip && (comp_state_q == CompIdle)) begin
+      compute_done_set[compute_ptr_q] = 1'b1;
+    end
+    if ((comp_state_q == CompWait) && comp_all_done && !comp_failed &&
+        (comp_stage_q == comp_last_stage) && (comp_inverse_q || !comp_two_operand)) begin
+      compute_done_set[compute_ptr_q] = 1'b1;
+    end
+    if (comp_state_q == CompFlush) begin
+      compute_done_set[compute_ptr_q] = 1'b1;
+    end
+  end
+
+  assign tw_flush_o = comp_state_q == CompFlush;
+
+  // ---------------------------------------------------------------------------
+  // Store
+  store_state_e store_state_q;
+  logic store_cmd_sent_q, store_pass_sent_q, store_dma_done_q, store_pass_done_q;
+  logic  store_crr_done_q;
+  // verilator lint_off UNUSEDSIGNAL
+  slot_t store_job;
+  // verilator lint_on UNUSEDSIGNAL
+  logic store_has_job, store_skip, store_is_int;
+
+  assign store_job = slot_q[store_ptr_q];
+  assign store_has_job = valid_q[store_ptr_q] && compute_done_q[store_ptr_q] &&
+      !store_done_q[store_ptr_q];
+  assign store_skip = store_has_job && (status_q[store_ptr_q] != StOk);
+  assign store_is_int = store_job.opcode == OpIntMul;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_state_q <= StoreIdle;
+      store_cmd_sent_q <= 1'b0;
+      store_pass_sent_q <= 1'b0;
+      store_dma_done_q <= 1'b0;
+      store_pass_done_q <= 1'b0;
+      store_crr_done_q <= 1'b0;
+      store_ptr_q <= '0;
+    end else begin
+      unique case (store_state_q)
+        StoreIdle: begin
+          if (store_skip) begin
+            store_ptr_q <= store_ptr_q + 1'b1;
+          end else if (store_has_job) begin
+            store_state_q <= StoreIssue;
+            store_cmd_sent_q <= 1'b0;
+            store_pass_sent_q <= 1'b0;
+            store_dma_done_q <= 1'b0;
+            store_pass_done_q <= 1'b0;
+            store_crr_done_q <= !store_is_int;
+          end
+        end
+        StoreIssue, StoreRun: begin
+          if (store_valid_o && store_ready_i) begin
+            store_cmd_sent_q <= 1'b1;
+          end
+          if (pass_valid_o[0] && pass_ready_i[0] && (store_state_q == StoreIssue) &&
+              store_cmd_sent_q) begin
+            store_pass_sent_q <= 1'b1;
+            store_state_q <= StoreRun;
+          end
+          if (store_done_i) begin
+            store_dma_done_q <= 1'b1;
+          end
+          if (pass_done_i[0] && store_pass_sent_q) begin
+            store_pass_done_q <= 1'b1;
+          end
+          if (crr_done_i) begin
+            store_crr_done_q <= 1'b1;
+          end
+          if (status_q[store_ptr_q] != StOk) begin
+            store_state_q <= StoreDrain;
+          end else if ((store_dma_done_q || store_done_i) &&
+                       (store_pass_done_q || (pass_done_i[0] && store_pass_sent_q)) &&
+                       (store_crr_done_q || crr_done_i)) begin
+            store_state_q <= StoreIdle;
+            store_ptr_q   <= store_ptr_q + 1'b1;
+          end
+        end
+        StoreDrain: begin
+          if (store_done_i) begin
+            store_dma_done_q <= 1'b1;
+          end
+          if (pass_done_i[0] && store_pass_sent_q) begin
+            store_pass_done_q <= 1'b1;
+          end
+          if ((store_dma_done_q || store_done_i || !store_cmd_sent_q) &&
+              (store_pass_done_q || (pass_done_i[0] && store_pass_sent_q) || !store_pass_sent_q)) begin
+            store_state_q <= StoreIdle;
+            store_ptr_q   <= store_ptr_q + 1'b1;
+          end
+        end
+        default: store_state_q <= StoreIdle;
+      endcase
+    end
+  end
+
+  always_comb begin
+    store_done_set = '0;
+    if ((store_state_q == StoreIdle) && store_skip) begin
+      store_done_set[store_ptr_q] = 1'b1;
+    end
+    if ((store_state_q == StoreIssue || store_state_q == StoreRun) &&
+        (status_q[store_ptr_q] == StOk) && (store_dma_done_q || store_done_i) &&
+        (store_pass_done_q || (pass_done_i[0] && store_pass_sent_q)) &&
+        (store_crr_done_q || crr_done_i)) begin
+      store_done_set[store_ptr_q] = 1'b1;
+    end
+    if ((store_state_q == StoreDrain) &&
+        (store_dma_done_q || store_done_i || !store_cmd_sent_q) &&
+        (store_pass_done_q || (pass_done_i[0] && store_pass_sent_q) || !store_pass_sent_q)) begin
+      store_done_set[store_ptr_q] = 1'b1;
+    end
+  end
+
+  assign store_cmd_o.addr = store_job.r_addr;
+  assign store_cmd_o.len = store_job.r_len;
+  assign store_cmd_o.is_int = store_is_int;
+  assign store_cmd_o.log_n = store_job.log_n;
+  assign store_valid_o = (store_state_q == StoreIssue) && !store_cmd_sent_q &&
+      (status_q[store_ptr_q] == StOk);
+  assign store_abort_o = (store_state_q != StoreIdle) && (status_q[store_ptr_q] != StOk);
+
+  assign crr_start_o = store_valid_o && store_ready_i && store_is_int;
+  assign crr_digit_bits_o = store_job.digit_bits;
+  assign crr_log_n_o = store_job.log_n;
+  assign crr_out_bytes_o = store_job.r_len;
+
+  // Store reads go to carry resolution for integers, to the DMA for points
+  assign crr_in_valid_o = spm_st_valid_i && store_is_int;
+  assign dma_pts_valid_o = spm_st_valid_i && !store_is_int;
+  assign st_ready_o = store_is_int ? crr_in_ready_i : dma_pts_ready_i;
+
+  // ---------------------------------------------------------------------------
+  // Scratchpad ownership: 0 from the A load to the store's last read, 1 from the
+  // B load to the end of the forward phase
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spm0_busy_q <= 1'b0;
+      spm1_busy_q <= 1'b0;
+    end else begin
+      if ((load_state_q[0] == LoadIdle) && load_ready_to_start[0]) begin
+        spm0_busy_q <= 1'b1;
+      end else if (spm0_release) begin
+        spm0_busy_q <= 1'b0;
+      end
+      if ((load_state_q[1] == LoadIdle) && load_ready_to_start[1]) begin
+        spm1_busy_q <= 1'b1;
+      end else if (spm1_release) begin
+        spm1_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  // The owner of scratchpad 0 lets go when its store reads end or it fails
+  assign spm0_release = (store_state_q == StoreRun && pass_done_i[0] && store_pass_sent_q) ||
+      (store_state_q == StoreDrain && !store_pass_sent_q) ||
+      ((store_state_q == StoreDrain) && pass_done_i[0]) ||
+      ((store_state_q == StoreIdle) && store_skip && slot_loaded_a[store_ptr_q]);
+  assign spm1_release = ((comp_state_q == CompWait) && comp_all_done && comp_use_q[1] &&
+      !comp_inverse_q && (comp_stage_q == comp_last_stage)) ||
+      ((comp_state_q == CompFlush) && comp_use_q[1] && !comp_inverse_q) ||
+      ((comp_state_q == CompIdle) && comp_skip && slot_loaded_b[compute_ptr_q]);
+
+  // Which jobs took a scratchpad
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_loaded_a <= '0;
+      slot_loaded_b <= '0;
+    end else begin
+      if (alloc) begin
+        slot_loaded_a[tail_q] <= 1'b0;
+        slot_loaded_b[tail_q] <= 1'b0;
+      end
+      if ((load_state_q[0] == LoadIdle) && load_ready_to_start[0]) begin
+        slot_loaded_a[load_a_ptr_q] <= 1'b1;
+      end
+      if ((load_state_q[1] == LoadIdle) && load_ready_to_start[1]) begin
+        slot_loaded_b[load_b_ptr_q] <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pass commands: loads and stages share the address generators
+  always_comb begin
+    pass_valid_o = '0;
+    pass_cmd_o   = '0;
+    pass_abort_o = '0;
+    for (int s = 0; s < 2; s++) begin
+      if (load_state_q[s] == LoadRun && !load_pass_sent_q[s]) begin
+        pass_valid_o[s] = status_q[load_ptr[s]] == StOk;
+        pass_cmd_o[s].op = AguLoad;
+        pass_cmd_o[s].log_n = slot_q[load_ptr[s]].log_n;
+        pass_cmd_o[s].twist = slot_q[load_ptr[s]].opcode == OpPolyNegacyclic;
+        pass_cmd_o[s].xform = XformMulForward;
+      end
+      if (load_state_q[s] != LoadIdle && load_pass_sent_q[s]) begin
+        pass_abort_o[s] = load_abort_o[s];
+      end
+    end
+    // Both datapaths of a lockstep stage must take their passes in one cycle
+    if (comp_state_q == CompIssue && !comp_failed &&
+        (((pass_ready_i | ~comp_use_q) & 2'b11) == 2'b11)) begin
+      for (int s = 0; s < 2; s++) begin
+        if (comp_use_q[s] && !comp_sent_q[s]) begin
+          pass_valid_o[s] = 1'b1;
+          pass_cmd_o[s].op = AguStage;
+          pass_cmd_o[s].xform = comp_xform;
+          pass_cmd_o[s].log_n = comp_job.log_n;
+          pass_cmd_o[s].stage = comp_stage_q;
+          pass_cmd_o[s].negacyclic = comp_job.opcode == OpPolyNegacyclic;
+        end
+      end
+    end
+    if ((comp_state_q == CompWait || comp_state_q == CompDrain) && comp_failed) begin
+      pass_abort_o = pass_abort_o | comp_use_q;
+    end
+    if (store_state_q == StoreIssue && store_cmd_sent_q && !store_pass_sent_q &&
+        (status_q[store_ptr_q] == StOk)) begin
+      pass_valid_o[0] = 1'b1;
+      pass_cmd_o[0].op = AguStore;
+      pass_cmd_o[0].log_n = store_job.log_n;
+      unique case (store_job.opcode)
+        OpNttForward: pass_cmd_o[0].xform = XformNttForward;
+        OpNttInverse: pass_cmd_o[0].xform = XformNttInverse;
+        default: pass_cmd_o[0].xform = XformMulInverse;
+      endcase
+    end
+    if (store_state_q == StoreDrain && store_pass_sent_q) begin
+      pass_abort_o[0] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Errors found during a phase
+  always_comb begin
+    status_err_set = '0;
+    status_err_value = '{default: StOk};
+    ecc_add = '0;
+    for (int s = 0; s < 2; s++) begin
+      if (load_fail[s] && (load_state_q[s] != LoadIdle)) begin
+        status_err_set[load_ptr[s]]   = 1'b1;
+        status_err_value[load_ptr[s]] = load_fail_status[s];
+      end
+    end
+    // Scratchpad reads belong to the computing job, else to the storing job
+    if (comp_state_q != CompIdle) begin
+      if (|ecc_fatal_i) begin
+        status_err_set[compute_ptr_q]   = 1'b1;
+        status_err_value[compute_ptr_q] = StEccError;
+      end
+      ecc_add[compute_ptr_q] = EccJobWidth'(ecc_corrected_i[0]) + EccJobWidth'(ecc_corrected_i[1]);
+    end else if (store_state_q != StoreIdle) begin
+      if (ecc_fatal_i[0]) begin
+        status_err_set[store_ptr_q]   = 1'b1;
+        status_err_value[store_ptr_q] = StEccError;
+      end
+      ecc_add[store_ptr_q] = EccJobWidth'(ecc_corrected_i[0]);
+    end
+    if (store_state_q != StoreIdle && store_done_i && (store_status_i != StOk)) begin
+      status_err_set[store_ptr_q]   = 1'b1;
+      status_err_value[store_ptr_q] = store_status_i;
+    end
+    // A carry past the result length means a corrupted transform
+    if (store_state_q != StoreIdle && crr_done_i && crr_overflow_i) begin
+      status_err_set[store_ptr_q]   = 1'b1;
+      status_err_value[store_ptr_q] = StEccError;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Completion in table order
+  assign done_valid_o = valid_q[head_q] && store_done_q[head_q];
+  assign retire = done_valid_o && done_ready_i;
+  assign done_o.queue = slot_q[head_q].queue;
+  assign done_o.sq_index = slot_q[head_q].sq_index;
+  assign done_o.tag = slot_q[head_q].tag;
+  assign done_o.irq = slot_q[head_q].irq;
+  assign done_o.status = status_q[head_q];
+  assign done_o.ecc_count = ecc_q[head_q];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  logic [SlotCountWidth-1:0] used_count;
+  assign used_count = SlotCountWidth'($countones(valid_q));
+
+  `MK_ASSERT(TableNeverOverflows, alloc |-> !valid_q[tail_q], clk_i, rst_ni)
+  `MK_ASSERT(UsedCountInRange, 32'(used_count) <= JobSlots, clk_i, rst_ni)
+  `MK_ASSERT_HANDSHAKE(DoneHandshake, done_valid_o, done_ready_i, done_o, clk_i, rst_ni)
+  `MK_ASSERT(StoreAfterCompute, store_has_job |-> compute_done_q[store_ptr_q], clk_i, rst_ni)
+  `MK_ASSERT(RetireInOrder, retire |-> store_done_q[head_q], clk_i, rst_ni)
+  `MK_ASSERT(
+      LoadAndStagePassApart,
+      !((load_state_q[1] == LoadRun) && !load_pass_sent_q[1] && (comp_state_q == CompIssue) && comp_use_q[1] && !comp_sent_q[1]),
+      clk_i, rst_ni)
+  `MK_ASSERT(OneComputeUser, (comp_state_q != CompIdle) |-> valid_q[compute_ptr_q], clk_i, rst_ni)
+
+endmodule

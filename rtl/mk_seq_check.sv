@@ -1,0 +1,163 @@
+// Descriptor checks, two pipeline stages from job in to status out
+
+`include "mk_assert.svh"
+
+module mk_seq_check
+  import mk_pkg::*;
+#(
+    parameter int unsigned NumDatapaths = 2,
+    parameter bit CarrySupport = 1'b1,
+    parameter int unsigned MaxLogN = 16,
+    parameter int unsigned AxiAddrWidth = 48
+) (
+    input  logic    clk_i,
+    input  logic    rst_ni,
+    input  logic    job_valid_i,
+    input  job_t    job_i,
+    output logic    job_valid_o,
+    output job_t    job_o,
+    output status_e status_o
+);
+
+  localparam int unsigned RangeWidth = 66;
+
+  // Stage 1: register the job with its range ends
+  logic job_valid_q;
+  job_t job_q;
+  logic [RangeWidth-1:0] a_end_d, b_end_d, r_int_end_d, r_point_end_d;
+  logic [RangeWidth-1:0] a_end_q, b_end_q, r_int_end_q, r_point_end_q;
+  logic [4:0] log_n_in;
+
+  assign log_n_in = (job_i.desc.log_n > 8'(MaxLogNLimit)) ? 5'(MaxLogNLimit) : job_i.desc.log_n[4:0];
+  assign r_point_end_d = RangeWidth'(job_i.desc.r_addr) + (RangeWidth'(1) << (log_n_in + 5'd3));
+
+  assign a_end_d = RangeWidth'(job_i.desc.a_addr) + RangeWidth'(job_i.desc.a_len);
+  assign b_end_d = RangeWidth'(job_i.desc.b_addr) + RangeWidth'(job_i.desc.b_len);
+  assign r_int_end_d = RangeWidth'(job_i.desc.r_addr) + RangeWidth'(job_i.desc.a_len) +
+      RangeWidth'(job_i.desc.b_len);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_valid_q <= 1'b0;
+    end else begin
+      job_valid_q <= job_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_valid_i) begin
+      job_q <= job_i;
+      a_end_q <= a_end_d;
+      b_end_q <= b_end_d;
+      r_int_end_q <= r_int_end_d;
+      r_point_end_q <= r_point_end_d;
+    end
+  end
+
+  // Stage 2: checks in the specification's order
+  // The tag passes through unchecked
+  // verilator lint_off UNUSEDSIGNAL
+  desc_t desc;
+  // verilator lint_on UNUSEDSIGNAL
+  logic is_int, is_poly, is_ntt, two_operands;
+  logic bad_opcode, bad_reserved, unsupported, bad_size, bad_digit, bad_length, bad_align;
+  logic [7:0] log_n;
+  digit_bits_t digit_bits;
+  logic [RangeWidth-1:0] addr_limit;
+  logic [RangeWidth-1:0] a_end, b_end, r_end;
+  logic [RangeWidth-1:0] digit_capacity;
+  logic [RangeWidth-1:0] point_capacity;
+  logic [RangeWidth-1:0] a_bits, b_bits;
+  log_n_t  log_n_sat;
+  status_e status;
+
+  assign desc = job_q.desc;
+  assign log_n = desc.log_n;
+  assign log_n_sat = (log_n > 8'(MaxLogNLimit)) ? log_n_t'(MaxLogNLimit) : log_n_t'(log_n);
+  assign digit_bits = digit_bits_t'(desc.digit_bits);
+  assign is_int = desc.opcode == OpIntMul;
+  assign is_poly = (desc.opcode == OpPolyCyclic) || (desc.opcode == OpPolyNegacyclic);
+  assign is_ntt = (desc.opcode == OpNttForward) || (desc.opcode == OpNttInverse);
+  assign two_operands = is_int || is_poly;
+
+  assign bad_opcode = !(is_int || is_poly || is_ntt);
+
+  assign bad_reserved = (desc.flags[7:1] != '0) || (desc.reserved != '0) ||
+      (!is_int && (desc.digit_bits != '0)) ||
+      (is_ntt && ((desc.b_addr != '0) || (desc.b_len != '0)));
+
+  // The single-datapath build has no product path yet
+  assign unsupported = (is_int && !CarrySupport) || (two_operands && (NumDatapaths == 1));
+
+  assign bad_size = (log_n < 8'(MinLogN)) || (log_n > 8'(MaxLogN));
+
+  assign bad_digit = is_int && ((desc.digit_bits < 8'(MinDigitBits)) ||
+                                (desc.digit_bits > 8'(max_digit_bits(
+      log_n_sat
+  ))));
+
+  // Integer operands: ceil(8 len / b) > N/2 exactly when 8 len > b N/2
+  assign digit_capacity = RangeWidth'(digit_bits) << (log_n_sat - 1'b1);
+  assign point_capacity = RangeWidth'(1) << (log_n_sat + 5'd3);
+  assign a_bits = RangeWidth'(desc.a_len) << 3;
+  assign b_bits = RangeWidth'(desc.b_len) << 3;
+
+  assign addr_limit = RangeWidth'(1) << AxiAddrWidth;
+  assign a_end = a_end_q;
+  assign b_end = b_end_q;
+  assign r_end = is_int ? r_int_end_q : r_point_end_q;
+
+  always_comb begin
+    bad_length = 1'b0;
+    if (desc.a_len == '0 || (two_operands && desc.b_len == '0)) begin
+      bad_length = 1'b1;
+    end
+    if (is_int && ((a_bits > digit_capacity) || (b_bits > digit_capacity))) begin
+      bad_length = 1'b1;
+    end
+    if (!is_int && ((desc.a_len[2:0] != '0) || (RangeWidth'(desc.a_len) > point_capacity))) begin
+      bad_length = 1'b1;
+    end
+    if (is_poly && ((desc.b_len[2:0] != '0) || (RangeWidth'(desc.b_len) > point_capacity))) begin
+      bad_length = 1'b1;
+    end
+    if ((a_end > addr_limit) || (two_operands && (b_end > addr_limit)) || (r_end > addr_limit)) begin
+      bad_length = 1'b1;
+    end
+  end
+
+  assign bad_align = !is_int && ((desc.a_addr[2:0] != '0) || (desc.r_addr[2:0] != '0) ||
+                                 (is_poly && (desc.b_addr[2:0] != '0)));
+
+  always_comb begin
+    if (job_q.fetch_aborted) begin
+      status = StAborted;
+    end else if (job_q.desc_error) begin
+      status = StDescError;
+    end else if (bad_opcode) begin
+      status = StBadOpcode;
+    end else if (bad_reserved) begin
+      status = StBadReserved;
+    end else if (unsupported) begin
+      status = StUnsupported;
+    end else if (bad_size) begin
+      status = StBadSize;
+    end else if (bad_digit) begin
+      status = StBadDigit;
+    end else if (bad_length) begin
+      status = StBadLength;
+    end else if (bad_align) begin
+      status = StBadAlign;
+    end else begin
+      status = StOk;
+    end
+  end
+
+  assign job_valid_o = job_valid_q;
+  assign job_o = job_q;
+  assign status_o = status;
+
+  `MK_ASSERT_KNOWN(JobValidKnown, job_valid_i, clk_i, rst_ni)
+  `MK_ASSERT(StatusKnown, job_valid_o |-> !$isunknown(status_o), clk_i, rst_ni)
+
+endmodule
