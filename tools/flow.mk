@@ -1,0 +1,24 @@
+# Rules that call the synthesis tool and the event simulator.
+# Included by the top-level Makefile.
+
+GATESYN ?= gatesyn
+POPPY ?= poppy
+
+.PHONY: elab test-poppy
+
+# Elaboration check: the synthesis tool reads each build whole and refuses
+# latches, combinational loops, undriven and multiply driven nets.
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%: | $(BUILD)
+	mkdir -p $(BUILD)/elab
+	$(GATESYN) lint --top mk_engine --rules chip --no-latches -f rtl/build_$*.f \
+	  >$(BUILD)/elab/$*.log 2>&1 || { cat $(BUILD)/elab/$*.log; exit 1; }
+	@tail -3 $(BUILD)/elab/$*.log
+
+# The unit testbenches again under the event simulator, from a random start
+test-poppy: $(addprefix poppy-unit-,$(UNITS))
+
+poppy-unit-%: | $(BUILD)
+	mkdir -p $(BUILD)/poppy/$*
+	cd $(BUILD)/poppy/$* && $(POPPY) sim -F $(CURDIR)/dv/unit/$*/files.poppy.f --top tb_mk_$* --seed $(SEED) +seed=$(SEED)
