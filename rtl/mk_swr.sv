@@ -1,0 +1,388 @@
+// Radix-16 switcher with block exchange and the bank-aware write-back buffer
+
+`include "mk_assert.svh"
+
+// This is the radix-r switcher of "Low-Complexity VLSI Design of Large Integer
+// Multipliers for Fully Homomorphic Encryption", section IV, with block
+// exchange added. Incoming words of a group are stored whole, one row per
+// field value, in one of two register buffers while the other buffer drains
+// one output word per cycle. An output word is a lane gather across the rows, set by the mode and
+// the drain counter. Each output word then waits in the FIFO of its
+// destination bank, and every cycle the older head whose bank is not being
+// read is written.
+module mk_swr
+  import mk_pkg::*;
+#(
+    // Entries per bank FIFO. A stage reads every group with balanced bank
+    // parity and the counter's low bits are binary, so a bank is read only a
+    // few cycles in a row. The unit testbench, with extra reads on nine in
+    // ten idle cycles, peaked at eight entries. The NoOverflow assertion
+    // guards the depth against the real address order.
+    parameter int unsigned FifoDepth = 32
+) (
+    input  logic      clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // The assertions' disable iff reads the asynchronous reset
+    input  logic      rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  swr_mode_t mode_i,
+    input  logic      in_valid_i,
+    input  word_t     in_data_i,
+    input  word_tag_t in_tag_i,
+    input  logic      rd_valid_i,
+    input  logic      rd_bank_i,
+    output logic      wr_valid_o,
+    output spm_loc_t  wr_loc_o,
+    output word_t     wr_data_o,
+    output logic      empty_o,
+    input  logic      flush_i
+);
+
+  localparam int unsigned Rows = Lanes;
+  localparam int unsigned RowIdxWidth = LaneIdxWidth;
+  localparam int unsigned Buffers = 2;
+  localparam int unsigned Banks = 2;
+  localparam int unsigned FieldWidthBits = 3;
+  localparam int unsigned FifoCapacity = FifoDepth + 2;
+  localparam int unsigned Capacity = Buffers * Rows + Banks * FifoCapacity;
+  // Order stamps must cover every word held in both FIFOs
+  localparam int unsigned SeqWidth = $clog2(Banks * FifoCapacity) + 1;
+  localparam int unsigned TagWidth = SeqWidth + SpmAddrWidth;
+  localparam int unsigned LevelWidth = $clog2(FifoCapacity + 1);
+
+  typedef logic [RowIdxWidth-1:0] row_idx_t;
+  typedef logic [SeqWidth-1:0] seq_t;
+
+  typedef struct packed {
+    seq_t      seq;
+    spm_addr_t addr;
+  } entry_tag_t;
+
+  // Group geometry of the mode
+  logic [FieldWidthBits-1:0] field_width;
+  row_idx_t last_row;
+  loc_t field_mask;
+
+  always_comb begin
+    unique case (mode_i.op)
+      SwrBypass:    field_width = FieldWidthBits'(0);
+      SwrTranspose: field_width = FieldWidthBits'(LaneIdxWidth);
+      default:      field_width = FieldWidthBits'(mode_i.radix) + FieldWidthBits'(1);
+    endcase
+  end
+
+  assign last_row   = row_idx_t'((5'd1 << field_width) - 5'd1);
+  assign field_mask = loc_t'(last_row) << mode_i.field;
+
+  // Fill side
+  logic fill_sel_q;
+  row_idx_t fill_count_q;
+  logic [Buffers-1:0] ready_q;
+  row_idx_t in_row;
+  logic group_done;
+
+  assign in_row = row_idx_t'(in_tag_i.loc >> mode_i.field) & last_row;
+  assign group_done = in_valid_i && (fill_count_q == last_row);
+
+  // Drain side
+  logic drain_sel_q;
+  row_idx_t drain_row_q;
+  logic drain_valid;
+  logic drain_done;
+
+  assign drain_valid = ready_q[drain_sel_q];
+  assign drain_done  = drain_valid && (drain_row_q == last_row);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_sel_q   <= 1'b0;
+      fill_count_q <= '0;
+      ready_q      <= '0;
+      drain_sel_q  <= 1'b0;
+      drain_row_q  <= '0;
+    end else if (flush_i) begin
+      fill_sel_q   <= 1'b0;
+      fill_count_q <= '0;
+      ready_q      <= '0;
+      drain_sel_q  <= 1'b0;
+      drain_row_q  <= '0;
+    end else begin
+      if (group_done) begin
+        fill_sel_q   <= !fill_sel_q;
+        fill_count_q <= '0;
+      end else if (in_valid_i) begin
+        fill_count_q <= fill_count_q + 1'b1;
+      end
+
+      if (drain_done) begin
+        drain_sel_q <= !drain_sel_q;
+        drain_row_q <= '0;
+      end else if (drain_valid) begin
+        drain_row_q <= drain_row_q + 1'b1;
+      end
+
+      for (int b = 0; b < Buffers; b++) begin
+        if (group_done && (fill_sel_q == 1'(b))) begin
+          ready_q[b] <= 1'b1;
+        end else if (drain_done && (drain_sel_q == 1'(b))) begin
+          ready_q[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Transposition buffers, held in flops: every output word reads one lane
+  // of each of up to sixteen rows, which no RAM macro port provides.
+  word_t rows_q[Buffers][Rows];
+  loc_t group_loc_q[Buffers];
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) begin
+      rows_q[fill_sel_q][in_row] <= in_data_i;
+      group_loc_q[fill_sel_q]    <= in_tag_i.loc;
+    end
+  end
+
+  // Lane gather
+  word_t drain_rows [Rows];
+  word_t drain_data;
+
+  always_comb begin
+    for (int r = 0; r < Rows; r++) begin
+      drain_rows[r] = rows_q[drain_sel_q][r];
+    end
+  end
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_lane
+    point_t transposed;
+    point_t forward[3];
+    point_t inverse[3];
+
+    assign transposed = drain_rows[l][drain_row_q];
+
+    // Radix 2^s, output lane l = g*r + t (forward) or q*(16/r) + g (inverse)
+    for (genvar s = 1; s <= 3; s++) begin : g_radix
+      localparam int unsigned Radix = 1 << s;
+      localparam int unsigned Span = Lanes / Radix;
+      logic [s-1:0] count;
+
+      assign count = drain_row_q[s-1:0];
+      assign forward[s-1] = drain_rows[l%Radix][LaneIdxWidth'(32'(count)*Span+l/Radix)];
+      assign inverse[s-1] = drain_rows[l/Span][LaneIdxWidth'((l%Span)*Radix+32'(count))];
+    end
+
+    point_t exchanged;
+
+    always_comb begin
+      unique case (mode_i.radix)
+        Radix2:  exchanged = (mode_i.op == SwrExchangeForward) ? forward[0] : inverse[0];
+        Radix4:  exchanged = (mode_i.op == SwrExchangeForward) ? forward[1] : inverse[1];
+        default: exchanged = (mode_i.op == SwrExchangeForward) ? forward[2] : inverse[2];
+      endcase
+    end
+
+    always_comb begin
+      unique case (mode_i.op)
+        SwrBypass:    drain_data[l] = drain_rows[0][l];
+        SwrTranspose: drain_data[l] = transposed;
+        default:      drain_data[l] = exchanged;
+      endcase
+    end
+  end
+
+  // Destination of the output word
+  loc_t drain_loc;
+  logic drain_bank;
+  seq_t seq_q;
+  entry_tag_t drain_tag;
+
+  assign drain_loc  = (group_loc_q[drain_sel_q] & ~field_mask)
+                    | ((loc_t'(drain_row_q) << mode_i.field) & field_mask);
+  assign drain_bank = ^drain_loc;
+  assign drain_tag = '{seq: seq_q, addr: spm_addr_t'(drain_loc >> 1)};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_q <= '0;
+    end else if (flush_i) begin
+      seq_q <= '0;
+    end else if (drain_valid) begin
+      seq_q <= seq_q + 1'b1;
+    end
+  end
+
+  // Bank FIFOs
+  logic [Banks-1:0] fifo_push;
+  logic [Banks-1:0] fifo_pop;
+  logic [Banks-1:0] head_valid;
+  logic [Banks-1:0] fifo_empty;
+  logic [Banks-1:0] bank_free;
+  logic [Banks-1:0] candidate;
+  entry_tag_t head_tag[Banks];
+  word_t head_data[Banks];
+  logic [LevelWidth-1:0] fifo_level[Banks];
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    assign fifo_push[b] = drain_valid && (drain_bank == 1'(b));
+
+    mk_swr_fifo #(
+        .Depth    (FifoDepth),
+        .TagWidth (TagWidth),
+        .DataWidth(WordWidth)
+    ) u_fifo (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (flush_i),
+        .push_i      (fifo_push[b]),
+        .push_tag_i  (drain_tag),
+        .push_data_i (drain_data),
+        .pop_i       (fifo_pop[b]),
+        .head_valid_o(head_valid[b]),
+        .head_tag_o  (head_tag[b]),
+        .head_data_o (head_data[b]),
+        .empty_o     (fifo_empty[b]),
+        .level_o     (fifo_level[b])
+    );
+
+    assign bank_free[b] = !(rd_valid_i && (rd_bank_i == 1'(b)));
+    assign candidate[b] = head_valid[b] && bank_free[b] && !flush_i;
+  end
+
+  // Write pick, older stamp first when both banks are free
+  seq_t seq_gap;
+  logic pick;
+
+  assign seq_gap = head_tag[1].seq - head_tag[0].seq;
+  assign pick = candidate[1] && (!candidate[0] || seq_gap[SeqWidth-1]);
+
+  assign fifo_pop[0] = candidate[0] && !pick;
+  assign fifo_pop[1] = pick;
+
+  assign wr_valid_o = |candidate;
+  assign wr_loc_o = '{bank: pick, addr: head_tag[pick].addr};
+  assign wr_data_o = head_data[pick];
+
+  assign empty_o = (fill_count_q == '0) && (ready_q == '0) && (&fifo_empty);
+
+  // Protocol checks
+  `MK_ASSERT(BankRule, wr_valid_o && rd_valid_i |-> wr_loc_o.bank != rd_bank_i, clk_i, rst_ni)
+  `MK_ASSERT(NoGroupOverrun, in_valid_i |-> !ready_q[fill_sel_q], clk_i, rst_ni)
+  `MK_ASSERT(LastEndsGroup, in_valid_i && in_tag_i.last |-> group_done, clk_i, rst_ni)
+  `MK_ASSERT(ModeStable, !empty_o || in_valid_i |=> $stable(mode_i), clk_i, rst_ni)
+  `MK_ASSERT(
+      ExchangeRadix,
+      in_valid_i && (mode_i.op inside {SwrExchangeForward, SwrExchangeInverse}) |-> mode_i.radix != Radix16,
+      clk_i, rst_ni)
+  `MK_ASSERT(
+      FieldInRange,
+      in_valid_i && (mode_i.op != SwrBypass) |-> 32'(mode_i.field) + 32'(field_width) <= LocWidth,
+      clk_i, rst_ni)
+  `MK_ASSERT(
+      GroupShared,
+      in_valid_i && (fill_count_q != '0) |-> ((in_tag_i.loc ^ group_loc_q[fill_sel_q]) & ~field_mask) == '0,
+      clk_i, rst_ni)
+  `MK_ASSERT(FifoLevelBounded,
+             32'(fifo_level[0]) <= FifoCapacity && 32'(fifo_level[1]) <= FifoCapacity, clk_i,
+             rst_ni)
+  `MK_ASSERT_KNOWN(InValidKnown, in_valid_i, clk_i, rst_ni)
+  `MK_ASSERT_KNOWN(RdValidKnown, rd_valid_i, clk_i, rst_ni)
+  `MK_ASSERT_KNOWN(WrValidKnown, wr_valid_o, clk_i, rst_ni)
+  `MK_ASSERT_KNOWN(WrLocKnown, wr_valid_o ? wr_loc_o : '0, clk_i, rst_ni)
+
+`ifdef MK_ASSERT_ON
+  // Conservation counters of the pass, cleared while idle
+  localparam int unsigned CountWidth = 24;
+
+  logic [CountWidth-1:0] words_in_q;
+  logic [CountWidth-1:0] words_out_q;
+  logic [Rows-1:0] in_seen_q;
+  logic [Rows-1:0] out_seen_q;
+  logic [Rows-1:0] group_rows;
+
+  assign group_rows = Rows'((32'd1 << (32'(last_row) + 1)) - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      words_in_q  <= '0;
+      words_out_q <= '0;
+      in_seen_q   <= '0;
+      out_seen_q  <= '0;
+    end else if (flush_i || (empty_o && !in_valid_i)) begin
+      words_in_q  <= '0;
+      words_out_q <= '0;
+      in_seen_q   <= '0;
+      out_seen_q  <= '0;
+    end else begin
+      words_in_q  <= words_in_q + CountWidth'(in_valid_i);
+      words_out_q <= words_out_q + CountWidth'(wr_valid_o);
+      if (group_done) begin
+        in_seen_q <= '0;
+      end else if (in_valid_i) begin
+        in_seen_q[in_row] <= 1'b1;
+      end
+      if (drain_done) begin
+        out_seen_q <= '0;
+      end else if (drain_valid) begin
+        out_seen_q[drain_row_q] <= 1'b1;
+      end
+    end
+  end
+
+  `MK_ASSERT(InOutBalanced, empty_o |-> words_in_q == words_out_q, clk_i, rst_ni)
+  `MK_ASSERT(HeldBounded, words_out_q <= words_in_q && 32'(words_in_q - words_out_q) <= Capacity,
+             clk_i, rst_ni)
+  `MK_ASSERT(InFieldOnce, in_valid_i |-> !in_seen_q[in_row], clk_i, rst_ni)
+  `MK_ASSERT(OutFieldOnce, drain_valid |-> !out_seen_q[drain_row_q], clk_i, rst_ni)
+  `MK_ASSERT(OutGroupWhole, drain_done |-> (out_seen_q | (Rows'(1) << drain_row_q)) == group_rows,
+             clk_i, rst_ni)
+`endif
+
+`ifdef FORMAL
+  // Single-expression forms for the model checker
+  localparam int unsigned HeldWidth = 16;
+
+  logic [HeldWidth-1:0] formal_held_q;
+  logic [HeldWidth-1:0] formal_occupancy;
+
+  // Words held, counted from the control state
+  always_comb begin
+    formal_occupancy = HeldWidth'(fill_count_q) + HeldWidth'(fifo_level[0])
+                     + HeldWidth'(fifo_level[1]);
+    for (int b = 0; b < Buffers; b++) begin
+      if (ready_q[b]) begin
+        formal_occupancy += HeldWidth'(last_row) + 1'b1;
+        if (drain_sel_q == 1'(b)) begin
+          formal_occupancy -= HeldWidth'(drain_row_q);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      formal_held_q <= '0;
+    end else if (flush_i) begin
+      formal_held_q <= '0;
+    end else begin
+      formal_held_q <= formal_held_q + HeldWidth'(in_valid_i) - HeldWidth'(wr_valid_o);
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && !flush_i) begin
+      assert (!(wr_valid_o && rd_valid_i && (wr_loc_o.bank == rd_bank_i)));
+      assert (formal_held_q == formal_occupancy);
+      assert (32'(formal_held_q) <= Capacity);
+      assert (drain_row_q <= last_row && fill_count_q <= last_row);
+      assert (ready_q != 2'b11);
+      assert (fill_sel_q == (drain_sel_q ^ (|ready_q)));
+      assert (ready_q == '0 || fill_count_q <= drain_row_q);
+      assert (ready_q[drain_sel_q] || (!ready_q[!drain_sel_q] && drain_row_q == '0));
+      assert (!empty_o || (formal_held_q == '0));
+      assert (!in_valid_i || !ready_q[fill_sel_q]);
+      assert (32'(fifo_level[0]) <= FifoCapacity && 32'(fifo_level[1]) <= FifoCapacity);
+    end
+  end
+`endif
+
+endmodule
