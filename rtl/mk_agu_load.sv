@@ -211,7 +211,11 @@ module mk_agu_load
                       ({ld_index_i[0], ld_data_i[0]}), clk_i, rst_ni)
   `MK_ASSERT(Ld1Hold, ld_valid_i[1] && !ld_ready_o && go_i |=> !go_i || ld_valid_i[1] && $stable
                       ({ld_index_i[1], ld_data_i[1]}), clk_i, rst_ni)
-  `MK_ASSERT_HANDSHAKE(TwLdReq, tw_ld_req_valid_o, tw_ld_req_ready_i, tw_ld_req_o, clk_i, rst_ni)
+  // An abort stops the load and flushes the twist channel, so a request may be withdrawn then
+  `MK_ASSERT(
+      TwLdReqHold,
+      tw_ld_req_valid_o && !tw_ld_req_ready_i && go_i |=> !go_i || tw_ld_req_valid_o && $stable
+      (tw_ld_req_o), clk_i, rst_ni)
   `MK_ASSERT(SlotBanksDiffer, accept == 2'b11 |-> slot_bank[0] != slot_bank[1], clk_i, rst_ni)
   `MK_ASSERT(Slot0InRange, accept[0] |-> (ld_index_i[0] & ~last_word_i) == '0, clk_i, rst_ni)
   `MK_ASSERT(Slot1InRange, accept[1] |-> (ld_index_i[1] & ~last_word_i) == '0, clk_i, rst_ni)

@@ -52,11 +52,11 @@ module mk_mulmod
   logic [Tiles-1:0][Tiles-1:0][TileProductWidth-1:0] tile_d, tile_q;
 
   always_comb begin
-    unique case (sel_i)
-      MmFactor: operand = factor_i;
+    case (sel_i)
       MmOne: operand = point_t'(1);
       MmPartner: operand = partner_i;
       MmDelayed: operand = delayed_i;
+      default: operand = factor_i;
     endcase
   end
 

@@ -552,6 +552,7 @@ module mk_seq
   // Store
   store_state_e store_state_q;
   logic store_cmd_sent_q, store_pass_sent_q, store_dma_done_q, store_pass_done_q;
+  logic store_pass_end, store_released_q;
   logic  store_crr_done_q;
   // verilator lint_off UNUSEDSIGNAL
   slot_t store_job;
@@ -599,7 +600,7 @@ module mk_seq
           if (store_done_i) begin
             store_dma_done_q <= 1'b1;
           end
-          if (pass_done_i[0] && store_pass_sent_q) begin
+          if (store_pass_end) begin
             store_pass_done_q <= 1'b1;
           end
           if (crr_done_i) begin
@@ -608,7 +609,7 @@ module mk_seq
           if (status_q[store_ptr_q] != StOk) begin
             store_state_q <= StoreDrain;
           end else if ((store_dma_done_q || store_done_i) &&
-                       (store_pass_done_q || (pass_done_i[0] && store_pass_sent_q)) &&
+                       (store_pass_done_q || store_pass_end) &&
                        (store_crr_done_q || crr_done_i)) begin
             store_state_q <= StoreIdle;
             store_ptr_q   <= store_ptr_q + 1'b1;
@@ -618,11 +619,11 @@ module mk_seq
           if (store_done_i) begin
             store_dma_done_q <= 1'b1;
           end
-          if (pass_done_i[0] && store_pass_sent_q) begin
+          if (store_pass_end) begin
             store_pass_done_q <= 1'b1;
           end
           if ((store_dma_done_q || store_done_i || !store_cmd_sent_q) &&
-              (store_pass_done_q || (pass_done_i[0] && store_pass_sent_q) || !store_pass_sent_q)) begin
+              (store_pass_done_q || store_pass_end || !store_pass_sent_q)) begin
             store_state_q <= StoreIdle;
             store_ptr_q   <= store_ptr_q + 1'b1;
           end
@@ -639,13 +640,13 @@ module mk_seq
     end
     if ((store_state_q == StoreIssue || store_state_q == StoreRun) &&
         (status_q[store_ptr_q] == StOk) && (store_dma_done_q || store_done_i) &&
-        (store_pass_done_q || (pass_done_i[0] && store_pass_sent_q)) &&
+        (store_pass_done_q || store_pass_end) &&
         (store_crr_done_q || crr_done_i)) begin
       store_done_set[store_ptr_q] = 1'b1;
     end
     if ((store_state_q == StoreDrain) &&
         (store_dma_done_q || store_done_i || !store_cmd_sent_q) &&
-        (store_pass_done_q || (pass_done_i[0] && store_pass_sent_q) || !store_pass_sent_q)) begin
+        (store_pass_done_q || store_pass_end || !store_pass_sent_q)) begin
       store_done_set[store_ptr_q] = 1'b1;
     end
   end
@@ -690,10 +691,21 @@ module mk_seq
   end
 
   // The owner of scratchpad 0 lets go when its store reads end or it fails
-  assign spm0_release = (store_state_q == StoreRun && pass_done_i[0] && store_pass_sent_q) ||
-      (store_state_q == StoreDrain && !store_pass_sent_q) ||
-      ((store_state_q == StoreDrain) && pass_done_i[0]) ||
-      ((store_state_q == StoreIdle) && store_skip && slot_loaded_a[store_ptr_q]);
+  // Other passes of address generator 0 end while a store waits for its
+  // responses, so only the first done after the store pass is the store's
+  assign store_pass_end = pass_done_i[0] && store_pass_sent_q && !store_pass_done_q;
+  assign spm0_release = store_pass_end ||
+      ((store_done_set[store_ptr_q]) && !store_released_q && slot_loaded_a[store_ptr_q]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_released_q <= 1'b0;
+    end else if (|store_done_set) begin
+      store_released_q <= 1'b0;
+    end else if (store_pass_end) begin
+      store_released_q <= 1'b1;
+    end
+  end
   assign spm1_release = ((comp_state_q == CompWait) && comp_all_done && comp_use_q[1] &&
       !comp_inverse_q && (comp_stage_q == comp_last_stage)) ||
       ((comp_state_q == CompFlush) && comp_use_q[1] && !comp_inverse_q) ||

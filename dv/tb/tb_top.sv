@@ -48,11 +48,13 @@ module tb_top;
   logic clk;
   // The models sample this reset both ways, as the engine's flops do
   /* verilator lint_off SYNCASYNCNET */
-  logic rst_n = 1'b0;
+  logic rst_n;
   /* verilator lint_on SYNCASYNCNET */
 
   initial begin
     clk = 1'b0;
+    // Driven from X so that asynchronous resets see an edge at time 0
+    rst_n = 1'b0;
     forever #1 clk = ~clk;
   end
 
