@@ -228,9 +228,9 @@ Queue q (0 to 3) has its registers at 0x100 + 0x40·q.
    * - 0x24
      - ``CQ_TAIL``
      - RO
-     - 0x00010000
+     - 0
      - [15:0] index one past the last record written; [16] phase of the
-       next record to be written.
+       next record to be written (set to one when the ring is programmed).
    * - 0x28
      - ``CONTROL``
      - RW
