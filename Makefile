@@ -9,7 +9,6 @@ BUILDS := default dp1 nocarry layout
 UNITS := mulmod bu twg spm swr agu crr jobq dma
 TOP_TESTS := $(shell cat dv/tests/top_tests.txt 2>/dev/null)
 
-UNIT_TOP_dma := tb
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -17,7 +16,7 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall dv/lint/waivers.vlt
 VERILATOR_SIM := $(VERILATOR) --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O1 --build-jobs $(JOBS)
 
-.PHONY: all lint test elab model unit top clean
+.PHONY: all lint test elab model unit top-verilator clean
 all: lint test elab
 
 include tools/flow.mk
@@ -34,8 +33,10 @@ lint-%:
 	$(SLANG) --quiet -f rtl/build_$*.f --top mk_engine
 
 # ---------------------------------------------------------------------------
-# Tests: reference model self-check, unit testbenches, top-level tests
-test: model unit top
+# Tests: reference model self-check, unit testbenches, top-level tests. The
+# top-level tests run in the event simulator (rule in tools/flow.mk), which is
+# far faster on the whole engine; top-verilator runs the same tests for coverage.
+test: model unit top-event
 
 $(BUILD)/venv/.done:
 	$(PYTHON) -m venv $(BUILD)/venv
@@ -51,17 +52,17 @@ unit: $(addprefix unit-,$(UNITS))
 unit-agu: | $(BUILD)
 	mkdir -p $(BUILD)/unit/agu
 	$(PYTHON) dv/unit/agu/schedule.py --vectors $(CURDIR)/$(BUILD)/unit/agu/vec
-	$(VERILATOR_SIM) -f dv/unit/agu/files.f --top-module tb -Mdir $(BUILD)/unit/agu -o sim \
+	$(VERILATOR_SIM) -f dv/unit/agu/files.f --top-module tb_mk_agu -Mdir $(BUILD)/unit/agu -o sim \
 	  >$(BUILD)/unit/agu.build.log 2>&1 || { tail -40 $(BUILD)/unit/agu.build.log; exit 1; }
 	cd $(BUILD)/unit/agu && ./sim +vectors=$(CURDIR)/$(BUILD)/unit/agu/vec +seed=$(SEED)
 
 unit-%: | $(BUILD)
 	mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR_SIM) -f dv/unit/$*/files.f --top-module $(or $(UNIT_TOP_$*),tb_mk_$*) -Mdir $(BUILD)/unit/$* -o sim \
+	$(VERILATOR_SIM) -f dv/unit/$*/files.f --top-module tb_mk_$* -Mdir $(BUILD)/unit/$* -o sim \
 	  >$(BUILD)/unit/$*.build.log 2>&1 || { tail -40 $(BUILD)/unit/$*.build.log; exit 1; }
 	cd $(BUILD)/unit/$* && ./sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-top: $(BUILD)/venv/.done $(BUILD)/top/Vtb_top
+top-verilator: $(BUILD)/venv/.done $(BUILD)/top/Vtb_top
 	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --seed $(SEED) $(TOP_TESTS)
 
 $(BUILD)/top/Vtb_top: FORCE | $(BUILD)

@@ -174,3 +174,26 @@ write-back queue that holds a word while its bank is read. With reads
 starting 19 to 38 cycles ahead of the switcher output, at most 1 word waits
 without read stalls and at most 2 with random stalls, at every N from 16 to
 65,536.
+
+Twiddle generator
+-----------------
+
+``mk_twg`` turns each request into sixteen lane factors. Every lane works out
+its own ψ exponent x (E·l for TwPower, E + 512·e_l for TwRho, E for TwShift),
+reads ψ^x[5:0] and ψ^(64·x[11:6]) from its own copy of the two 64-entry tables
+of ψ powers, multiplies them in one lane multiplier, and shifts the product by
+2^(78·x[16:12]) together with the TwShift amount (shift + step·l) in one
+shift-and-reduce unit. The plan had one base multiply followed by a tree of
+lane powers. We take the per-lane tables instead, because with the same count
+of sixteen multipliers it needs no delay lines, has the same latency for every
+request kind, and brings the latency down to 15 cycles. The price is sixteen
+copies of two 64 × 64-bit constant tables (``rtl/mk_twg_rom.sv``, generated
+by ``rtl/gen/mk_twg_rom.py``).
+
+The factor words wait in a 64-word FIFO built on a two-port register-file
+macro. Requests are accepted only while the FIFO has room for every request
+in flight, so the generator runs ahead of the datapath from the start of a
+job and the first read of a pass never waits for it. Each scratchpad has a
+separate load-twist channel of its own, with one multiplier for the base and
+shift units for the lanes, so a negacyclic load overlaps the previous job's
+inverse phase.

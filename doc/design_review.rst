@@ -36,7 +36,7 @@ open.
        scratchpad's datapath with the butterfly bypassed, fed by a load-twist
        channel of ``mk_twg``. A single-datapath negacyclic load waits for
        datapath 0.
-     -
+     - ``poly_256``, ``poly_512`` (negacyclic after cyclic, default build)
    * - R3
      - A bus error on a completion write left a consumed descriptor without a
        completion, and later records of that queue went to the wrong slots.
@@ -44,7 +44,7 @@ open.
      - Record writes of a queue are serialized on B responses. ``CPL_ERROR``
        latches the failing SQ index and status and counts later jobs retired
        without ring writes.
-     -
+     - ``make unit-jobq`` (record write error, ``CPL_ERROR``)
    * - R4
      - Reset in mid-traffic left AXI transactions spanning the reset: stray R
        beats, W beats joined to the wrong burst, an AXI4-Lite read never
@@ -52,7 +52,7 @@ open.
      - serious
      - The interconnect is reset with ``rst_ni``, and the specification says
        so. The testbench resets its models with the engine.
-     -
+     - ``reset_midflight``
    * - R5
      - A ``DESC_ERROR`` record, or one aborted during its descriptor fetch,
        could not raise an interrupt because the descriptor's IRQ flag was
@@ -60,7 +60,7 @@ open.
      - serious
      - Such records set the COMPLETION bit regardless of flags. Entering
        STOPPED or ERROR sets a bit of its own.
-     -
+     - ``desc_error``
    * - R6
      - The reference's butterfly counter does not alternate banks every
        cycle, so the in-place stage with a fixed odd delay read and wrote one
@@ -69,7 +69,7 @@ open.
      - Every write, in-place stages and the single-datapath product included,
        goes through the reorder buffer of ``mk_swr``, which holds a word while
        its bank is being read.
-     -
+     - ``make unit-agu`` (every mode, N = 16 to 65,536), ``make unit-swr`` and the switcher proof, the scratchpad assertion in every top-level test
    * - R7
      - ``NTT_FWD`` and ``NTT_INV`` at N = 512 and 2,048 came out permuted,
        because no transposition gathered natural-order words after a radix-r'
@@ -78,21 +78,21 @@ open.
      - ``NTT_INV`` is a forward-structured transform with inverse roots.
        ``mk_swr`` has block-exchange modes, and the final transposition works
        on the location bits that hold the low output digit.
-     -
+     - ``ntt_512``; ``make unit-agu`` (exact transforms at 512 and 2,048)
    * - R8
      - With ω = g^5 the forward transform was a permutation of the customary
        one used by galois and the usual Goldilocks libraries.
      - serious
      - ω_N = 7^((p−1)/N). The butterfly's outputs are wired in the order
        13k mod 16 (radix 8: 5k mod 8), and twist and table shifts use 2^78.
-     -
+     - ``ntt_256`` against the model, which is checked against galois; ``make unit-bu``
    * - R9
      - Two-operand point loads at N = 65,536 reached about 75 % of the bus,
        because one 32-lane round filled the whole gather buffer.
      - serious
      - Rounds hold one operand at a time, and the buffer holds three rounds
        (see R14).
-     -
+     - ``make unit-dma`` (point load at N = 65,536, 200-cycle latency)
    * - R10
      - The first stage of a phase had no time to run the twiddle generator
        ahead, which pushed N = 65,536 over its cycle figure.
@@ -116,7 +116,7 @@ open.
      - A job's operand reads wait while they overlap the result range of an
        older job in the table, until that job's last result B response or
        its end without writes. The specification states the rule.
-     -
+     - ``chained``
    * - R13
      - A completion could be announced before its record was in memory: the
        tail and interrupt moved at issue, so a host reading the slot at once
@@ -124,15 +124,15 @@ open.
      - serious
      - ``CQ_TAIL`` and the COMPLETION bit change only at the record's OKAY B
        response. STOPPED is entered only after outstanding record responses.
-     -
+     - ``cpl_visible``
    * - R14
      - A gather buffer of two rounds limits point loads to about 77 % of the
        bus at 200 cycles of read latency, because a round waits for its last
        lane and is then unpacked before the next can be requested.
      - serious
-     - Three rounds (48 KiB), banked so that one beat write and one lane read
-       fit every cycle.
-     -
+     - Three rounds (48 KiB) in two-port register-file macros, so one beat
+       write and one lane read fit every cycle.
+     - ``make unit-dma``
    * - R15
      - The inverse twiddles of mixed-radix multiplies need a different base
        per butterfly of a word (N = 512: the first inverse stage leaves three
@@ -140,6 +140,6 @@ open.
        give.
      - serious
      - The inverse-phase factors are ψ^(E + 512·e_l) with a per-lane exponent
-       e_l. ``mk_twg`` forms the eight products ψ^E·ω_256^i and picks and
-       shifts one per lane (request ``TwRho``).
-     -
+       e_l (request ``TwRho``), and every lane of ``mk_twg`` forms its own
+       power of ψ from its own tables.
+     - ``poly_512``; ``make unit-twg`` (TwRho at every radix)

@@ -4,7 +4,7 @@
 GATESYN ?= gatesyn
 POPPY ?= poppy
 
-.PHONY: elab test-poppy
+.PHONY: elab test-poppy top-event
 
 # Elaboration check: the synthesis tool reads each build whole and refuses
 # latches, combinational loops, undriven and multiply driven nets.
@@ -22,3 +22,7 @@ test-poppy: $(addprefix poppy-unit-,$(UNITS))
 poppy-unit-%: | $(BUILD)
 	mkdir -p $(BUILD)/poppy/$*
 	cd $(BUILD)/poppy/$* && $(POPPY) sim -F $(CURDIR)/dv/unit/$*/files.poppy.f --top tb_mk_$* --seed $(SEED) +seed=$(SEED)
+
+# Top-level tests of the default build in the event simulator
+top-event: $(BUILD)/venv/.done
+	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --sim $(POPPY) --seed $(SEED) $(TOP_TESTS)

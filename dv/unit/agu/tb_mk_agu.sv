@@ -2,7 +2,7 @@
 
 `include "mk_assert.svh"
 
-module tb;
+module tb_mk_agu;
   import mk_pkg::*;
 
   localparam int unsigned Agus = 2;

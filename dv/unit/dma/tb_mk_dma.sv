@@ -2,7 +2,7 @@
 
 `timescale 1ns / 1ps
 
-module tb;
+module tb_mk_dma;
   import mk_pkg::*;
 
   localparam int unsigned AxiAddrWidth = 48;

@@ -2,7 +2,7 @@
 
 // verilator lint_off DECLFILENAME
 // The simulator run lines name the top module tb
-module tb;
+module tb_mk_swr;
   // verilator lint_on DECLFILENAME
   import mk_pkg::*;
 
