@@ -1,7 +1,10 @@
 #!/usr/bin/env python3
 """Writes the command and memory files of the top-level tests.
 
-Usage: mk_gen.py OUT_DIR [TEST ...]   (all tests when none is named)
+Usage: mk_gen.py OUT_DIR [--build=NAME=VALUE ...] [TEST ...]   (all tests when none is named)
+
+--build gives a build parameter of the engine under the model's name
+(num_datapaths, carry_support, max_log_n).
 
 Each test gets OUT_DIR/TEST/cmd.hex (commands of six 64-bit words) and
 OUT_DIR/TEST/stage.hex (bytes that LOAD and CHECK commands refer to).
@@ -20,6 +23,10 @@ CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", 
 END, WR32, RD32, POLL, POLL_GE, LOAD, CHECK, ALLOW, ALLOW_CLEAR = range(9)
 ERR_RANGE, WAIT, CFG, RESET, IRQ_EXPECT, WAIT_TRAFFIC, RESET_ACCESS = range(9, 16)
 FLIP, ERR_CLEAR, BUDGET = 16, 17, 18
+RD32_GE, MEM_GE, SKIP_UNLESS, ARM, WAIT_BEATS, FLIP_ALL, PERF, NO_STORE, BYTE_IN = range(19, 28)
+
+# Measurements
+PERF_DOORBELL, PERF_PHASES, PERF_READ, PERF_STORE = range(4)
 
 # Error range kinds
 RD_SLVERR, RD_DECERR, WR_SLVERR, WR_DECERR, RD_FORBIDDEN = 1, 2, 3, 4, 5
@@ -33,9 +40,14 @@ ID, VERSION, CAPABILITY, ECC_COUNT = 0x000, 0x004, 0x008, 0x00C
 SQ_BASE_LO, SQ_BASE_HI, SQ_SIZE, SQ_TAIL, SQ_HEAD = 0x00, 0x04, 0x08, 0x0C, 0x10
 CQ_BASE_LO, CQ_BASE_HI, CQ_SIZE, CQ_HEAD, CQ_TAIL = 0x14, 0x18, 0x1C, 0x20, 0x24
 CONTROL, STATUS, IRQ_STATUS, IRQ_ENABLE, CPL_ERROR, ABORT = 0x28, 0x2C, 0x30, 0x34, 0x38, 0x3C
-CAPABILITY_VALUE = 2 | 1 << 4 | 16 << 8 | 4 << 16
+
+
+def capability(build):
+    return build.num_datapaths | build.carry_support << 4 | build.max_log_n << 8 | 4 << 16
+
 
 FORBIDDEN_BASE = 0x7000_0000
+STAGE_BYTES = 1 << 23
 TOP = 1 << 48
 
 
@@ -65,8 +77,9 @@ class Queue:
 
 
 class Scenario:
-    def __init__(self, name, seed):
+    def __init__(self, name, seed, build=m.Build()):
         self.name = name
+        self.build = build
         self.rng = random.Random(seed)
         self.cmds = []
         self.stage = bytearray()
@@ -159,7 +172,7 @@ class Scenario:
             slot = queue.sq_base + 64 * queue.sq_tail
             self.load(slot, raw)
             fetched = None if self.overlaps(self.read_errors, slot, slot + 64) else raw
-            d, status, writes = m.run_job(fetched, self.mem, read_error=self.read_error,
+            d, status, writes = m.run_job(fetched, self.mem, self.build, read_error=self.read_error,
                                           write_error=self.write_error)
             for addr, data in writes.items():
                 self.mem.write(addr, data)
@@ -227,6 +240,17 @@ class Scenario:
         r_addr = self.result_buffer(8 << log_n, 8 * self.rng.randrange(8))
         return m.Desc(opcode, flags, log_n, 0, tag, a_addr, b_addr, r_addr, len(a), len(b) if b else 0)
 
+    def product(self, log_n, bits, tag, flags=0, full_size=True):
+        """Random INT_MUL, or a cyclic product in a build without carry resolution."""
+        if self.build.carry_support and not full_size:
+            return self.random_int_mul(log_n, bits, tag, flags)
+        if self.build.carry_support:
+            full = (1 << (log_n - 1)) * bits // 8
+            return self.int_mul(log_n, bits, self.rng.randbytes(full), self.rng.randbytes(full), tag, flags,
+                                (3, 5, 7))
+        n = 1 << log_n
+        return self.point_job(m.POLY_CYCLIC, log_n, self.points(n), self.points(n), tag, flags)
+
     def random_int_mul(self, log_n, bits, tag, flags=0):
         full = (1 << (log_n - 1)) * bits // 8
         a = self.rng.randbytes(self.rng.randint(1, full))
@@ -234,7 +258,57 @@ class Scenario:
         offsets = [self.rng.randrange(1, 64, 2) for _ in range(3)]
         return self.int_mul(log_n, bits, a, b, tag, flags, offsets)
 
+    def perf(self, kind, name, target):
+        raw = name.encode().ljust(16, b"\0")
+        self.cmd(PERF, kind, int.from_bytes(raw[:8], "little"), int.from_bytes(raw[8:16], "little"), target)
+
+    def last_record(self, q):
+        """Address and expected bytes of the newest record of queue q."""
+        queue = self.queues[q]
+        slot = queue.cq_base + 16 * ((queue.cq_tail - 1) % (1 << queue.cq_log))
+        return slot, self.mem.read(slot, 16)
+
+    def expect_status(self, q, statuses, result_defined=False):
+        """Replaces the newest job's expected record by one of several statuses.
+
+        The result is checked only where the record says OK.
+        """
+        queue = self.queues[q]
+        slot, record = self.last_record(q)
+        queue.unchecked.remove(("record", slot, 16))
+        results = [entry for entry in queue.unchecked if entry[0] == "result"]
+        result = results[-1] if results and not result_defined else None
+        if result:
+            queue.unchecked.remove(result)
+        queue.deferred = getattr(queue, "deferred", []) + [(slot, record, statuses, result)]
+
+    def check_deferred(self, q):
+        queue = self.queues[q]
+        for slot, record, statuses, result in getattr(queue, "deferred", []):
+            self.check_bytes(slot, record[:6])
+            self.check_bytes(slot + 7, record[7:8])
+            self.check_bytes(slot + 12, record[12:16])
+            self.cmd(BYTE_IN, slot + 6, statuses[0], statuses[-1])
+            if result and m.OK in statuses:
+                _, addr, length = result
+                self.cmd(SKIP_UNLESS, slot + 6, m.OK)
+                self.check(addr - 64, length + 128)
+        queue.deferred = []
+
+    def drop_jobs(self, q):
+        """Forgets the pending jobs of queue q, which a reset drops without a record."""
+        queue = self.queues[q]
+        for kind, addr, length in queue.unchecked:
+            if kind == "record":
+                self.mem.write(addr, b"\xee" * 16)
+        queue.unchecked = [entry for entry in queue.unchecked if entry[0] == "record"]
+
+    def operand_beats(self, desc):
+        return sum((hi - lo) // m.BEAT for lo, hi in (m.lines_of(a, n) for a, n in m.operand_ranges(desc)))
+
     def finish(self, out_dir):
+        if len(self.stage) > STAGE_BYTES:
+            sys.exit(f"mk_gen: {self.name} stages {len(self.stage)} bytes, tb_top holds {STAGE_BYTES}")
         self.cmd(END)
         folder = os.path.join(out_dir, self.name)
         os.makedirs(folder, exist_ok=True)
@@ -250,7 +324,7 @@ class Scenario:
 # Tests
 
 def test_regs(s):
-    for addr, value in [(ID, 0x4D4B4E54), (VERSION, 0x00010000), (CAPABILITY, CAPABILITY_VALUE),
+    for addr, value in [(ID, 0x4D4B4E54), (VERSION, 0x00010000), (CAPABILITY, capability(s.build)),
                         (ECC_COUNT, 0), (0x040, 0), (0x0FC, 0), (0x200, 0), (0xFFC, 0)]:
         s.rd32(addr, value)
     s.wr32(0x040, 0x1234_5678)
@@ -402,14 +476,14 @@ def test_bad_desc(s, case):
 def test_reset_midflight(s, case):
     s.cfg(rd_latency=200, b_latency=400)
     s.setup_queue(0)
-    s.submit(0, [s.random_int_mul(8, 28, 0x31), s.random_int_mul(8, 28, 0x32),
-                 s.random_int_mul(8, 24, 0x33)])
+    s.submit(0, [s.product(8, 28, 0x31, full_size=False), s.product(8, 28, 0x32, full_size=False),
+                 s.product(8, 24, 0x33, full_size=False)])
     s.cmd(WAIT_TRAFFIC, 1, 1, 200_000)
     s.cmd(ALLOW_CLEAR)
     s.cmd(RESET_ACCESS, 10, ID, 0x4D4B4E54, qreg(0, SQ_TAIL))
     s.cfg(rd_latency=40, b_latency=0)
     s.cmd(IRQ_EXPECT, 0)
-    s.rd32(CAPABILITY, CAPABILITY_VALUE)
+    s.rd32(CAPABILITY, capability(s.build))
     for offset in (SQ_BASE_LO, SQ_SIZE, SQ_TAIL, SQ_HEAD, CQ_BASE_LO, CQ_SIZE, CQ_HEAD, CQ_TAIL,
                    CONTROL, STATUS, IRQ_STATUS, IRQ_ENABLE, CPL_ERROR):
         s.rd32(qreg(0, offset), 0)
@@ -521,6 +595,185 @@ def ntt_test(log_n):
     return run
 
 
+def phase_target(log_n):
+    return 2 * -(-log_n // 4) * ((1 << log_n) // 16 + 48)
+
+
+# One INT_MUL at N = 65,536 with full operands and 200-cycle reads. The target
+# is 110% of the transform time plus the operand and result transfer at one
+# beat per cycle.
+def test_perf_mul_65536(s, case):
+    s.cfg(rd_latency=200, lite_delay=0)
+    s.cmd(BUDGET, 4_000_000)
+    s.setup_queue(0)
+    full = (1 << 15) * 24 // 8
+    desc = s.int_mul(16, 24, s.rng.randbytes(full), s.rng.randbytes(full), 0x6500)
+    s.cmd(ARM)
+    s.submit(0, [desc])
+    s.wait_done(0)
+    transfer = (2 * full + 2 * full) // m.BEAT
+    s.perf(PERF_DOORBELL, "mul_65536", (phase_target(16) + transfer) * 11 // 10)
+    s.perf(PERF_PHASES, "mul_phases_65536", phase_target(16))
+
+
+# Transform phases of one full POLY_CYCLIC job at N, measured on the
+# sequencer's compute state. At N = 65,536 the same job gives the read
+# efficiency of the operand load and the W-channel occupancy of the store.
+def perf_ntt_test(log_n):
+    def run(s, case):
+        n = 1 << log_n
+        s.cfg(rd_latency=200, lite_delay=0)
+        s.cmd(BUDGET, 4_000_000)
+        s.setup_queue(0)
+        desc = s.point_job(m.POLY_CYCLIC, log_n, s.points(n), s.points(n), 0x6600 + log_n)
+        s.cmd(ARM)
+        s.submit(0, [desc])
+        s.wait_done(0)
+        s.perf(PERF_PHASES, f"ntt_intt_{n}", phase_target(log_n))
+        if log_n == 16:
+            s.perf(PERF_READ, "dma_read_65536", 900)
+            s.perf(PERF_STORE, "dma_store_65536", 0)
+    return run
+
+
+# Short N = 256 operands right behind a full N = 65,536 transform, so stale
+# scratchpad contents would show in the zero padding
+def test_stale_256(s, case):
+    s.cfg(rd_latency=100)
+    s.cmd(BUDGET, 4_000_000)
+    s.setup_queue(0)
+    big = s.point_job(m.NTT_FWD, 16, s.points(1 << 16), b"", 0x7100)
+    small = [s.point_job(m.NTT_FWD, 8, s.points(3), b"", 0x7101),
+             s.point_job(m.POLY_NEGACYCLIC, 8, s.points(5), s.points(7), 0x7102),
+             s.int_mul(8, 16, s.rng.randbytes(9), s.rng.randbytes(11), 0x7103)]
+    s.submit(0, [big] + small)
+    s.wait_done(0)
+
+
+# ECC: every word of both scratchpads gets the same flip once the operands
+# have arrived and before the first result burst. The spec gives no scratchpad
+# layout and does not say how often a word is read, so for a single-bit flip
+# the counts are checked as at least one. A double-bit flip in a point must
+# end the job with ECC_ERROR. A clean job follows, with no corrections.
+def ecc_test(bits):
+    def run(s, case):
+        log_n = 10
+        n = 1 << log_n
+        s.cfg(rd_latency=40)
+        s.setup_queue(0)
+        s.rd32(ECC_COUNT, 0)
+        desc = s.point_job(m.POLY_CYCLIC, log_n, s.points(n), s.points(n), 0xECC0)
+        s.cmd(ARM)
+        s.submit(0, [desc])
+        s.cmd(WAIT_BEATS, s.operand_beats(desc), 100_000, 20)
+        s.cmd(NO_STORE)
+        s.cmd(FLIP_ALL, bits[0], bits[-1])
+        s.cmd(NO_STORE)
+        queue = s.queues[0]
+        slot, record = s.last_record(0)
+        if len(bits) == 1:
+            queue.unchecked.remove(("record", slot, 16))
+            s.wait_done(0)
+            s.check_bytes(slot, record[:8])
+            s.check_bytes(slot + 12, record[12:16])
+            s.cmd(MEM_GE, slot + 8, 1)
+            s.cmd(RD32_GE, ECC_COUNT, 1, 0xFFFF_FFFF)
+        else:
+            s.expect_status(0, [m.ECC_ERROR])
+            s.wait_done(0)
+            s.check_deferred(0)
+            s.rd32(qreg(0, STATUS), 1, 0x703)
+        s.wr32(ECC_COUNT, 0)
+        s.rd32(ECC_COUNT, 0)
+        s.submit(0, [s.point_job(m.POLY_NEGACYCLIC, log_n, s.points(n), s.points(n - 3), 0xECC1),
+                     s.random_int_mul(10, 20, 0xECC2)])
+        s.wait_done(0)
+        s.rd32(ECC_COUNT, 0)
+    return run
+
+
+# Abort of queue 0 while its N = 4096 INT_MUL transforms and queue 1 has a job
+# waiting behind it
+def test_abort_running(s, case):
+    s.cfg(rd_latency=100, lite_delay=0)
+    s.setup_queue(0, irq_enable=2)
+    s.setup_queue(1, irq_enable=1)
+    job = s.product(12, 26, 0xAB00)
+    s.cmd(ARM)
+    s.submit(0, [job])
+    s.submit(1, [s.random_int_mul(10, 24, 0xAB01, flags=1)])
+    s.expect_status(0, [m.ABORTED, m.OK])
+    s.cmd(WAIT_BEATS, s.operand_beats(job), 100_000, int(case.get("abort_delay", ["300"])[0]))
+    s.wr32(qreg(0, ABORT), 1)
+    s.poll(qreg(0, STATUS), 2, 0x703)
+    s.rd32(qreg(0, CONTROL), 0, 1)
+    s.rd32(qreg(0, IRQ_STATUS), 2, 2)
+    s.rd32(qreg(0, CQ_TAIL), s.cq_tail_value(0))
+    s.check_deferred(0)
+    s.wait_done(1)
+    s.rd32(qreg(1, IRQ_STATUS), 1)
+    s.cmd(IRQ_EXPECT, 0b0011)
+    s.wr32(qreg(0, IRQ_STATUS), 7)
+    s.wr32(qreg(1, IRQ_STATUS), 7)
+    s.cmd(IRQ_EXPECT, 0)
+
+    # Queue 0 resumes at SQ_HEAD
+    s.rd32(qreg(0, SQ_HEAD), 1, 0xFFFF)
+    s.wr32(qreg(0, CONTROL), 1)
+    s.rd32(qreg(0, STATUS), 1, 0x3)
+    s.submit(0, [s.product(12, 26, 0xAB02)])
+    s.wait_done(0)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
+
+
+# Reset while queue 0's N = 4096 product is in its inverse transform and queue
+# 1 has a job behind it. The wait after the last operand beat sits between the
+# forward phase target and the store, which NO_STORE confirms.
+def test_reset_inverse(s, case):
+    s.cfg(rd_latency=50, lite_delay=0)
+    s.setup_queue(0)
+    s.setup_queue(1)
+    n = 1 << 12
+    job = s.point_job(m.POLY_CYCLIC, 12, s.points(n), s.points(n), 0xBE00)
+    s.cmd(ARM)
+    s.submit(0, [job])
+    s.submit(1, [s.random_int_mul(8, 24, 0xBE01)])
+    s.cmd(WAIT_BEATS, s.operand_beats(job), 100_000, int(case.get("reset_delay", ["1650"])[0]))
+    s.cmd(NO_STORE)
+    s.cmd(ALLOW_CLEAR)
+    s.cmd(RESET, 10)
+    s.drop_jobs(0)
+    s.drop_jobs(1)
+    s.cmd(WAIT, 500)
+    s.cmd(IRQ_EXPECT, 0)
+    s.rd32(qreg(0, STATUS), 0)
+    s.rd32(qreg(1, STATUS), 0)
+    s.rd32(ECC_COUNT, 0)
+    s.check_queue(0)
+    s.check_queue(1)
+    s.setup_queue(0)
+    s.submit(0, [s.point_job(m.POLY_CYCLIC, 12, s.points(n), s.points(n - 1), 0xBE02),
+                 s.random_int_mul(12, 26, 0xBE03)])
+    s.wait_done(0)
+
+
+# Stage mixes with a radix-2 or radix-8 last stage: INT_MUL with all-ones
+# operands of N/2 digits at b_max, both transforms and a negacyclic product
+def mixed_test(log_n):
+    def run(s, case):
+        n = 1 << log_n
+        bits = m.b_max(log_n)
+        full = (n // 2) * bits // 8
+        s.cfg(rd_latency=60, r_gap=5, w_stall=5, interleave=1)
+        s.setup_queue(0)
+        s.submit(0, [s.int_mul(log_n, bits, b"\xff" * full, b"\xff" * full, 0x8000 + log_n),
+                     s.point_job(m.NTT_FWD, log_n, s.points(n), b"", 0x8100 + log_n),
+                     s.point_job(m.NTT_INV, log_n, s.points(n), b"", 0x8200 + log_n),
+                     s.point_job(m.POLY_NEGACYCLIC, log_n, s.points(n), s.points(n), 0x8300 + log_n)])
+        s.wait_done(0)
+    return run
+
+
 TESTS = {
     "regs": lambda s, case: test_regs(s),
     "int_mul_256_ones": test_int_mul_256_ones,
@@ -536,6 +789,16 @@ TESTS = {
     "poly_512": poly_test(9),
     "ntt_256": ntt_test(8),
     "ntt_512": ntt_test(9),
+    "ecc_single": ecc_test([5]),
+    "ecc_double": ecc_test([3, 40]),
+    "abort_running": test_abort_running,
+    "reset_inverse": test_reset_inverse,
+    "mixed_512": mixed_test(9),
+    "mixed_2048": mixed_test(11),
+    "mixed_8192": mixed_test(13),
+    "stale_256": test_stale_256,
+    "perf_mul_65536": test_perf_mul_65536,
+    **{f"perf_ntt_{1 << log_n}": perf_ntt_test(log_n) for log_n in range(8, 17)},
 }
 
 
@@ -543,9 +806,19 @@ def main():
     if len(sys.argv) < 2:
         sys.exit(__doc__)
     out_dir = sys.argv[1]
-    for name in sys.argv[2:] or TESTS:
+    build = m.Build()
+    names = []
+    for word in sys.argv[2:]:
+        if word.startswith("--build="):
+            key, value = word[len("--build="):].split("=", 1)
+            if not hasattr(build, key):
+                sys.exit(f"mk_gen: unknown build parameter {key}")
+            setattr(build, key, int(value))
+        else:
+            names.append(word)
+    for name in names or TESTS:
         case = read_case("poly_ntt" if name[:4] in ("poly", "ntt_") else name)
-        scenario = Scenario(name, int(case.get("seed", ["1"])[0]))
+        scenario = Scenario(name, int(case.get("seed", ["1"])[0]), build)
         TESTS[name](scenario, case)
         scenario.finish(out_dir)
         print(f"{name}: {len(scenario.cmds)} commands, {len(scenario.stage)} staged bytes")

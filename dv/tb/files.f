@@ -1,3 +1,4 @@
++define+MK_BACKDOOR
 dv/tb/mk_tb_axi_mem.sv
 dv/tb/mk_tb_axil_master.sv
 dv/tb/mk_tb_watchdog.sv

@@ -4,6 +4,8 @@
 
 // The model updates its queues in place within one clock edge
 /* verilator lint_off BLKSEQ */
+// Counters start from their declarations, as no reset reaches them
+/* verilator lint_off PROCASSINIT */
 // Whole transaction records are passed where a function reads only some fields
 /* verilator lint_off UNUSEDSIGNAL */
 
@@ -121,7 +123,7 @@ module mk_tb_axi_mem
   b_t bs[$];
   b_t building;
   int unsigned w_beat;
-  longint unsigned now;
+  longint unsigned now = 0;
   logic r_locked;
   logic [IdWidth-1:0] r_lock_id;
 
@@ -407,7 +409,7 @@ module mk_tb_axi_mem
 
   // Manager side of the handshakes
   // Skips the first edge, where reset flops may not have seen their reset yet
-  bit started;
+  bit started = 1'b0;
 
   always @(posedge clk_i) begin
     started <= 1'b1;

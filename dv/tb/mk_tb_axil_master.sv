@@ -2,6 +2,8 @@
 
 `include "mk_assert.svh"
 
+// Counters start from their declarations, as no reset reaches them
+/* verilator lint_off PROCASSINIT */
 module mk_tb_axil_master
   import mk_pkg::*;
 (
@@ -60,58 +62,82 @@ module mk_tb_axil_master
     return max_delay == 0 ? 0 : $urandom % (max_delay + 1);
   endfunction
 
+  // Each access runs all of its channels from one process. Delays are drawn
+  // up front, outputs change only at the falling edge with blocking
+  // assignments and handshakes are sampled at the rising edge. Nonblocking
+  // assignments from fork branches were lost under Verilator when one access
+  // ended and the next began in the same time step, which left rready low.
   task automatic write32(input logic [AxilAddrWidth-1:0] addr, input logic [31:0] data,
                          output logic [1:0] resp);
-    fork
-      begin
-        repeat (delay()) @(posedge clk_i);
-        awaddr_o  <= addr;
-        awvalid_q <= 1'b1;
-        do @(posedge clk_i); while (!awready_i);
-        awvalid_q <= 1'b0;
+    int unsigned aw_wait, w_wait, b_wait;
+    bit aw_done, w_done, b_done;
+    aw_wait = delay();
+    w_wait  = delay();
+    b_wait  = delay();
+    aw_done = 1'b0;
+    w_done  = 1'b0;
+    b_done  = 1'b0;
+    resp    = AxiRespOkay;
+    @(negedge clk_i);
+    awaddr_o = addr;
+    wdata_o  = data;
+    wstrb_o  = 4'hF;
+    while (!b_done) begin
+      awvalid_q = !aw_done && aw_wait == 0;
+      wvalid_q  = !w_done && w_wait == 0;
+      bready_q  = b_wait == 0;
+      @(posedge clk_i);
+      if (awvalid_q && awready_i) aw_done = 1'b1;
+      if (wvalid_q && wready_i) w_done = 1'b1;
+      if (bready_q && bvalid_i) begin
+        if (!aw_done || !w_done) fail("B before both AW and W");
+        resp   = bresp_i;
+        b_done = 1'b1;
       end
-      begin
-        repeat (delay()) @(posedge clk_i);
-        wdata_o  <= data;
-        wstrb_o  <= 4'hF;
-        wvalid_q <= 1'b1;
-        do @(posedge clk_i); while (!wready_i);
-        wvalid_q <= 1'b0;
-      end
-      begin
-        repeat (delay()) @(posedge clk_i);
-        bready_q <= 1'b1;
-        do @(posedge clk_i); while (!(bvalid_i && bready_q));
-        resp = bresp_i;
-        bready_q <= 1'b0;
-      end
-    join
+      if (aw_wait != 0) aw_wait--;
+      if (w_wait != 0) w_wait--;
+      if (b_wait != 0) b_wait--;
+      @(negedge clk_i);
+    end
+    awvalid_q = 1'b0;
+    wvalid_q  = 1'b0;
+    bready_q  = 1'b0;
   endtask
 
   task automatic read32(input logic [AxilAddrWidth-1:0] addr, output logic [31:0] data,
                         output logic [1:0] resp);
-    fork
-      begin
-        repeat (delay()) @(posedge clk_i);
-        araddr_o  <= addr;
-        arvalid_q <= 1'b1;
-        do @(posedge clk_i); while (!arready_i);
-        arvalid_q <= 1'b0;
+    int unsigned ar_wait, r_wait;
+    bit ar_done, r_done;
+    ar_wait = delay();
+    r_wait  = delay();
+    ar_done = 1'b0;
+    r_done  = 1'b0;
+    data    = '0;
+    resp    = AxiRespOkay;
+    @(negedge clk_i);
+    araddr_o = addr;
+    while (!r_done) begin
+      arvalid_q = !ar_done && ar_wait == 0;
+      rready_q  = r_wait == 0;
+      @(posedge clk_i);
+      if (arvalid_q && arready_i) ar_done = 1'b1;
+      if (rready_q && rvalid_i) begin
+        if (!ar_done) fail("R before AR");
+        data   = rdata_i;
+        resp   = rresp_i;
+        r_done = 1'b1;
       end
-      begin
-        repeat (delay()) @(posedge clk_i);
-        rready_q <= 1'b1;
-        do @(posedge clk_i); while (!(rvalid_i && rready_q));
-        data = rdata_i;
-        resp = rresp_i;
-        rready_q <= 1'b0;
-      end
-    join
+      if (ar_wait != 0) ar_wait--;
+      if (r_wait != 0) r_wait--;
+      @(negedge clk_i);
+    end
+    arvalid_q = 1'b0;
+    rready_q  = 1'b0;
   endtask
 
   // Subordinate side checks
   // Skips the first edge, where reset flops may not have seen their reset yet
-  bit started;
+  bit started = 1'b0;
 
   always @(posedge clk_i) begin
     started <= 1'b1;

@@ -2,6 +2,8 @@
 
 `include "mk_assert.svh"
 
+// Counters start from their declarations, as no reset reaches them
+/* verilator lint_off PROCASSINIT */
 module mk_tb_watchdog
   import mk_pkg::*;
 (
@@ -10,7 +12,7 @@ module mk_tb_watchdog
     output logic        expired_o
 );
 
-  longint unsigned cycles_q;
+  longint unsigned cycles_q = 0;
 
   always @(posedge clk_i) cycles_q <= cycles_q + 1;
 

@@ -2,6 +2,7 @@
 """Generates the vectors and runs the top-level tests in Verilator or the simulator named by --sim."""
 
 import argparse
+import concurrent.futures
 import os
 import re
 import subprocess
@@ -9,38 +10,90 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
+# Top-level parameters of tb_top and the model's names for them
+PARAMETERS = {"NumDatapaths": "num_datapaths", "CarrySupport": "carry_support", "MaxLogN": "max_log_n"}
+
+
+def file_parameters(path):
+    """-G settings of a file list and of the lists it includes."""
+    found = {}
+    for line in open(os.path.join(ROOT, path)):
+        words = line.split("//")[0].split()
+        for index, word in enumerate(words):
+            if word.startswith("-G") and "=" in word:
+                name, value = word[2:].split("=", 1)
+                found[name] = value
+            elif word == "-f" and index + 1 < len(words):
+                found = {**file_parameters(words[index + 1]), **found}
+    return found
+
+
 parser = argparse.ArgumentParser()
 parser.add_argument("--build", default="build")
 parser.add_argument("--seed", type=int, default=1)
 parser.add_argument("--sim", default="verilator")
 parser.add_argument("--files", default="rtl/build_default.f")
+parser.add_argument("--list", default="dv/tests/top_tests.txt", help="test list used when no test is named")
+parser.add_argument("--param", action="append", default=[], metavar="NAME=VALUE",
+                    help="build parameter of the engine, on top of the -G settings in --files")
+parser.add_argument("--jobs", type=int, default=1, help="tests run at once")
 parser.add_argument("--two-state", type=int, help="random start state of mk_engine in the simulator")
 parser.add_argument("tests", nargs="*")
 args = parser.parse_args()
 
-tests = args.tests or open(os.path.join(ROOT, "dv/tests/top_tests.txt")).read().split()
-vectors = os.path.abspath(os.path.join(args.build, "top", "vectors"))
-subprocess.run([sys.executable, os.path.join(ROOT, "dv/model/mk_gen.py"), vectors] + tests,
+parameters = file_parameters(args.files)
+for setting in args.param:
+    name, value = setting.split("=", 1)
+    parameters[name] = value
+unknown = set(parameters) - set(PARAMETERS)
+if unknown:
+    sys.exit(f"run_top: no model setting for {', '.join(sorted(unknown))}")
+if args.sim == "verilator" and parameters:
+    sys.exit("run_top: the Verilator binary is built for the default parameters only")
+
+tests = args.tests or open(os.path.join(ROOT, args.list)).read().split()
+variant = os.path.splitext(os.path.basename(args.files))[0]
+variant += "".join(f"-{setting.replace('=', '')}" for setting in args.param)
+top_dir = os.path.abspath(os.path.join(args.build, "top"))
+vectors = os.path.join(top_dir, "vectors" if variant == "build_default" else f"vectors-{variant}")
+model_build = [f"{PARAMETERS[name]}={value}" for name, value in parameters.items()]
+subprocess.run([sys.executable, os.path.join(ROOT, "dv/model/mk_gen.py"), vectors]
+               + [f"--build={setting}" for setting in model_build] + tests,
                check=True, stdout=subprocess.DEVNULL)
 plusargs = [f"+vectors={vectors}", f"+seed={args.seed}"]
-failed = []
-for test in tests:
+
+
+def log_path(test):
+    return os.path.join(top_dir, f"{test}{'' if variant == 'build_default' else '-' + variant}.log")
+
+
+def run(test):
+    if os.path.exists(log_path(test)):
+        os.remove(log_path(test))
     if args.sim == "verilator":
-        command = [os.path.abspath(os.path.join(args.build, "top", "Vtb_top")), f"+test={test}",
+        command = [os.path.join(top_dir, "Vtb_top"), f"+test={test}",
                    f"+verilator+seed+{args.seed}"] + plusargs
     else:
         command = [args.sim, "sim", "-Irtl", "-f", args.files, "-f", "dv/tb/files.f", "--top", "tb_top",
                    "--seed", str(args.seed), f"+test={test}"] + plusargs
+        command += [f"-G{setting}" for setting in args.param]
         if args.two_state is not None:
             command += [f"--two-state=random:{args.two_state}", "--two-state-module", "mk_engine"]
-    run = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
-    lines = re.findall(r"^top: .*$", run.stdout, re.M)
-    summary = lines[-1] if lines else "no summary"
-    ok = run.returncode == 0 and summary.endswith(" 0 failed")
-    print(f"{test}: {'PASS' if ok else 'FAIL'} ({summary})")
-    if not ok:
-        failed.append(test)
-        with open(os.path.join(args.build, "top", f"{test}.log"), "w") as log:
-            log.write(run.stdout + run.stderr)
+    return subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+
+
+failed = []
+with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
+    for test, result in zip(tests, pool.map(run, tests)):
+        lines = re.findall(r"^top: .*$", result.stdout, re.M)
+        summary = lines[-1] if lines else "no summary"
+        ok = result.returncode == 0 and bool(re.fullmatch(r"top: [1-9]\d* passed, 0 failed", summary))
+        print(f"{test}: {'PASS' if ok else 'FAIL'} ({summary})")
+        for line in re.findall(r"^perf: .*$", result.stdout, re.M):
+            print(f"  {line}")
+        if not ok:
+            failed.append(test)
+            with open(log_path(test), "w") as log:
+                log.write(result.stdout + result.stderr)
 print(f"top tests: {len(tests) - len(failed)} passed, {len(failed)} failed")
 sys.exit(1 if failed else 0)

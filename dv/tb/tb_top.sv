@@ -4,22 +4,27 @@
 
 // The watchdog counts a failure from its own clocked process
 /* verilator lint_off BLKSEQ */
+// Counters start from their declarations, as no reset reaches them
+/* verilator lint_off PROCASSINIT */
 // Command words are 64 bits wide and most arguments use fewer
 /* verilator lint_off UNUSEDSIGNAL */
 
-module tb_top;
+module tb_top
   import mk_pkg::*;
+#(
+    parameter int unsigned NumDatapaths = 2,
+    parameter int unsigned CarrySupport = 1,
+    parameter int unsigned MaxLogN = 16
+);
 
-  localparam int unsigned NumDatapaths = 2;
-  localparam int unsigned CarrySupport = 1;
-  localparam int unsigned MaxLogN = 16;
   localparam int unsigned AxiAddrWidth = 48;
   localparam int unsigned AxiIdWidth = 4;
   localparam int unsigned CmdWords = 6;
   localparam int unsigned MaxCommands = 4096;
-  localparam int unsigned StageIndexWidth = 20;
+  localparam int unsigned StageIndexWidth = 23;
   localparam int unsigned StageBytes = 1 << StageIndexWidth;
   localparam longint unsigned DefaultBudget = 2_000_000;
+  localparam int unsigned SpmBanks = 1 << (LocWidth - SpmAddrWidth);
 
   // Commands, as mk_gen.py writes them
   typedef enum logic [7:0] {
@@ -41,8 +46,25 @@ module tb_top;
     CmdResetAccess = 8'd15,
     CmdFlip = 8'd16,
     CmdErrorClear = 8'd17,
-    CmdBudget = 8'd18
+    CmdBudget = 8'd18,
+    CmdReadAtLeast = 8'd19,
+    CmdMemAtLeast = 8'd20,
+    CmdSkipUnless = 8'd21,
+    CmdArm = 8'd22,
+    CmdWaitBeats = 8'd23,
+    CmdFlipAll = 8'd24,
+    CmdPerf = 8'd25,
+    CmdNoStore = 8'd26,
+    CmdByteIn = 8'd27
   } cmd_e;
+
+  // Measurements that CmdPerf prints
+  typedef enum logic [7:0] {
+    PerfDoorbellToRecord = 8'd0,
+    PerfComputePhases = 8'd1,
+    PerfReadEfficiency = 8'd2,
+    PerfStoreEfficiency = 8'd3
+  } perf_e;
 
   // Clock and reset
   logic clk;
@@ -52,7 +74,7 @@ module tb_top;
   /* verilator lint_on SYNCASYNCNET */
 
   initial begin
-    clk = 1'b0;
+    clk   = 1'b0;
     // Driven from X so that asynchronous resets see an edge at time 0
     rst_n = 1'b0;
     forever #1 clk = ~clk;
@@ -244,8 +266,9 @@ module tb_top;
   // Test state
   logic [63:0] commands[MaxCommands*CmdWords];
   logic [7:0] stage[StageBytes];
-  int passed;
-  int failed;
+  int passed = 0;
+  int failed = 0;
+  bit skip_next = 1'b0;
   string test_name;
 
   function automatic void report(input bit ok, input string message);
@@ -259,6 +282,7 @@ module tb_top;
 
   function automatic void summary();
     int total_failed;
+    if (passed == 0) report(1'b0, "the test made no checks");
     total_failed = failed + u_mem.errors + u_axil.errors;
     $display("top: %0d passed, %0d failed", passed, total_failed);
     if (total_failed > 0) $fatal(1);
@@ -278,6 +302,162 @@ module tb_top;
   always @(posedge clk) begin
     if (!rst_n && $time > 2 && irq !== '0) report(1'b0, "irq_o high during reset");
   end
+
+  // Bus monitors
+  // CmdArm clears them. The sequencer's compute state is the one internal signal
+  // used, and only to time the transform phases.
+  longint unsigned cycle = 0;
+  longint unsigned doorbell_cycle = 0;
+  longint unsigned record_cycle = 0;
+  longint unsigned phase_count = 0;
+  longint unsigned phase_first = 0;
+  longint unsigned phase_last = 0;
+  longint unsigned operand_beats = 0;
+  longint unsigned operand_first = 0;
+  longint unsigned operand_last = 0;
+  longint unsigned read_beats = 0;
+  longint unsigned read_beats_window = 0;
+  longint unsigned reads_in_flight = 0;
+  longint unsigned operand_bursts = 0;
+  longint unsigned read_stalls = 0;
+  longint unsigned read_stalls_window = 0;
+  longint unsigned reads_in_flight_window = 0;
+  longint unsigned result_bursts = 0;
+  longint unsigned result_first = 0;
+  longint unsigned result_last = 0;
+  longint unsigned write_beats = 0;
+  longint unsigned write_beats_window = 0;
+  logic [AxiIdWidth-1:0] write_ids[$];
+  bit armed = 1'b0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && armed) begin
+      logic [AxiIdWidth-1:0] w_id;
+      if (axil_awvalid && axil_awready && axil_awaddr >= AxilAddrWidth'(QueueBase) &&
+          axil_awaddr[QueueStrideLog2-1:0] == QregSqTail) begin
+        doorbell_cycle = cycle;
+        record_cycle   = 0;
+      end
+      if (axi_bvalid && axi_bready && axi_bid == AxiIdWidth'(WrIdCompletion) && record_cycle == 0 &&
+          doorbell_cycle != 0) begin
+        record_cycle = cycle;
+      end
+      if (dut.u_seq.comp_state_q != '0) begin
+        if (phase_count == 0) phase_first = cycle;
+        phase_last = cycle;
+        phase_count++;
+      end
+      if (axi_arvalid && axi_arready && axi_arid == AxiIdWidth'(RdIdOperand)) begin
+        if (operand_first == 0) operand_first = cycle;
+        operand_bursts++;
+      end
+      if (operand_first != 0) reads_in_flight += longint'(u_mem.reads_outstanding);
+      if (operand_first != 0 && axi_rvalid && !axi_rready) read_stalls++;
+      if (axi_rvalid && axi_rready) begin
+        if (operand_first != 0) read_beats++;
+        if (axi_rid == AxiIdWidth'(RdIdOperand)) begin
+          operand_beats++;
+          operand_last = cycle;
+          read_beats_window = read_beats;
+          reads_in_flight_window = reads_in_flight;
+          read_stalls_window = read_stalls;
+        end
+      end
+      if (axi_awvalid && axi_awready) begin
+        write_ids.push_back(axi_awid);
+        if (axi_awid == AxiIdWidth'(WrIdResult)) begin
+          if (result_bursts == 0) result_first = cycle;
+          result_bursts++;
+        end
+      end
+      if (axi_wvalid && axi_wready) begin
+        w_id = write_ids.size() > 0 ? write_ids[0] : AxiIdWidth'(WrIdResult);
+        if (result_first != 0) write_beats++;
+        if (w_id == AxiIdWidth'(WrIdResult)) begin
+          result_last = cycle;
+          write_beats_window = write_beats;
+        end
+        if (axi_wlast && write_ids.size() > 0) void'(write_ids.pop_front());
+      end
+    end
+  end
+
+  function automatic void arm();
+    armed = 1'b1;
+    doorbell_cycle = 0;
+    record_cycle = 0;
+    phase_count = 0;
+    phase_first = 0;
+    phase_last = 0;
+    operand_beats = 0;
+    operand_first = 0;
+    operand_last = 0;
+    read_beats = 0;
+    read_beats_window = 0;
+    reads_in_flight = 0;
+    reads_in_flight_window = 0;
+    operand_bursts = 0;
+    read_stalls = 0;
+    read_stalls_window = 0;
+    result_bursts = 0;
+    result_first = 0;
+    result_last = 0;
+    write_beats = 0;
+    write_beats_window = 0;
+    write_ids.delete();
+  endfunction
+
+  function automatic string name_of(input logic [63:0] low, input logic [63:0] high);
+    string name = "";
+    for (int i = 0; i < 16; i++) begin
+      logic [7:0] c;
+      c = i < 8 ? low[8*i+:8] : high[8*(i-8)+:8];
+      if (c != 0) name = {name, string'(c)};
+    end
+    return name;
+  endfunction
+
+  // Prints one perf line and counts a missed target as a failure
+  function automatic void perf(input logic [63:0] kind, input string name,
+                               input logic [63:0] target);
+    longint unsigned span;
+    real fraction;
+    case (perf_e'(kind[7:0]))
+      PerfDoorbellToRecord: begin
+        span = record_cycle - doorbell_cycle;
+        $display("perf: %s cycles=%0d target=%0d", name, span, target);
+        report(record_cycle > doorbell_cycle && doorbell_cycle != 0 && span <= target, $sformatf(
+               "%s took %0d cycles, target %0d", name, span, target));
+      end
+      PerfComputePhases: begin
+        span = phase_last - phase_first + 1;
+        $display("perf: %s cycles=%0d busy=%0d target=%0d", name, span, phase_count, target);
+        report(phase_count != 0 && span <= target, $sformatf(
+               "%s took %0d cycles, target %0d", name, span, target));
+      end
+      PerfReadEfficiency: begin
+        span = operand_last - operand_first + 1;
+        fraction = real'(read_beats_window) / real'(span);
+        $display(
+            "perf: %s efficiency=%0.3f beats=%0d bursts=%0d cycles=%0d reads_in_flight=%0.1f rready_low=%0d target=%0.2f",
+            name, fraction, read_beats_window, operand_bursts, span,
+            real'(reads_in_flight_window) / real'(span), read_stalls_window,
+            real'(target) / 1000.0);
+        report(operand_first != 0 && fraction * 1000.0 >= real'(target), $sformatf(
+               "%s read efficiency %0.3f", name, fraction));
+      end
+      PerfStoreEfficiency: begin
+        span = result_last - result_first + 1;
+        fraction = real'(write_beats_window) / real'(span);
+        $display("perf: %s w_busy=%0.3f beats=%0d cycles=%0d", name, fraction, write_beats_window,
+                 span);
+        report(result_first != 0 && fraction * 1000.0 >= real'(target), $sformatf(
+               "%s store efficiency %0.3f", name, fraction));
+      end
+      default: report(1'b0, $sformatf("unknown measurement %0d", kind));
+    endcase
+  endfunction
 
   task automatic write_reg(input logic [63:0] addr, input logic [63:0] data);
     logic [1:0] resp;
@@ -328,8 +508,9 @@ module tb_top;
   task automatic flip(input logic [63:0] spm, input logic [63:0] bank, input logic [63:0] addr,
                       input logic [63:0] lane, input logic [63:0] bit_index);
 `ifdef MK_BACKDOOR
-    if (spm == 0) tb_top.dut.u_spm0.flip_bit(bank, addr, lane, bit_index);
-    else tb_top.dut.u_spm1.flip_bit(bank, addr, lane, bit_index);
+    if (spm == 0)
+      tb_top.dut.g_spm[0].u_spm.flip_bit(int'(bank), int'(addr), int'(lane), int'(bit_index));
+    else tb_top.dut.g_spm[1].u_spm.flip_bit(int'(bank), int'(addr), int'(lane), int'(bit_index));
 `else
     report(1'b0, "scratchpad backdoor needs MK_BACKDOOR");
 `endif
@@ -340,6 +521,27 @@ module tb_top;
     rst_n <= 1'b0;
     repeat (int'(cycles)) @(posedge clk);
     rst_n <= 1'b1;
+  endtask
+
+  function automatic logic [31:0] memory_word(input logic [63:0] addr);
+    logic [31:0] value;
+    for (int i = 0; i < 4; i++) value[8*i+:8] = u_mem.read_byte(addr + 64'(i));
+    return value;
+  endfunction
+
+  // Every scratchpad word of both scratchpads, one or two bits each
+  task automatic flip_all(input logic [63:0] first_bit, input logic [63:0] second_bit);
+    for (int spm = 0; spm < 2; spm++) begin
+      for (int bank = 0; bank < SpmBanks; bank++) begin
+        for (int addr = 0; addr < (1 << SpmAddrWidth); addr++) begin
+          for (int lane = 0; lane < Lanes; lane++) begin
+            flip(64'(spm), 64'(bank), 64'(addr), 64'(lane), first_bit);
+            if (second_bit != first_bit)
+              flip(64'(spm), 64'(bank), 64'(addr), 64'(lane), second_bit);
+          end
+        end
+      end
+    end
   endtask
 
   task automatic run_commands();
@@ -355,6 +557,10 @@ module tb_top;
       d  = commands[pc+4];
       e  = commands[pc+5];
       pc += CmdWords;
+      if (skip_next && op != CmdEnd) begin
+        skip_next = 1'b0;
+        continue;
+      end
       case (op)
         CmdEnd: return;
         CmdWrite: write_reg(a, b);
@@ -413,6 +619,37 @@ module tb_top;
         end
         CmdFlip: flip(a, b, c, d, e);
         CmdBudget: budget = a;
+        CmdReadAtLeast: begin
+          read_reg(a, data);
+          report((data & c[31:0]) >= b[31:0], $sformatf(
+                 "register %h read %h, expected at least %h under mask %h", a, data, b, c));
+        end
+        CmdMemAtLeast: begin
+          data = memory_word(a);
+          report(data >= b[31:0], $sformatf("memory %h holds %h, expected at least %h", a, data, b
+                 ));
+        end
+        CmdSkipUnless: skip_next = u_mem.read_byte(a) != b[7:0];
+        CmdArm: arm();
+        CmdWaitBeats: begin
+          longint unsigned waited = 0;
+          while (operand_beats < a && waited < b) begin
+            @(posedge clk);
+            waited++;
+          end
+          report(waited < b, $sformatf("%0d of %0d operand beats arrived", operand_beats, a));
+          repeat (int'(c)) @(posedge clk);
+        end
+        CmdFlipAll: flip_all(a, b);
+        CmdPerf: perf(a, name_of(b, c), d);
+        CmdByteIn: begin
+          logic [7:0] value;
+          value = u_mem.read_byte(a);
+          report(value == b[7:0] || value == c[7:0], $sformatf(
+                 "memory %h holds %h, expected %h or %h", a, value, b[7:0], c[7:0]));
+        end
+        CmdNoStore:
+        report(result_bursts == 0, $sformatf("%0d result bursts before this point", result_bursts));
         default: begin
           report(1'b0, $sformatf("unknown command %0d", op));
           return;
@@ -420,6 +657,14 @@ module tb_top;
       endcase
     end
   endtask
+
+  function automatic bit readable(input string path);
+    int fd;
+    fd = $fopen(path, "r");
+    if (fd == 0) return 1'b0;
+    $fclose(fd);
+    return 1'b1;
+  endfunction
 
   initial begin
     automatic string vectors;
@@ -430,9 +675,18 @@ module tb_top;
     if (!$value$plusargs("vectors=%s", vectors)) vectors = "vectors";
     void'($value$plusargs("budget=%d", budget));
     foreach (commands[i]) commands[i] = '0;
+    foreach (stage[i]) stage[i] = '0;
+    $display("tb_top: test %s, seed %0d", test_name, seed);
+    if (!readable(
+            {vectors, "/", test_name, "/cmd.hex"}
+        ) || !readable(
+            {vectors, "/", test_name, "/stage.hex"}
+        )) begin
+      report(1'b0, "vector files missing");
+      summary();
+    end
     $readmemh({vectors, "/", test_name, "/cmd.hex"}, commands);
     $readmemh({vectors, "/", test_name, "/stage.hex"}, stage);
-    $display("tb_top: test %s, seed %0d", test_name, seed);
 
     repeat (10) @(posedge clk);
     rst_n <= 1'b1;
