@@ -4,7 +4,7 @@
 GATESYN ?= gatesyn
 POPPY ?= poppy
 
-.PHONY: elab test-poppy top-event
+.PHONY: elab test-poppy top-event perf-event
 
 # Elaboration check: the synthesis tool reads each build whole and refuses
 # latches, combinational loops, undriven and multiply driven nets.
@@ -23,6 +23,20 @@ poppy-unit-%: | $(BUILD)
 	mkdir -p $(BUILD)/poppy/$*
 	cd $(BUILD)/poppy/$* && $(POPPY) sim -F $(CURDIR)/dv/unit/$*/files.poppy.f --top tb_mk_$* --seed $(SEED) +seed=$(SEED)
 
-# Top-level tests of the default build in the event simulator
+# Top-level tests in the event simulator, one compile and run per test
+EVENT_SIM := $(POPPY) sim -Irtl -f {files} -f dv/tb/files.f --top tb_top --seed {seed} +test={test} {plusargs}
+TOP_JOBS ?= 4
+
 top-event: $(BUILD)/venv/.done
-	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --sim $(POPPY) --seed $(SEED) $(TOP_TESTS)
+	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --sim '$(EVENT_SIM)' --seed $(SEED) \
+	  --jobs $(TOP_JOBS) $(TOP_TESTS)
+
+# The performance list measures the cycle and bus figures; its tests fail on a missed target
+perf-event: $(BUILD)/venv/.done
+	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --sim '$(EVENT_SIM)' --seed $(SEED) \
+	  --jobs $(TOP_JOBS) --list dv/tests/perf_tests.txt
+
+# Reduced builds
+top-event-%: $(BUILD)/venv/.done
+	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --sim '$(EVENT_SIM)' --seed $(SEED) \
+	  --jobs $(TOP_JOBS) --files rtl/build_$*.f

@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import shlex
 import subprocess
 import sys
 
@@ -31,13 +32,14 @@ def file_parameters(path):
 parser = argparse.ArgumentParser()
 parser.add_argument("--build", default="build")
 parser.add_argument("--seed", type=int, default=1)
-parser.add_argument("--sim", default="verilator")
+parser.add_argument("--sim", default="verilator",
+                    help="verilator, or a command template for another simulator with {files}, {seed}, "
+                         "{test} and {plusargs} fields")
 parser.add_argument("--files", default="rtl/build_default.f")
 parser.add_argument("--list", default="dv/tests/top_tests.txt", help="test list used when no test is named")
 parser.add_argument("--param", action="append", default=[], metavar="NAME=VALUE",
                     help="build parameter of the engine, on top of the -G settings in --files")
 parser.add_argument("--jobs", type=int, default=1, help="tests run at once")
-parser.add_argument("--two-state", type=int, help="random start state of mk_engine in the simulator")
 parser.add_argument("tests", nargs="*")
 args = parser.parse_args()
 
@@ -74,11 +76,9 @@ def run(test):
         command = [os.path.join(top_dir, "Vtb_top"), f"+test={test}",
                    f"+verilator+seed+{args.seed}"] + plusargs
     else:
-        command = [args.sim, "sim", "-Irtl", "-f", args.files, "-f", "dv/tb/files.f", "--top", "tb_top",
-                   "--seed", str(args.seed), f"+test={test}"] + plusargs
-        command += [f"-G{setting}" for setting in args.param]
-        if args.two_state is not None:
-            command += [f"--two-state=random:{args.two_state}", "--two-state-module", "mk_engine"]
+        fields = {"files": args.files, "seed": str(args.seed), "test": test,
+                  "plusargs": " ".join(plusargs + [f"-G{setting}" for setting in args.param])}
+        command = shlex.split(args.sim.format(**fields))
     return subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
 
 
