@@ -16,7 +16,7 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall dv/lint/waivers.vlt
 VERILATOR_SIM := $(VERILATOR) --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O1 --build-jobs $(JOBS)
 
-.PHONY: all lint test elab model unit top-verilator clean
+.PHONY: all lint test elab model unit top-verilator formal clean
 all: lint test elab
 
 include tools/flow.mk
@@ -74,6 +74,11 @@ $(BUILD):
 	mkdir -p $(BUILD)
 
 FORCE:
+
+# Proofs, outside the per-landing CI because the deep bounded proofs take
+# about an hour; dv/formal/README.rst lists the depths and results
+formal: | $(BUILD)
+	bash dv/formal/run.sh $(CURDIR)/$(BUILD)/formal
 
 clean:
 	rm -rf $(BUILD)

@@ -40,3 +40,7 @@ perf-event: $(BUILD)/venv/.done
 top-event-%: $(BUILD)/venv/.done
 	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --sim '$(EVENT_SIM)' --seed $(SEED) \
 	  --jobs $(TOP_JOBS) --files rtl/build_$*.f
+
+# The proof harness's properties as concurrent assertions in simulation
+formal-sim: | $(BUILD)
+	$(POPPY) sim -f dv/formal/agu/files.f --top tb_fv_agu --seed $(SEED)
