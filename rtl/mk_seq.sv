@@ -196,10 +196,9 @@ module mk_seq
     LoadDrain
   } load_state_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     CompIdle,
-    CompIssue,
-    CompWait,
+    CompRun,
     CompDrain,
     CompFlush
   } comp_state_e;
@@ -428,11 +427,18 @@ module mk_seq
   end
 
   // ---------------------------------------------------------------------------
-  // Forward and inverse phases
+  // Forward and inverse phases. A pass is handed to its address generators as
+  // soon as they take it, which is once the previous pass has issued its last
+  // read, so the next pass's twiddles are generated while the previous drains.
+  localparam int unsigned PendingWidth = 2;
+
   comp_state_e comp_state_q;
   logic comp_inverse_q;
   logic [StageIdxWidth-1:0] comp_stage_q;
-  logic [1:0] comp_sent_q, comp_done_q, comp_use_q;
+  logic comp_issued_all_q;
+  logic comp_spm1_held_q;
+  logic [1:0][PendingWidth-1:0] comp_pending_q;
+  logic [1:0][PendingWidth-1:0] comp_pending_d;
   // Each phase reads only the fields of the job that it needs
   // verilator lint_off UNUSEDSIGNAL
   slot_t comp_job;
@@ -441,8 +447,12 @@ module mk_seq
   logic comp_two_operand;
   logic [StageIdxWidth-1:0] comp_last_stage;
   xform_e comp_xform;
-  logic comp_all_done;
   logic comp_failed;
+  logic [1:0] comp_use;
+  logic comp_issue;
+  logic [1:0] comp_done;
+  logic comp_quiet;
+  logic comp_last_pass;
 
   assign comp_job = slot_q[compute_ptr_q];
   assign comp_has_job = valid_q[compute_ptr_q] && !compute_done_q[compute_ptr_q] &&
@@ -461,65 +471,66 @@ module mk_seq
     endcase
   end
 
-  assign comp_all_done = ((comp_done_q | pass_done_i) & comp_use_q) == comp_use_q;
+  // The forward phase of a product runs on both datapaths in lockstep
+  assign comp_use = (comp_two_operand && (NumDatapaths > 1) && !comp_inverse_q) ? 2'b11 : 2'b01;
+  assign comp_issue = (comp_state_q == CompRun) && !comp_issued_all_q && !comp_failed &&
+      (((pass_ready_i | ~comp_use) & 2'b11) == 2'b11);
+  assign comp_last_pass = (comp_stage_q == comp_last_stage) &&
+      (comp_inverse_q || !comp_two_operand);
+
+  // Passes handed out and not yet finished, per address generator
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      comp_done[s] = pass_done_i[s] && (comp_pending_q[s] != '0);
+      comp_pending_d[s] = comp_pending_q[s] + PendingWidth'(comp_issue && comp_use[s]) -
+          PendingWidth'(comp_done[s]);
+    end
+  end
+
+  assign comp_quiet = comp_pending_d == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       comp_state_q <= CompIdle;
       comp_inverse_q <= 1'b0;
       comp_stage_q <= '0;
-      comp_sent_q <= '0;
-      comp_done_q <= '0;
-      comp_use_q <= '0;
+      comp_issued_all_q <= 1'b0;
+      comp_pending_q <= '0;
       compute_ptr_q <= '0;
     end else begin
+      comp_pending_q <= comp_pending_d;
       unique case (comp_state_q)
         CompIdle: begin
           if (comp_skip) begin
             compute_ptr_q <= compute_ptr_q + 1'b1;
           end else if (comp_ready) begin
-            comp_state_q <= CompIssue;
+            comp_state_q <= CompRun;
             comp_inverse_q <= 1'b0;
             comp_stage_q <= '0;
-            comp_sent_q <= '0;
-            comp_done_q <= '0;
-            comp_use_q <= (comp_two_operand && (NumDatapaths > 1)) ? 2'b11 : 2'b01;
+            comp_issued_all_q <= 1'b0;
           end
         end
-        CompIssue: begin
-          comp_sent_q <= comp_sent_q | (pass_valid_o & pass_ready_i);
-          comp_done_q <= comp_done_q | pass_done_i;
-          if (comp_failed) begin
-            comp_state_q <= CompDrain;
-          end else if (((comp_sent_q | (pass_valid_o & pass_ready_i)) & comp_use_q) == comp_use_q) begin
-            comp_state_q <= CompWait;
-          end
-        end
-        CompWait: begin
-          comp_done_q <= comp_done_q | pass_done_i;
-          if (comp_all_done) begin
-            comp_sent_q <= '0;
-            comp_done_q <= '0;
-            if (comp_failed) begin
-              comp_state_q <= CompFlush;
+        CompRun: begin
+          if (comp_issue) begin
+            if (comp_last_pass) begin
+              comp_issued_all_q <= 1'b1;
             end else if (comp_stage_q != comp_last_stage) begin
               comp_stage_q <= comp_stage_q + 1'b1;
-              comp_state_q <= CompIssue;
-            end else if (!comp_inverse_q && comp_two_operand) begin
-              comp_inverse_q <= 1'b1;
-              comp_stage_q <= '0;
-              comp_use_q <= 2'b01;
-              comp_state_q <= CompIssue;
             end else begin
-              comp_state_q  <= CompIdle;
-              compute_ptr_q <= compute_ptr_q + 1'b1;
+              comp_inverse_q <= 1'b1;
+              comp_stage_q   <= '0;
             end
+          end
+          if (comp_failed) begin
+            comp_state_q <= CompDrain;
+          end else if (comp_issued_all_q && comp_quiet) begin
+            comp_state_q  <= CompIdle;
+            compute_ptr_q <= compute_ptr_q + 1'b1;
           end
         end
         CompDrain: begin
-          // Passes not yet issued are dropped; issued ones finish their drain
-          comp_done_q <= comp_done_q | pass_done_i;
-          if ((((comp_done_q | pass_done_i) & comp_sent_q) == comp_sent_q)) begin
+          // Passes not yet handed out are dropped, handed ones drain
+          if (comp_quiet) begin
             comp_state_q <= CompFlush;
           end
         end
@@ -532,13 +543,23 @@ module mk_seq
     end
   end
 
+  // Scratchpad 1 stays with a product until its last forward pass has finished
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      comp_spm1_held_q <= 1'b0;
+    end else if ((comp_state_q == CompIdle) && comp_ready) begin
+      comp_spm1_held_q <= comp_two_operand && (NumDatapaths > 1);
+    end else if (spm1_release) begin
+      comp_spm1_held_q <= 1'b0;
+    end
+  end
+
   always_comb begin
     compute_done_set = '0;
     if (comp_skip && (comp_state_q == CompIdle)) begin
       compute_done_set[compute_ptr_q] = 1'b1;
     end
-    if ((comp_state_q == CompWait) && comp_all_done && !comp_failed &&
-        (comp_stage_q == comp_last_stage) && (comp_inverse_q || !comp_two_operand)) begin
+    if ((comp_state_q == CompRun) && !comp_failed && comp_issued_all_q && comp_quiet) begin
       compute_done_set[compute_ptr_q] = 1'b1;
     end
     if (comp_state_q == CompFlush) begin
@@ -706,9 +727,9 @@ module mk_seq
       store_released_q <= 1'b1;
     end
   end
-  assign spm1_release = ((comp_state_q == CompWait) && comp_all_done && comp_use_q[1] &&
-      !comp_inverse_q && (comp_stage_q == comp_last_stage)) ||
-      ((comp_state_q == CompFlush) && comp_use_q[1] && !comp_inverse_q) ||
+  assign spm1_release = (comp_spm1_held_q && (comp_inverse_q || comp_issued_all_q) &&
+                         comp_done[1] && (comp_pending_d[1] == '0)) ||
+      (comp_spm1_held_q && (comp_state_q == CompFlush)) ||
       ((comp_state_q == CompIdle) && comp_skip && slot_loaded_b[compute_ptr_q]);
 
   // Which jobs took a scratchpad
@@ -749,11 +770,10 @@ module mk_seq
         pass_abort_o[s] = load_abort_o[s];
       end
     end
-    // Both datapaths of a lockstep stage must take their passes in one cycle
-    if (comp_state_q == CompIssue && !comp_failed &&
-        (((pass_ready_i | ~comp_use_q) & 2'b11) == 2'b11)) begin
+    // Both datapaths of a lockstep stage take their passes in one cycle
+    if (comp_issue) begin
       for (int s = 0; s < 2; s++) begin
-        if (comp_use_q[s] && !comp_sent_q[s]) begin
+        if (comp_use[s]) begin
           pass_valid_o[s] = 1'b1;
           pass_cmd_o[s].op = AguStage;
           pass_cmd_o[s].xform = comp_xform;
@@ -763,8 +783,10 @@ module mk_seq
         end
       end
     end
-    if ((comp_state_q == CompWait || comp_state_q == CompDrain) && comp_failed) begin
-      pass_abort_o = pass_abort_o | comp_use_q;
+    if (comp_state_q == CompDrain) begin
+      for (int s = 0; s < 2; s++) begin
+        pass_abort_o[s] = pass_abort_o[s] || (comp_pending_q[s] != '0);
+      end
     end
     if (store_state_q == StoreIssue && store_cmd_sent_q && !store_pass_sent_q &&
         (status_q[store_ptr_q] == StOk)) begin
@@ -840,10 +862,8 @@ module mk_seq
   `MK_ASSERT_HANDSHAKE(DoneHandshake, done_valid_o, done_ready_i, done_o, clk_i, rst_ni)
   `MK_ASSERT(StoreAfterCompute, store_has_job |-> compute_done_q[store_ptr_q], clk_i, rst_ni)
   `MK_ASSERT(RetireInOrder, retire |-> store_done_q[head_q], clk_i, rst_ni)
-  `MK_ASSERT(
-      LoadAndStagePassApart,
-      !((load_state_q[1] == LoadRun) && !load_pass_sent_q[1] && (comp_state_q == CompIssue) && comp_use_q[1] && !comp_sent_q[1]),
-      clk_i, rst_ni)
+  `MK_ASSERT(LoadAndStagePassApart, !(load_valid_o[1] && comp_issue && comp_use[1]), clk_i, rst_ni)
+  `MK_ASSERT(PendingBounded, comp_pending_q[0] <= 2'd2 && comp_pending_q[1] <= 2'd2, clk_i, rst_ni)
   `MK_ASSERT(OneComputeUser, (comp_state_q != CompIdle) |-> valid_q[compute_ptr_q], clk_i, rst_ni)
 
 endmodule
