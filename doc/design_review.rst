@@ -99,7 +99,7 @@ open.
      - serious
      - Twiddles reach the multipliers through a FIFO, and the generator runs
        ahead from the start of the job.
-     -
+     - ``make perf-event`` (perf_ntt_256 to perf_ntt_65536)
    * - R11
      - The mixed-radix cycle figure read literally (log16 N = m/4) is below
        the streaming time: at N = 32,768 it allows 15,720 cycles for 16,384
@@ -107,7 +107,7 @@ open.
      - serious
      - None possible. Listed as a known miss, and the cycle counts are
        reported against both that figure and 2·⌈m/4⌉·(N/16 + 48).
-     -
+     - ``make perf-event``, reported against both figures in the README
    * - R12
      - A queued job could read an earlier job's result buffer before the
        result was written: job 2 loading B from job 1's result while job 1 is

@@ -53,19 +53,36 @@ register map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 
 ## Building and testing
 
-`make lint` runs Verilator -Wall and slang on each build. `make test` runs the
-reference model's self-check, the unit testbenches and the top-level tests
-under Verilator. `make elab` has the synthesis tool read each build whole and
-refuse latches, loops and undriven or multiply driven nets. CI runs
-`bash .ci/run`, which installs what it needs and then runs
-`make lint test elab`.
+| command | what it does |
+|---|---|
+| `make lint` | Verilator -Wall and slang on each of the four builds (waivers with reasons in dv/lint/) |
+| `make test` | reference model self-check, the nine unit testbenches, the top-level tests of dv/tests/top_tests.txt |
+| `make elab` | the synthesis tool reads each build whole and refuses latches, loops, undriven and multiply driven nets |
+| `make perf-event` | the performance tests of dv/tests/perf_tests.txt, which check the cycle and bus targets |
+| `make top-event-dp1`, `make top-event-nocarry` | the top-level tests against a reduced build |
+| `make formal` | the proofs of dv/formal/ (about an hour) |
+| `make mutants` | the mutation table of dv/mutants/ |
+
+CI runs `bash .ci/run`, which installs what it uses and then runs
+`make lint elab test`. The tool versions and which tool runs each step are in
+[tools/README.rst](tools/README.rst).
 
 ## Measured results
 
-Only figures that a make target measured are listed here.
+Only figures that a make target measured are listed. Cycle counts are at the
+400 MHz clock, with the memory model's read latency at 200 cycles where the
+figure says so.
 
 | figure | target | measured | make target |
 |---|---|---|---|
+| NTT + INTT phases, N = 65,536 | 33,152 cycles | 33,079 | `make perf-event` (perf_ntt_65536) |
+| NTT + INTT phases, N = 256 / 1,024 / 4,096 / 16,384 | 256 / 672 / 1,824 / 8,576 | 219 / 595 / 1,771 / 8,479 | `make perf-event` |
+| NTT + INTT phases, N = 512 / 2,048 / 8,192 / 32,768, against 2·⌈m/4⌉·(N/16 + 48) | 480 / 1,056 / 4,480 / 16,768 | 396 / 987 / 4,379 / 16,679 | `make perf-event` |
+| the same against the literal 2·(m/4)·(N/16 + 48) | 360 / 968 / 3,640 / 15,720 | missed, see known issues | `make perf-event` |
+| 786,432-bit INT_MUL, doorbell to completion record, 200-cycle reads | 43,225 cycles | 43,544 (missed) | `make perf-event` (perf_mul_65536) |
+| operand read bus use, one point operand, N = 65,536, 200-cycle reads | 90 % | 97.6 % | `make unit-dma` |
+| operand read bus use, two point operands, N = 65,536, 200-cycle reads | 90 % | 57.0 % (missed) | `make perf-event` (perf_ntt_65536) |
+| result write bus use, N = 65,536 points | 90 % | 94.1 % | `make perf-event` (perf_ntt_65536) |
 
 ## Known issues
 
