@@ -219,7 +219,15 @@ package mk_pkg;
     logic                     negacyclic;
     logic                     twist;
     logic                     solo;
+    logic                     operand_b;
   } pass_cmd_t;
+
+  // Scratchpad that datapath 0 works on in the single-datapath build
+  typedef enum logic [1:0] {
+    RouteSpm0  = 2'd0,
+    RouteSpm1  = 2'd1,
+    RouteFused = 2'd2
+  } dp_route_e;
 
   // Butterfly modes
   typedef enum logic [1:0] {
