@@ -17,11 +17,12 @@ module mk_agu
   import mk_pkg::*;
   import mk_agu_pkg::*;
 #(
-    parameter int unsigned MaxLogN = 16,
-    parameter int unsigned Index   = 0,
+    parameter int unsigned MaxLogN      = 16,
+    parameter int unsigned Index        = 0,
+    parameter int unsigned NumDatapaths = 2,
     // verilator lint_off VARHIDDEN
     // The name is fixed by the interface and shadows the package constant
-    parameter int unsigned MinLogN = 8
+    parameter int unsigned MinLogN      = 8
     // verilator lint_on VARHIDDEN
 ) (
     input  logic            clk_i,
@@ -79,6 +80,8 @@ module mk_agu
   localparam int unsigned AbortDrainCycles = 32;
   localparam int unsigned DrainWidth = $clog2(AbortDrainCycles + 1);
   localparam logic Leader = (Index == 0);
+  // With one datapath, the second address generator leads operand B's stages
+  localparam bit CanLead = Leader || (NumDatapaths == 1);
 
   typedef logic [CountWidth-1:0] count_t;
 
@@ -88,6 +91,7 @@ module mk_agu
   logic      a_start_q;
   logic      a_abort_q;
   agu_pass_t a_cfg_q;
+  logic      a_lead_q;
   logic      a_go;
   logic      a_stop;
   logic      a_finish;
@@ -110,13 +114,23 @@ module mk_agu
       a_start_q  <= 1'b0;
       a_abort_q  <= 1'b0;
       a_cfg_q    <= '0;
+      a_lead_q   <= Leader;
     end else begin
       a_start_q <= accept;
       if (accept) begin
         a_active_q <= 1'b1;
         a_abort_q <= 1'b0;
+        a_lead_q <= Leader || cmd_i.solo;
         a_cfg_q <= decode_pass(
-            cmd_i.op, cmd_i.xform, cmd_i.log_n, cmd_i.stage, cmd_i.negacyclic, cmd_i.twist, Leader
+            cmd_i.op,
+            cmd_i.xform,
+            cmd_i.log_n,
+            cmd_i.stage,
+            cmd_i.negacyclic,
+            cmd_i.twist,
+            cmd_i.solo,
+            cmd_i.operand_b,
+            Leader
         );
       end else if (a_finish) begin
         a_active_q <= 1'b0;
@@ -184,6 +198,7 @@ module mk_agu
   // Datapath controls, loaded when a pass starts
   logic ctrl_writes_q;
   logic ctrl_factor_q;
+  logic ctrl_lead_q;
   loc_t ctrl_mask_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -193,6 +208,7 @@ module mk_agu
       swr_mode_o    <= '{op: SwrBypass, radix: Radix16, field: '0};
       ctrl_writes_q <= 1'b0;
       ctrl_factor_q <= 1'b0;
+      ctrl_lead_q   <= Leader;
       ctrl_mask_q   <= '0;
     end else if (a_go) begin
       bu_mode_o     <= a_cfg_q.bu_mode;
@@ -200,6 +216,7 @@ module mk_agu
       swr_mode_o    <= a_cfg_q.swr_mode;
       ctrl_writes_q <= a_cfg_q.writes;
       ctrl_factor_q <= a_cfg_q.factor;
+      ctrl_lead_q   <= a_lead_q;
       ctrl_mask_q   <= a_cfg_q.last_word;
     end
   end
@@ -275,11 +292,11 @@ module mk_agu
   // Stage twiddles
   logic [PopStages-1:0] pop_q;
 
-  if (Leader) begin : g_leader
+  if (CanLead) begin : g_leader
     mk_agu_twreq u_twreq (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .start_i       (a_start_q && (a_cfg_q.op == AguStage) && a_cfg_q.factor),
+        .start_i       (a_start_q && (a_cfg_q.op == AguStage) && a_cfg_q.factor && a_lead_q),
         .kill_i        (a_stop),
         .last_word_i   (a_cfg_q.last_word),
         .bit_map_i     (a_cfg_q.bit_map),
@@ -289,13 +306,13 @@ module mk_agu
         .tw_req_o      (tw_req_o)
     );
 
-    assign tw_claim_o = rd_issue && a_cfg_q.factor;
+    assign tw_claim_o = rd_issue && a_cfg_q.factor && a_lead_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         pop_q <= '0;
       end else begin
-        pop_q <= {pop_q[PopStages-2:0], rd_valid_q && ctrl_factor_q};
+        pop_q <= {pop_q[PopStages-2:0], rd_valid_q && ctrl_factor_q && ctrl_lead_q};
       end
     end
 
@@ -309,7 +326,7 @@ module mk_agu
     assign tw_pop_o = 1'b0;
 
     logic unused_twiddle;
-    assign unused_twiddle = ^{tw_req_ready_i, a_cfg_q.tw, ctrl_factor_q};
+    assign unused_twiddle = ^{tw_req_ready_i, a_cfg_q.tw, ctrl_factor_q, a_lead_q, ctrl_lead_q};
 
     `MK_ASSERT(FollowerFused, accept && cmd_i.op == AguStage |-> cmd_i.xform == XformMulForward,
                clk_i, rst_ni)
@@ -381,6 +398,7 @@ module mk_agu
   `MK_ASSERT_INIT(MaxLogNRange, MaxLogN >= 12 && MaxLogN <= MaxLogNLimit)
   `MK_ASSERT_INIT(MinLogNRange, MinLogN == 4 || MinLogN == 6 || MinLogN == 8)
   `MK_ASSERT_INIT(IndexRange, Index <= 1)
+  `MK_ASSERT_INIT(DatapathCount, NumDatapaths == 1 || NumDatapaths == 2)
 
   `MK_ASSERT_HANDSHAKE(Cmd, cmd_valid_i, cmd_ready_o, cmd_i, clk_i, rst_ni)
   `MK_ASSERT(
@@ -390,7 +408,11 @@ module mk_agu
   `MK_ASSERT(CmdStageInRange, accept && cmd_i.op == AguStage |-> cmd_i.stage < num_stages(
                               cmd_i.log_n), clk_i, rst_ni)
   `MK_ASSERT(CmdNotIdle, accept |-> cmd_i.op != AguIdle, clk_i, rst_ni)
-  `MK_ASSERT(CmdNotSolo, accept |-> !cmd_i.solo, clk_i, rst_ni)
+  `MK_ASSERT(CmdSoloBuild, accept |-> !cmd_i.solo || (NumDatapaths == 1), clk_i, rst_ni)
+  `MK_ASSERT(
+      CmdSecondOperandB,
+      accept && cmd_i.solo && !Leader && cmd_i.op == AguStage |-> cmd_i.xform == XformMulForward && cmd_i.operand_b,
+      clk_i, rst_ni)
   `MK_ASSERT(StageReadsPerPass, b_finish && b_stage_q && !b_abort_q |-> reads_q == b_words_q,
              clk_i, rst_ni)
   `MK_ASSERT(ReadInRange, rd_valid_o |-> (rd_loc_q & ~ctrl_mask_q) == '0, clk_i, rst_ni)

@@ -120,7 +120,7 @@ package mk_agu_pkg;
   function automatic agu_pass_t decode_pass(
       input agu_op_e op, input xform_e xform, input log_n_t log_n,
       input logic [StageIdxWidth-1:0] stage, input logic negacyclic, input logic twist,
-      input logic leader);
+      input logic solo, input logic operand_b, input logic leader);
     agu_pass_t   cfg;
     int unsigned m;
     int unsigned width;
@@ -177,7 +177,13 @@ package mk_agu_pkg;
           end else begin
             unique case (xform)
               XformMulForward: begin
-                cfg.mm_sel = MmPartner;
+                // One datapath: A's last stage multiplies by one, and B's last stage takes A's
+                // word from the side path of the butterfly
+                if (solo) begin
+                  cfg.mm_sel = operand_b ? MmDelayed : MmOne;
+                end else begin
+                  cfg.mm_sel = MmPartner;
+                end
                 cfg.writes = leader;
               end
               XformNttForward: begin
