@@ -4,6 +4,9 @@
 // order. A scratchpad is owned by one job at a time (scratchpad 0 from the A
 // load to the last store read, scratchpad 1 from the B load to the end of the
 // forward phase), so the next job's B load runs under the previous inverse.
+// With one datapath, A's forward stages run first, then B's on scratchpad 1,
+// whose last stage is fused with the product, and twisted loads wait for the
+// datapath to be free.
 
 `include "mk_assert.svh"
 
@@ -62,11 +65,14 @@ module mk_seq
     input  logic        [          1:0]      ecc_fatal_i,
     input  logic        [          1:0][4:0] ecc_corrected_i,
     // Twiddle generator
-    output logic                             tw_flush_o
+    output logic                             tw_flush_o,
+    // Scratchpad of datapath 0, one-datapath build
+    output dp_route_e                        dp_route_o
 );
 
   localparam int unsigned SlotCountWidth = JobIdxWidth + 1;
   localparam int unsigned EccJobWidth = EccCountWidth;
+  localparam bit Solo = (NumDatapaths == 1);
 
   // Job table
   typedef struct packed {
@@ -102,7 +108,6 @@ module mk_seq
   status_e chk_status;
 
   mk_seq_check #(
-      .NumDatapaths(NumDatapaths),
       .CarrySupport(CarrySupport),
       .MaxLogN     (MaxLogN),
       .AxiAddrWidth(AxiAddrWidth)
@@ -223,6 +228,9 @@ module mk_seq
   slot_idx_t [1:0] load_ptr;
   logic [1:0] load_done_set;
   logic [1:0] load_needed, load_ready_to_start;
+  logic [1:0] load_twist;
+  logic load_a_can_start;
+  logic dp_free_a, dp_free_b;
   logic [1:0] load_fail;
   status_e [1:0] load_fail_status;
 
@@ -315,8 +323,7 @@ module mk_seq
       automatic logic has_job = valid_q[e] && ((s == 0) ? !load_a_done_q[e] : !load_b_done_q[e]);
       load_needed[s] = has_job && (status_q[e] == StOk) &&
           ((s == 0) || is_two_operand(slot_q[e].opcode));
-      load_ready_to_start[s] = load_needed[s] && ((s == 0) ? !spm0_busy_q : !spm1_busy_q) &&
-          ((s == 0) ? !hazard_a_q[e] : !hazard_b_q[e]);
+      load_twist[s] = slot_q[e].opcode == OpPolyNegacyclic;
       // A job that needs no load here passes straight on
       load_ptr_advance[s] = has_job && !load_needed[s] && (load_state_q[s] == LoadIdle);
     end
@@ -437,7 +444,9 @@ module mk_seq
   // verilator lint_off UNUSEDSIGNAL
   slot_t comp_job;
   // verilator lint_on UNUSEDSIGNAL
-  logic comp_has_job, comp_ready, comp_skip;
+  logic comp_has_job, comp_ready, comp_skip, comp_start;
+  logic comp_b_q;
+  logic comp_issue;
   logic comp_two_operand;
   logic [StageIdxWidth-1:0] comp_last_stage;
   xform_e comp_xform;
@@ -462,6 +471,33 @@ module mk_seq
   end
 
   assign comp_all_done = ((comp_done_q | pass_done_i) & comp_use_q) == comp_use_q;
+  assign comp_issue = (comp_state_q == CompIssue) && !comp_failed &&
+      (((pass_ready_i | ~comp_use_q) & 2'b11) == 2'b11) && ((comp_use_q & ~comp_sent_q) != '0);
+
+  // One datapath: a twisted load sends its words through datapath 0, so it
+  // neither starts nor runs beside a compute pass or the other twisted load
+  logic [1:0] dp_load_busy;
+  logic dp_quiet;
+
+  for (genvar s = 0; s < 2; s++) begin : g_dp_load
+    assign dp_load_busy[s] = Solo && (load_state_q[s] != LoadIdle) && load_twist[s];
+  end
+
+  assign comp_start = comp_ready && (dp_load_busy == '0);
+  assign dp_quiet = (comp_state_q == CompIdle) && !comp_start;
+  assign load_a_can_start = load_needed[0] && (load_state_q[0] == LoadIdle) && !spm0_busy_q &&
+      !hazard_a_q[load_a_ptr_q];
+  assign dp_free_a = !Solo || !load_twist[0] || (dp_quiet && !dp_load_busy[1]);
+  assign dp_free_b = !Solo || !load_twist[1] ||
+      (dp_quiet && !dp_load_busy[0] && !(load_a_can_start && load_twist[0]));
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      automatic slot_idx_t e = load_ptr[s];
+      load_ready_to_start[s] = load_needed[s] && ((s == 0) ? !spm0_busy_q : !spm1_busy_q) &&
+          ((s == 0) ? !hazard_a_q[e] : !hazard_b_q[e]) && ((s == 0) ? dp_free_a : dp_free_b);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -471,15 +507,17 @@ module mk_seq
       comp_sent_q <= '0;
       comp_done_q <= '0;
       comp_use_q <= '0;
+      comp_b_q <= 1'b0;
       compute_ptr_q <= '0;
     end else begin
       unique case (comp_state_q)
         CompIdle: begin
           if (comp_skip) begin
             compute_ptr_q <= compute_ptr_q + 1'b1;
-          end else if (comp_ready) begin
+          end else if (comp_start) begin
             comp_state_q <= CompIssue;
             comp_inverse_q <= 1'b0;
+            comp_b_q <= 1'b0;
             comp_stage_q <= '0;
             comp_sent_q <= '0;
             comp_done_q <= '0;
@@ -505,8 +543,18 @@ module mk_seq
             end else if (comp_stage_q != comp_last_stage) begin
               comp_stage_q <= comp_stage_q + 1'b1;
               comp_state_q <= CompIssue;
+              // B's last stage reads both scratchpads
+              if (comp_b_q && (comp_stage_q + 1'b1 == comp_last_stage)) begin
+                comp_use_q <= 2'b11;
+              end
+            end else if (Solo && !comp_inverse_q && comp_two_operand && !comp_b_q) begin
+              comp_b_q <= 1'b1;
+              comp_stage_q <= '0;
+              comp_use_q <= (comp_last_stage == '0) ? 2'b11 : 2'b10;
+              comp_state_q <= CompIssue;
             end else if (!comp_inverse_q && comp_two_operand) begin
               comp_inverse_q <= 1'b1;
+              comp_b_q <= 1'b0;
               comp_stage_q <= '0;
               comp_use_q <= 2'b01;
               comp_state_q <= CompIssue;
@@ -547,6 +595,35 @@ module mk_seq
   end
 
   assign tw_flush_o = comp_state_q == CompFlush;
+
+  // Datapath 0 follows the last pass that was given to it
+  dp_route_e dp_route_q;
+  logic [1:0] twist_issue;
+
+  for (genvar s = 0; s < 2; s++) begin : g_twist_issue
+    assign twist_issue[s] = dp_load_busy[s] && (load_state_q[s] == LoadRun) &&
+        !load_pass_sent_q[s] && pass_valid_o[s] && pass_ready_i[s];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dp_route_q <= RouteSpm0;
+    end else if (!Solo) begin
+      dp_route_q <= RouteSpm0;
+    end else if (comp_issue) begin
+      if (!comp_b_q) begin
+        dp_route_q <= RouteSpm0;
+      end else begin
+        dp_route_q <= (comp_use_q == 2'b11) ? RouteFused : RouteSpm1;
+      end
+    end else if (twist_issue[0]) begin
+      dp_route_q <= RouteSpm0;
+    end else if (twist_issue[1]) begin
+      dp_route_q <= RouteSpm1;
+    end
+  end
+
+  assign dp_route_o = dp_route_q;
 
   // ---------------------------------------------------------------------------
   // Store
@@ -708,7 +785,7 @@ module mk_seq
   end
   assign spm1_release = ((comp_state_q == CompWait) && comp_all_done && comp_use_q[1] &&
       !comp_inverse_q && (comp_stage_q == comp_last_stage)) ||
-      ((comp_state_q == CompFlush) && comp_use_q[1] && !comp_inverse_q) ||
+      ((comp_state_q == CompFlush) && comp_two_operand && !comp_inverse_q) ||
       ((comp_state_q == CompIdle) && comp_skip && slot_loaded_b[compute_ptr_q]);
 
   // Which jobs took a scratchpad
@@ -744,6 +821,7 @@ module mk_seq
         pass_cmd_o[s].log_n = slot_q[load_ptr[s]].log_n;
         pass_cmd_o[s].twist = slot_q[load_ptr[s]].opcode == OpPolyNegacyclic;
         pass_cmd_o[s].xform = XformMulForward;
+        pass_cmd_o[s].solo = Solo && is_two_operand(slot_q[load_ptr[s]].opcode);
       end
       if (load_state_q[s] != LoadIdle && load_pass_sent_q[s]) begin
         pass_abort_o[s] = load_abort_o[s];
@@ -760,6 +838,8 @@ module mk_seq
           pass_cmd_o[s].log_n = comp_job.log_n;
           pass_cmd_o[s].stage = comp_stage_q;
           pass_cmd_o[s].negacyclic = comp_job.opcode == OpPolyNegacyclic;
+          pass_cmd_o[s].solo = Solo && comp_two_operand;
+          pass_cmd_o[s].operand_b = comp_b_q;
         end
       end
     end
@@ -771,6 +851,7 @@ module mk_seq
       pass_valid_o[0] = 1'b1;
       pass_cmd_o[0].op = AguStore;
       pass_cmd_o[0].log_n = store_job.log_n;
+      pass_cmd_o[0].solo = Solo && is_two_operand(store_job.opcode);
       unique case (store_job.opcode)
         OpNttForward: pass_cmd_o[0].xform = XformNttForward;
         OpNttInverse: pass_cmd_o[0].xform = XformNttInverse;
@@ -844,6 +925,11 @@ module mk_seq
       LoadAndStagePassApart,
       !((load_state_q[1] == LoadRun) && !load_pass_sent_q[1] && (comp_state_q == CompIssue) && comp_use_q[1] && !comp_sent_q[1]),
       clk_i, rst_ni)
+  `MK_ASSERT(DatapathOneUser, !(comp_issue && (twist_issue != '0)) && (twist_issue != 2'b11),
+             clk_i, rst_ni)
+  `MK_ASSERT(DatapathFreeForTwist,
+             (dp_load_busy != '0) |-> comp_state_q == CompIdle && dp_load_busy != 2'b11, clk_i,
+             rst_ni)
   `MK_ASSERT(OneComputeUser, (comp_state_q != CompIdle) |-> valid_q[compute_ptr_q], clk_i, rst_ni)
 
 endmodule

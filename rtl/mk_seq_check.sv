@@ -5,7 +5,6 @@
 module mk_seq_check
   import mk_pkg::*;
 #(
-    parameter int unsigned NumDatapaths = 2,
     parameter bit CarrySupport = 1'b1,
     parameter int unsigned MaxLogN = 16,
     parameter int unsigned AxiAddrWidth = 48
@@ -86,8 +85,7 @@ module mk_seq_check
       (!is_int && (desc.digit_bits != '0)) ||
       (is_ntt && ((desc.b_addr != '0) || (desc.b_len != '0)));
 
-  // The single-datapath build has no product path yet
-  assign unsupported = (is_int && !CarrySupport) || (two_operands && (NumDatapaths == 1));
+  assign unsupported = is_int && !CarrySupport;
 
   assign bad_size = (log_n < 8'(MinLogN)) || (log_n > 8'(MaxLogN));
 
