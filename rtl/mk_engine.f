@@ -27,6 +27,7 @@ rtl/mk_swr.sv
 rtl/mk_agu_twreq.sv
 rtl/mk_agu_load.sv
 rtl/mk_agu.sv
+rtl/mk_dp_route.sv
 rtl/mk_dma_issue.sv
 rtl/mk_dma_rd.sv
 rtl/mk_dma_unpack.sv

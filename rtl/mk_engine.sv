@@ -1,7 +1,8 @@
 // Makiling-NTT top level: queues, sequencer, DMA, two scratchpads with their
 // address generators, the NTT datapaths, the twiddle generator and carry
 // resolution, connected by name. The only logic here is the choice of the
-// lane multipliers' factor between the stage and load-twist channels.
+// lane multipliers' factor between the stage and load-twist channels, which
+// the one-datapath build leaves to its router.
 
 `include "mk_assert.svh"
 
@@ -128,13 +129,17 @@ module mk_engine
   spm_loc_t [1:0] st_loc;
   logic st_ready_route;
 
+  logic [1:0] wr_done;
+
   // Twiddles
-  logic [1:0] tw_req_valid, tw_claim, tw_pop;
-  // Only datapath 0's address generator requests twiddles
+  logic [1:0] tw_req_valid, tw_req_ready, tw_claim, tw_pop;
+  // Only datapath 0's address generator requests twiddles in the default build
   // verilator lint_off UNUSEDSIGNAL
   tw_req_t [1:0] tw_req;
   // verilator lint_on UNUSEDSIGNAL
-  logic tw_req_ready, tw_avail, tw_flush;
+  logic twg_req_valid, twg_req_ready, twg_claim, twg_pop;
+  tw_req_t twg_req;
+  logic tw_avail, tw_flush;
   word_t tw_factor;
   logic tw_ld_req_valid[2], tw_ld_req_ready[2], tw_ld_avail[2], tw_ld_claim[2], tw_ld_pop[2];
   logic tw_ld_flush[2];
@@ -151,8 +156,19 @@ module mk_engine
   // verilator lint_on UNUSEDSIGNAL
   logic [1:0][4:0] ecc_corrected;
   logic [1:0] ecc_fatal;
+  logic [1:0] spm_wr_valid;
+  spm_loc_t [1:0] spm_wr_loc;
+  word_t [1:0] spm_wr_data;
 
   // Datapaths
+  dp_route_e dp_route;
+  logic [1:0] dp_rd_valid, dp_ld_valid;
+  word_t [1:0] dp_rd_data, dp_ld_data, dp_side;
+  bu_mode_t  [1:0] dp_bu_mode;
+  mm_sel_e   [1:0] dp_mm_sel;
+  swr_mode_t [1:0] dp_swr_mode;
+  logic [1:0] dp_swr_valid, dp_swr_rd_valid, dp_swr_rd_bank, dp_flush;
+  word_tag_t [1:0] dp_swr_tag;
   logic [1:0] bu_valid;
   word_t [1:0] bu_y, bu_side;
   logic [1:0][Lanes-1:0] mm_valid;
@@ -260,7 +276,8 @@ module mk_engine
       .st_ready_o      (st_ready_route),
       .ecc_fatal_i     (ecc_fatal),
       .ecc_corrected_i (ecc_corrected),
-      .tw_flush_o      (tw_flush)
+      .tw_flush_o      (tw_flush),
+      .dp_route_o      (dp_route)
   );
 
   mk_dma #(
@@ -341,8 +358,9 @@ module mk_engine
   // Scratchpads and address generators, one pair per operand
   for (genvar s = 0; s < 2; s++) begin : g_spm
     mk_agu #(
-        .MaxLogN(MaxLogN),
-        .Index  (s)
+        .MaxLogN     (MaxLogN),
+        .Index       (s),
+        .NumDatapaths(NumDatapaths)
     ) u_agu (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
@@ -358,9 +376,9 @@ module mk_engine
         .swr_mode_o       (swr_mode[s]),
         .swr_valid_o      (swr_in_valid[s]),
         .swr_tag_o        (swr_in_tag[s]),
-        .wr_done_i        (swr_wr_valid[s]),
+        .wr_done_i        (wr_done[s]),
         .tw_req_valid_o   (tw_req_valid[s]),
-        .tw_req_ready_i   (tw_req_ready),
+        .tw_req_ready_i   (tw_req_ready[s]),
         .tw_req_o         (tw_req[s]),
         .tw_avail_i       (tw_avail),
         .tw_claim_o       (tw_claim[s]),
@@ -394,9 +412,9 @@ module mk_engine
         .rd_loc_i       (rd_loc[s]),
         .rd_valid_o     (spm_rd_valid[s]),
         .rd_data_o      (spm_rd_data[s]),
-        .wr_valid_i     (swr_wr_valid[s]),
-        .wr_loc_i       (swr_wr_loc[s]),
-        .wr_data_i      (swr_wr_data[s]),
+        .wr_valid_i     (spm_wr_valid[s]),
+        .wr_loc_i       (spm_wr_loc[s]),
+        .wr_data_i      (spm_wr_data[s]),
         .ld_valid_i     (ld_wr_valid[s]),
         .ld_addr_i      (ld_wr_addr[s]),
         .ld_data_i      (ld_wr_data[s]),
@@ -420,26 +438,23 @@ module mk_engine
       mk_bu u_bu (
           .clk_i     (clk_i),
           .rst_ni    (rst_ni),
-          .rd_valid_i(spm_rd_valid[d]),
-          .rd_data_i (spm_rd_data[d]),
-          .ld_valid_i(tl_valid[d]),
-          .ld_data_i (tl_data[d]),
-          .mode_i    (bu_mode[d]),
-          .side_i    ('0),
+          .rd_valid_i(dp_rd_valid[d]),
+          .rd_data_i (dp_rd_data[d]),
+          .ld_valid_i(dp_ld_valid[d]),
+          .ld_data_i (dp_ld_data[d]),
+          .mode_i    (dp_bu_mode[d]),
+          .side_i    (dp_side[d]),
           .valid_o   (bu_valid[d]),
           .y_o       (bu_y[d]),
           .side_o    (bu_side[d])
       );
-
-      // The load-twist channel is popped exactly when its factor is consumed
-      assign mm_factor[d] = tw_ld_pop[d] ? tw_ld_factor[d] : tw_factor;
 
       for (genvar l = 0; l < Lanes; l++) begin : g_lane
         mk_mulmod u_mulmod (
             .clk_i    (clk_i),
             .rst_ni   (rst_ni),
             .valid_i  (bu_valid[d]),
-            .sel_i    (mm_sel[d]),
+            .sel_i    (dp_mm_sel[d]),
             .a_i      (bu_y[d][l]),
             .factor_i (mm_factor[d][l]),
             .partner_i(mm_partner[d][l]),
@@ -452,24 +467,23 @@ module mk_engine
       mk_swr u_swr (
           .clk_i     (clk_i),
           .rst_ni    (rst_ni),
-          .mode_i    (swr_mode[d]),
-          .in_valid_i(swr_in_valid[d]),
+          .mode_i    (dp_swr_mode[d]),
+          .in_valid_i(dp_swr_valid[d]),
           .in_data_i (mm_product[d]),
-          .in_tag_i  (swr_in_tag[d]),
-          .rd_valid_i(rd_valid[d]),
-          .rd_bank_i (rd_loc[d].bank),
+          .in_tag_i  (dp_swr_tag[d]),
+          .rd_valid_i(dp_swr_rd_valid[d]),
+          .rd_bank_i (dp_swr_rd_bank[d]),
           .wr_valid_o(swr_wr_valid[d]),
           .wr_loc_o  (swr_wr_loc[d]),
           .wr_data_o (swr_wr_data[d]),
           .empty_o   (swr_empty[d]),
-          .flush_i   (pass_abort[d])
+          .flush_i   (dp_flush[d])
       );
     end else begin : g_off
       // The second scratchpad stays; its datapath is left out
       assign bu_valid[d] = 1'b0;
       assign bu_y[d] = '0;
       assign bu_side[d] = '0;
-      assign mm_factor[d] = '0;
       assign mm_valid[d] = '0;
       assign mm_product[d] = '0;
       assign swr_wr_valid[d] = 1'b0;
@@ -483,16 +497,121 @@ module mk_engine
   assign mm_partner[0] = bu_y[1];
   assign mm_partner[1] = '0;
 
+  // Datapath inputs, scratchpad writes and stage twiddles
+  if (NumDatapaths == 1) begin : g_route
+    // Datapath 0 serves both scratchpads
+    mk_dp_route u_route (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .route_i       (dp_route),
+        .rd_valid_i    (rd_valid),
+        .rd_loc_i      (rd_loc),
+        .bu_mode_i     (bu_mode),
+        .mm_sel_i      (mm_sel),
+        .swr_mode_i    (swr_mode),
+        .swr_valid_i   (swr_in_valid),
+        .swr_tag_i     (swr_in_tag),
+        .wr_done_o     (wr_done),
+        .tl_valid_i    (tl_valid),
+        .tl_data_i     (tl_data),
+        .abort_i       (pass_abort),
+        .tw_req_valid_i(tw_req_valid),
+        .tw_req_ready_o(tw_req_ready),
+        .tw_req_i      (tw_req),
+        .tw_claim_i    (tw_claim),
+        .tw_pop_i      (tw_pop),
+        .tw_req_valid_o(twg_req_valid),
+        .tw_req_ready_i(twg_req_ready),
+        .tw_req_o      (twg_req),
+        .tw_claim_o    (twg_claim),
+        .tw_pop_o      (twg_pop),
+        .tw_factor_i   (tw_factor),
+        .tw_ld_pop_i   ({tw_ld_pop[1], tw_ld_pop[0]}),
+        .tw_ld_factor_i({tw_ld_factor[1], tw_ld_factor[0]}),
+        .spm_rd_valid_i(spm_rd_valid),
+        .spm_rd_data_i (spm_rd_data),
+        .spm_wr_valid_o(spm_wr_valid),
+        .spm_wr_loc_o  (spm_wr_loc),
+        .spm_wr_data_o (spm_wr_data),
+        .bu_rd_valid_o (dp_rd_valid[0]),
+        .bu_rd_data_o  (dp_rd_data[0]),
+        .bu_ld_valid_o (dp_ld_valid[0]),
+        .bu_ld_data_o  (dp_ld_data[0]),
+        .bu_mode_o     (dp_bu_mode[0]),
+        .bu_side_o     (dp_side[0]),
+        .mm_sel_o      (dp_mm_sel[0]),
+        .mm_factor_o   (mm_factor[0]),
+        .swr_mode_o    (dp_swr_mode[0]),
+        .swr_valid_o   (dp_swr_valid[0]),
+        .swr_tag_o     (dp_swr_tag[0]),
+        .swr_rd_valid_o(dp_swr_rd_valid[0]),
+        .swr_rd_bank_o (dp_swr_rd_bank[0]),
+        .swr_flush_o   (dp_flush[0]),
+        .swr_wr_valid_i(swr_wr_valid[0]),
+        .swr_wr_loc_i  (swr_wr_loc[0]),
+        .swr_wr_data_i (swr_wr_data[0])
+    );
+
+    // Datapath 1 is absent
+    assign dp_rd_valid[1] = 1'b0;
+    assign dp_rd_data[1] = '0;
+    assign dp_ld_valid[1] = 1'b0;
+    assign dp_ld_data[1] = '0;
+    assign dp_bu_mode[1] = '{op: BuBypass, radix: Radix16};
+    assign dp_side[1] = '0;
+    assign dp_mm_sel[1] = MmOne;
+    assign mm_factor[1] = '0;
+    assign dp_swr_mode[1] = '{op: SwrBypass, radix: Radix16, field: '0};
+    assign dp_swr_valid[1] = 1'b0;
+    assign dp_swr_tag[1] = '0;
+    assign dp_swr_rd_valid[1] = 1'b0;
+    assign dp_swr_rd_bank[1] = 1'b0;
+    assign dp_flush[1] = 1'b0;
+  end else begin : g_direct
+    // Datapath d serves scratchpad d
+    for (genvar d = 0; d < 2; d++) begin : g_path
+      assign dp_rd_valid[d] = spm_rd_valid[d];
+      assign dp_rd_data[d] = spm_rd_data[d];
+      assign dp_ld_valid[d] = tl_valid[d];
+      assign dp_ld_data[d] = tl_data[d];
+      assign dp_bu_mode[d] = bu_mode[d];
+      assign dp_side[d] = '0;
+      assign dp_mm_sel[d] = mm_sel[d];
+      // The load-twist channel is popped exactly when its factor is consumed
+      assign mm_factor[d] = tw_ld_pop[d] ? tw_ld_factor[d] : tw_factor;
+      assign dp_swr_mode[d] = swr_mode[d];
+      assign dp_swr_valid[d] = swr_in_valid[d];
+      assign dp_swr_tag[d] = swr_in_tag[d];
+      assign dp_swr_rd_valid[d] = rd_valid[d];
+      assign dp_swr_rd_bank[d] = rd_loc[d].bank;
+      assign dp_flush[d] = pass_abort[d];
+      assign spm_wr_valid[d] = swr_wr_valid[d];
+      assign spm_wr_loc[d] = swr_wr_loc[d];
+      assign spm_wr_data[d] = swr_wr_data[d];
+      assign wr_done[d] = swr_wr_valid[d];
+      assign tw_req_ready[d] = (d == 0) ? twg_req_ready : 1'b0;
+    end
+
+    assign twg_req_valid = tw_req_valid[0];
+    assign twg_req = tw_req[0];
+    assign twg_claim = tw_claim[0];
+    assign twg_pop = tw_pop[0];
+
+    `MK_ASSERT(OnlyLeaderRequestsTwiddles, !tw_req_valid[1] && !tw_claim[1] && !tw_pop[1], clk_i,
+               rst_ni)
+    `MK_ASSERT(RouteFixed, dp_route == RouteSpm0, clk_i, rst_ni)
+  end
+
   // ---------------------------------------------------------------------------
   mk_twg u_twg (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .req_valid_i   (tw_req_valid[0]),
-      .req_ready_o   (tw_req_ready),
-      .req_i         (tw_req[0]),
+      .req_valid_i   (twg_req_valid),
+      .req_ready_o   (twg_req_ready),
+      .req_i         (twg_req),
       .avail_o       (tw_avail),
-      .claim_i       (tw_claim[0]),
-      .pop_i         (tw_pop[0]),
+      .claim_i       (twg_claim),
+      .pop_i         (twg_pop),
       .factor_o      (tw_factor),
       .flush_i       (tw_flush),
       .ld_req_valid_i(tw_ld_req_valid),
@@ -542,11 +661,8 @@ module mk_engine
   `MK_ASSERT_INIT(MaxLogNRange, MaxLogN >= 12 && MaxLogN <= MaxLogNLimit)
   // The lane multipliers and the address generator's tag delay line must agree
   for (genvar d = 0; d < NumDatapaths; d++) begin : g_check
-    `MK_ASSERT(TagAlignedWithProducts, swr_in_valid[d] |-> mm_valid[d][0], clk_i, rst_ni)
+    `MK_ASSERT(TagAlignedWithProducts, dp_swr_valid[d] |-> mm_valid[d][0], clk_i, rst_ni)
     `MK_ASSERT(ProductsAllLanes, (mm_valid[d] == '0) || (mm_valid[d] == '1), clk_i, rst_ni)
   end
-
-  `MK_ASSERT(OnlyLeaderRequestsTwiddles, !tw_req_valid[1] && !tw_claim[1] && !tw_pop[1], clk_i,
-             rst_ni)
 
 endmodule

@@ -1,0 +1,135 @@
+// Datapath 0 between the two scratchpads of the one-datapath build
+
+`include "mk_assert.svh"
+
+// With one datapath, operand B is transformed on scratchpad 1 by datapath 0.
+// The sequencer's route says which address generator drives the datapath and
+// which scratchpad takes its writes, and it only changes between passes. In
+// the fused pass, B's word from scratchpad 1 goes through the butterfly while
+// A's word from scratchpad 0 rides on the side path, and the product goes
+// back to scratchpad 0 under address generator 0's control.
+module mk_dp_route
+  import mk_pkg::*;
+(
+    input  logic            clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // The assertions' disable iff reads the asynchronous reset
+    input  logic            rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  dp_route_e       route_i,
+    // Address generators
+    input  logic      [1:0] rd_valid_i,
+    input  spm_loc_t  [1:0] rd_loc_i,
+    input  bu_mode_t  [1:0] bu_mode_i,
+    input  mm_sel_e   [1:0] mm_sel_i,
+    input  swr_mode_t [1:0] swr_mode_i,
+    input  logic      [1:0] swr_valid_i,
+    input  word_tag_t [1:0] swr_tag_i,
+    output logic      [1:0] wr_done_o,
+    input  logic      [1:0] tl_valid_i,
+    input  word_t     [1:0] tl_data_i,
+    input  logic      [1:0] abort_i,
+    // Stage twiddles
+    input  logic      [1:0] tw_req_valid_i,
+    output logic      [1:0] tw_req_ready_o,
+    input  tw_req_t   [1:0] tw_req_i,
+    input  logic      [1:0] tw_claim_i,
+    input  logic      [1:0] tw_pop_i,
+    output logic            tw_req_valid_o,
+    input  logic            tw_req_ready_i,
+    output tw_req_t         tw_req_o,
+    output logic            tw_claim_o,
+    output logic            tw_pop_o,
+    // Lane factors
+    input  word_t           tw_factor_i,
+    input  logic      [1:0] tw_ld_pop_i,
+    input  word_t     [1:0] tw_ld_factor_i,
+    // Scratchpads
+    input  logic      [1:0] spm_rd_valid_i,
+    input  word_t     [1:0] spm_rd_data_i,
+    output logic      [1:0] spm_wr_valid_o,
+    output spm_loc_t  [1:0] spm_wr_loc_o,
+    output word_t     [1:0] spm_wr_data_o,
+    // Datapath 0
+    output logic            bu_rd_valid_o,
+    output word_t           bu_rd_data_o,
+    output logic            bu_ld_valid_o,
+    output word_t           bu_ld_data_o,
+    output bu_mode_t        bu_mode_o,
+    output word_t           bu_side_o,
+    output mm_sel_e         mm_sel_o,
+    output word_t           mm_factor_o,
+    output swr_mode_t       swr_mode_o,
+    output logic            swr_valid_o,
+    output word_tag_t       swr_tag_o,
+    output logic            swr_rd_valid_o,
+    output logic            swr_rd_bank_o,
+    output logic            swr_flush_o,
+    input  logic            swr_wr_valid_i,
+    input  spm_loc_t        swr_wr_loc_i,
+    input  word_t           swr_wr_data_i
+);
+
+  // Address generator in control, which is also the scratchpad written
+  logic ctrl;
+  // Scratchpad feeding the butterfly
+  logic src;
+
+  assign ctrl           = (route_i == RouteSpm1);
+  assign src            = (route_i != RouteSpm0);
+
+  // Butterfly inputs
+  assign bu_rd_valid_o  = spm_rd_valid_i[src];
+  assign bu_rd_data_o   = spm_rd_data_i[src];
+  assign bu_side_o      = spm_rd_data_i[0];
+  assign bu_ld_valid_o  = tl_valid_i[ctrl];
+  assign bu_ld_data_o   = tl_data_i[ctrl];
+
+  // Controls and tags
+  assign bu_mode_o      = bu_mode_i[ctrl];
+  assign mm_sel_o       = mm_sel_i[ctrl];
+  assign swr_mode_o     = swr_mode_i[ctrl];
+  assign swr_valid_o    = swr_valid_i[ctrl];
+  assign swr_tag_o      = swr_tag_i[ctrl];
+  assign swr_rd_valid_o = rd_valid_i[ctrl];
+  assign swr_rd_bank_o  = rd_loc_i[ctrl].bank;
+  assign swr_flush_o    = abort_i[ctrl];
+
+  // The load-twist channel is popped exactly when its factor is consumed
+  assign mm_factor_o    = tw_ld_pop_i[ctrl] ? tw_ld_factor_i[ctrl] : tw_factor_i;
+
+  // Twiddles
+  assign tw_req_valid_o = tw_req_valid_i[ctrl];
+  assign tw_req_o       = tw_req_i[ctrl];
+  assign tw_claim_o     = tw_claim_i[ctrl];
+  assign tw_pop_o       = tw_pop_i[ctrl];
+
+  always_comb begin
+    tw_req_ready_o       = '0;
+    tw_req_ready_o[ctrl] = tw_req_ready_i;
+  end
+
+  // Writes
+  always_comb begin
+    spm_wr_valid_o       = '0;
+    wr_done_o            = '0;
+    spm_wr_valid_o[ctrl] = swr_wr_valid_i;
+    wr_done_o[ctrl]      = swr_wr_valid_i;
+  end
+
+  assign spm_wr_loc_o  = {2{swr_wr_loc_i}};
+  assign spm_wr_data_o = {2{swr_wr_data_i}};
+
+  // Checks
+  `MK_ASSERT(RouteLegal, route_i inside {RouteSpm0, RouteSpm1, RouteFused}, clk_i, rst_ni)
+  `MK_ASSERT(
+      FusedLockstep,
+      route_i == RouteFused && rd_valid_i != '0 |-> rd_valid_i == 2'b11 && rd_loc_i[0] == rd_loc_i[1],
+      clk_i, rst_ni)
+  `MK_ASSERT(ReadsOfRouted, rd_valid_i[!ctrl] |-> route_i == RouteFused, clk_i, rst_ni)
+  `MK_ASSERT(TagsOfRouted, !swr_valid_i[!ctrl] && !tl_valid_i[!ctrl], clk_i, rst_ni)
+  `MK_ASSERT(TwiddlesOfRouted, !tw_req_valid_i[!ctrl] && !tw_claim_i[!ctrl] && !tw_pop_i[!ctrl],
+             clk_i, rst_ni)
+  `MK_ASSERT(LoadFactorOfRouted, !tw_ld_pop_i[!ctrl], clk_i, rst_ni)
+
+endmodule
