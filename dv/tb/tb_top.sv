@@ -7,12 +7,14 @@
 // Command words are 64 bits wide and most arguments use fewer
 /* verilator lint_off UNUSEDSIGNAL */
 
-module tb_top;
+module tb_top
   import mk_pkg::*;
+#(
+    parameter int unsigned NumDatapaths = 2,
+    parameter int unsigned CarrySupport = 1,
+    parameter int unsigned MaxLogN = 16
+);
 
-  localparam int unsigned NumDatapaths = 2;
-  localparam int unsigned CarrySupport = 1;
-  localparam int unsigned MaxLogN = 16;
   localparam int unsigned AxiAddrWidth = 48;
   localparam int unsigned AxiIdWidth = 4;
   localparam int unsigned CmdWords = 6;
