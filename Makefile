@@ -51,10 +51,10 @@ unit: $(addprefix unit-,$(UNITS))
 # The address generator's testbench replays vectors from the schedule model
 unit-agu: | $(BUILD)
 	mkdir -p $(BUILD)/unit/agu
-	$(PYTHON) dv/unit/agu/schedule.py --vectors $(CURDIR)/$(BUILD)/unit/agu/vec
+	$(PYTHON) dv/unit/agu/schedule.py --vectors $(abspath $(BUILD))/unit/agu/vec
 	$(VERILATOR_SIM) -f dv/unit/agu/files.f --top-module tb_mk_agu -Mdir $(BUILD)/unit/agu -o sim \
 	  >$(BUILD)/unit/agu.build.log 2>&1 || { tail -40 $(BUILD)/unit/agu.build.log; exit 1; }
-	cd $(BUILD)/unit/agu && ./sim +vectors=$(CURDIR)/$(BUILD)/unit/agu/vec +seed=$(SEED)
+	cd $(BUILD)/unit/agu && ./sim +vectors=$(abspath $(BUILD))/unit/agu/vec +seed=$(SEED)
 
 unit-%: | $(BUILD)
 	mkdir -p $(BUILD)/unit/$*
