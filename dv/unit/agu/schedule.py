@@ -392,8 +392,9 @@ def load(geo, points, twist):
     return mem
 
 
-def run_pass(geo, ps, mems, fails, tag, partner=None):
-    """Runs one stage pass on mems[0] (and the partner scratchpad for the fused product)."""
+def run_pass(geo, ps, mems, fails, tag, partner=None, target=None):
+    """Runs one stage pass on mems[0] (and the partner scratchpad for the fused product), writing
+    into target, or mems[0] when target is None."""
     order = read_order(geo, ps)
     fails.check(sorted(order) == list(range(geo.words)), "%s read order not a permutation" % tag)
     size = group_size(ps.swr)
@@ -404,6 +405,8 @@ def run_pass(geo, ps, mems, fails, tag, partner=None):
         if ps.mm == "partner":
             other = butterfly(partner[loc], ps.bu_op, ps.radix_bits)
             word = [x * y % P for x, y in zip(word, other)]
+        elif ps.mm == "delayed":
+            word = [x * y % P for x, y in zip(word, partner[loc])]
         elif ps.mm == "factor":
             fac = factors(tw_request(ps, loc))
             word = [x * f % P for x, f in zip(word, fac)]
@@ -415,7 +418,7 @@ def run_pass(geo, ps, mems, fails, tag, partner=None):
                 written[out_loc] = out_word
             group = []
     fails.check(not group and len(written) == geo.words, "%s writes incomplete" % tag)
-    mems[0].update(written)
+    (mems[0] if target is None else target).update(written)
 
 
 def store(geo, mem, kind):
@@ -432,16 +435,33 @@ def job_passes(geo, kind):
     return forward_passes(geo, kind)
 
 
-def run_job(geo, kind, a, b=None):
+def solo_passes(geo, kind):
+    """One datapath: A's last stage multiplies by one, and B's last stage takes A's word from the
+    butterfly's side path and writes the product into scratchpad 0."""
+    last = forward_passes(geo, kind)[-1]
+    return (Pass(**dict(last.__dict__, mm="one")), Pass(**dict(last.__dict__, mm="delayed")))
+
+
+def run_job(geo, kind, a, b=None, solo=False):
     fails = Failures()
     if kind in ("mul", "mulneg"):
         twist = kind == "mulneg"
         mem_a, mem_b = load(geo, a, twist), load(geo, b, twist)
         fwd = forward_passes(geo, kind)
-        for ps in fwd[:-1]:
-            run_pass(geo, ps, [mem_a], fails, "%s m=%d fwd%d A" % (kind, geo.m, ps.stage))
-            run_pass(geo, ps, [mem_b], fails, "%s m=%d fwd%d B" % (kind, geo.m, ps.stage))
-        run_pass(geo, fwd[-1], [mem_a], fails, "%s m=%d fused" % (kind, geo.m), partner=mem_b)
+        if solo:
+            last_a, fused = solo_passes(geo, kind)
+            for ps in fwd[:-1] + [last_a]:
+                run_pass(geo, ps, [mem_a], fails, "%s m=%d solo fwd%d A" % (kind, geo.m, ps.stage))
+            for ps in fwd[:-1]:
+                run_pass(geo, ps, [mem_b], fails, "%s m=%d solo fwd%d B" % (kind, geo.m, ps.stage))
+            run_pass(geo, fused, [mem_b], fails, "%s m=%d solo fused" % (kind, geo.m),
+                     partner=mem_a, target=mem_a)
+        else:
+            for ps in fwd[:-1]:
+                run_pass(geo, ps, [mem_a], fails, "%s m=%d fwd%d A" % (kind, geo.m, ps.stage))
+                run_pass(geo, ps, [mem_b], fails, "%s m=%d fwd%d B" % (kind, geo.m, ps.stage))
+            run_pass(geo, fwd[-1], [mem_a], fails, "%s m=%d fused" % (kind, geo.m),
+                     partner=mem_b)
         for ps in inverse_passes(geo, twist):
             run_pass(geo, ps, [mem_a], fails, "%s m=%d inv%d" % (kind, geo.m, ps.stage))
         return store(geo, mem_a, kind), fails
@@ -606,6 +626,13 @@ def main():
         total.failed += fails.failed
         ref = negacyclic_ref(a, b)
         total.check(out == ref, "m=%d negacyclic convolution" % m)
+
+        # One datapath, the operands one after the other
+        for kind, expected in (("mul", cyclic_ref(a, b)), ("mulneg", ref)):
+            out, fails = run_job(geo, kind, a, b, solo=True)
+            total.passed += fails.passed
+            total.failed += fails.failed
+            total.check(out == expected, "m=%d %s on one datapath" % (m, kind))
         for idx in (0, n - 1, rng.randrange(n)):
             total.check(out[idx] == negacyclic_point(a, b, idx),
                         "m=%d negacyclic point %d (direct sum)" % (m, idx))
