@@ -140,6 +140,91 @@ banks. The multiply stores word w from loc = {w[0], w[4:1]}, so the store
 reads 00, 10, 01, 11, 02 and so on. NTT_FWD ends with a transpose over
 loc[4:1] and stores w from loc = {w[2:0], w[4], w[3]}, that is 00, 04, 08, 0c.
 
+One datapath
+------------
+
+The build with ``NumDatapaths = 1`` keeps both scratchpads and both address
+generators but has only datapath 0, which transforms the two operands of a
+product one after the other. The sequencer marks every pass of such a job
+with ``solo`` and the passes that finish operand B with ``operand_b``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Passes
+     - Address generators
+     - Butterfly reads
+     - Writes
+     - Lane multiplier in the last stage
+   * - A, forward 0 … S − 1
+     - 0
+     - scratchpad 0
+     - scratchpad 0
+     - one, in place
+   * - B, forward 0 … S − 2
+     - 1, which requests and claims the twiddles
+     - scratchpad 1
+     - scratchpad 1
+     -
+   * - B, forward S − 1, fused
+     - 0 and 1 in lockstep
+     - scratchpad 1
+     - scratchpad 0
+     - A's word from the side path (``MmDelayed``)
+   * - inverse 0 … S − 1
+     - 0
+     - scratchpad 0
+     - scratchpad 0
+     -
+
+In the fused pass both address generators start in the same cycle, as the two
+datapaths of the default build do, so B's word and A's word are read at the
+same address in the same cycle. B's word goes through the butterfly while A's
+word travels beside it on the butterfly's side path, which delays it by
+exactly ``BuStages`` cycles. The product goes to scratchpad 0 through the
+reorder buffer, which keeps off the bank being read, the same bank in both
+scratchpads. Address generator 1 writes nothing in this pass, and scratchpad
+1 is released when the pass ends.
+
+``mk_dp_route`` connects datapath 0 to one side or the other.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Route
+     - Butterfly input
+     - Side path
+     - Controls, tags, twiddles, write count
+     - Writes to
+   * - ``RouteSpm0``
+     - scratchpad 0
+     - unused
+     - address generator 0
+     - scratchpad 0
+   * - ``RouteSpm1``
+     - scratchpad 1
+     - unused
+     - address generator 1
+     - scratchpad 1
+   * - ``RouteFused``
+     - scratchpad 1
+     - scratchpad 0
+     - address generator 0
+     - scratchpad 0
+
+The route is a register in the sequencer (``dp_route_o``), set whenever a
+compute pass or a twisted load is handed to an address generator. We take it
+from the sequencer and not from the address generators because the sequencer
+already knows which pass it issues and never runs two passes on datapath 0 at
+once. An address generator would need a new output that holds from its first
+twiddle request to its last write.
+
+A twisted load also goes through datapath 0 in this build. A negacyclic load
+therefore starts only while no compute pass runs and no other twisted load
+holds the datapath, and a compute phase waits for a running twisted load to
+finish. The next job's twisted B load no longer overlaps the previous job's
+inverse phase, but a plain one still does.
+
 Timing
 ------
 
