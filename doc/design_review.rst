@@ -26,7 +26,9 @@ open.
      - A's word is read in the same cycle and at the same address as B's,
        delayed alongside the butterfly (the ``side`` path of ``mk_bu``), and
        the product goes to scratchpad 0 through the reorder buffer.
-     -
+     - ``int_mul_256_ones``, ``int_mul_256_rand``, ``poly_256``,
+       ``poly_512`` and ``chained`` in the single-datapath build, and the
+       schedule model (``make unit-agu``)
    * - R2
      - Negacyclic twist had no multiplier: nothing sat between the unpacker
        and the scratchpad, and in the single-datapath build datapath 0 is
@@ -36,7 +38,7 @@ open.
        scratchpad's datapath with the butterfly bypassed, fed by a load-twist
        channel of ``mk_twg``. A single-datapath negacyclic load waits for
        datapath 0.
-     - ``poly_256``, ``poly_512`` (negacyclic after cyclic, default build)
+     - ``poly_256``, ``poly_512`` (negacyclic after cyclic, both builds)
    * - R3
      - A bus error on a completion write left a consumed descriptor without a
        completion, and later records of that queue went to the wrong slots.
