@@ -4,7 +4,9 @@
 // order. A scratchpad is owned by one job at a time (scratchpad 0 from the A
 // load to the last store read, scratchpad 1 from the B load to the end of the
 // forward phase), so the next job's B load runs under the previous inverse.
-
+// With one datapath, A's forward stages run first, then B's on scratchpad 1,
+// whose last stage is fused with the product, and twisted loads wait for the
+// datapath to be free.
 `include "mk_assert.svh"
 
 module mk_seq
@@ -62,12 +64,14 @@ module mk_seq
     input  logic        [          1:0]      ecc_fatal_i,
     input  logic        [          1:0][4:0] ecc_corrected_i,
     // Twiddle generator
-    output logic                             tw_flush_o
+    output logic                             tw_flush_o,
+    // Scratchpad of datapath 0, one-datapath build
+    output dp_route_e                        dp_route_o
 );
 
   localparam int unsigned SlotCountWidth = JobIdxWidth + 1;
   localparam int unsigned EccJobWidth = EccCountWidth;
-
+  localparam bit Solo = (NumDatapaths == 1);
   // Job table
   typedef struct packed {
     logic [QueueIdxWidth-1:0] queue;
@@ -102,7 +106,6 @@ module mk_seq
   status_e chk_status;
 
   mk_seq_check #(
-      .NumDatapaths(NumDatapaths),
       .CarrySupport(CarrySupport),
       .MaxLogN     (MaxLogN),
       .AxiAddrWidth(AxiAddrWidth)
@@ -222,6 +225,9 @@ module mk_seq
   slot_idx_t [1:0] load_ptr;
   logic [1:0] load_done_set;
   logic [1:0] load_needed, load_ready_to_start;
+  logic [1:0] load_twist;
+  logic load_a_can_start;
+  logic dp_free_a, dp_free_b;
   logic [1:0] load_fail;
   status_e [1:0] load_fail_status;
 
@@ -314,8 +320,7 @@ module mk_seq
       automatic logic has_job = valid_q[e] && ((s == 0) ? !load_a_done_q[e] : !load_b_done_q[e]);
       load_needed[s] = has_job && (status_q[e] == StOk) &&
           ((s == 0) || is_two_operand(slot_q[e].opcode));
-      load_ready_to_start[s] = load_needed[s] && ((s == 0) ? !spm0_busy_q : !spm1_busy_q) &&
-          ((s == 0) ? !hazard_a_q[e] : !hazard_b_q[e]);
+      load_twist[s] = slot_q[e].opcode == OpPolyNegacyclic;
       // A job that needs no load here passes straight on
       load_ptr_advance[s] = has_job && !load_needed[s] && (load_state_q[s] == LoadIdle);
     end
@@ -443,7 +448,8 @@ module mk_seq
   // verilator lint_off UNUSEDSIGNAL
   slot_t comp_job;
   // verilator lint_on UNUSEDSIGNAL
-  logic comp_has_job, comp_ready, comp_skip;
+  logic comp_has_job, comp_ready, comp_skip, comp_start;
+  logic comp_b_q;
   logic comp_two_operand;
   logic [StageIdxWidth-1:0] comp_last_stage;
   xform_e comp_xform;
@@ -471,10 +477,37 @@ module mk_seq
     endcase
   end
 
-  // The forward phase of a product runs on both datapaths in lockstep
-  assign comp_use = (comp_two_operand && (NumDatapaths > 1) && !comp_inverse_q) ? 2'b11 : 2'b01;
+  // The forward phase of a product runs on both datapaths in lockstep. With
+  // one datapath, A runs on address generator 0, B on 1, and B's last stage
+  // on both, reading A's word beside B's.
+  always_comb begin
+    if (!comp_two_operand || comp_inverse_q) begin
+      comp_use = 2'b01;
+    end else if (!Solo) begin
+      comp_use = 2'b11;
+    end else if (!comp_b_q) begin
+      comp_use = 2'b01;
+    end else begin
+      comp_use = (comp_stage_q == comp_last_stage) ? 2'b11 : 2'b10;
+    end
+  end
+
+  // Datapath 0 changes scratchpads only between passes, so with one
+  // datapath a pass that needs another route waits for the previous to end
+  dp_route_e comp_route;
+  dp_route_e dp_route_q;
+
+  always_comb begin
+    if (!Solo || !comp_b_q) begin
+      comp_route = RouteSpm0;
+    end else begin
+      comp_route = (comp_use == 2'b11) ? RouteFused : RouteSpm1;
+    end
+  end
+
   assign comp_issue = (comp_state_q == CompRun) && !comp_issued_all_q && !comp_failed &&
-      (((pass_ready_i | ~comp_use) & 2'b11) == 2'b11);
+      (((pass_ready_i | ~comp_use) & 2'b11) == 2'b11) &&
+      (!Solo || (comp_route == dp_route_q) || (comp_pending_q == '0));
   assign comp_last_pass = (comp_stage_q == comp_last_stage) &&
       (comp_inverse_q || !comp_two_operand);
 
@@ -496,6 +529,7 @@ module mk_seq
       comp_stage_q <= '0;
       comp_issued_all_q <= 1'b0;
       comp_pending_q <= '0;
+      comp_b_q <= 1'b0;
       compute_ptr_q <= '0;
     end else begin
       comp_pending_q <= comp_pending_d;
@@ -503,9 +537,10 @@ module mk_seq
         CompIdle: begin
           if (comp_skip) begin
             compute_ptr_q <= compute_ptr_q + 1'b1;
-          end else if (comp_ready) begin
+          end else if (comp_start) begin
             comp_state_q <= CompRun;
             comp_inverse_q <= 1'b0;
+            comp_b_q <= 1'b0;
             comp_stage_q <= '0;
             comp_issued_all_q <= 1'b0;
           end
@@ -516,9 +551,13 @@ module mk_seq
               comp_issued_all_q <= 1'b1;
             end else if (comp_stage_q != comp_last_stage) begin
               comp_stage_q <= comp_stage_q + 1'b1;
+            end else if (Solo && !comp_b_q) begin
+              comp_b_q <= 1'b1;
+              comp_stage_q <= '0;
             end else begin
               comp_inverse_q <= 1'b1;
-              comp_stage_q   <= '0;
+              comp_b_q <= 1'b0;
+              comp_stage_q <= '0;
             end
           end
           if (comp_failed) begin
@@ -547,12 +586,57 @@ module mk_seq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       comp_spm1_held_q <= 1'b0;
-    end else if ((comp_state_q == CompIdle) && comp_ready) begin
-      comp_spm1_held_q <= comp_two_operand && (NumDatapaths > 1);
+    end else if ((comp_state_q == CompIdle) && comp_start) begin
+      comp_spm1_held_q <= comp_two_operand;
     end else if (spm1_release) begin
       comp_spm1_held_q <= 1'b0;
     end
   end
+
+  // One datapath: a twisted load sends its words through datapath 0, so it
+  // neither starts nor runs beside a compute pass or the other twisted load
+  logic [1:0] dp_load_busy;
+  logic dp_quiet;
+  logic [1:0] twist_issue;
+
+  for (genvar s = 0; s < 2; s++) begin : g_dp_load
+    assign dp_load_busy[s] = Solo && (load_state_q[s] != LoadIdle) && load_twist[s];
+    assign twist_issue[s] = dp_load_busy[s] && (load_state_q[s] == LoadRun) &&
+        !load_pass_sent_q[s] && pass_valid_o[s] && pass_ready_i[s];
+  end
+
+  assign comp_start = comp_ready && (dp_load_busy == '0);
+  assign dp_quiet = (comp_state_q == CompIdle) && !comp_start;
+  assign load_a_can_start = load_needed[0] && (load_state_q[0] == LoadIdle) && !spm0_busy_q &&
+      !hazard_a_q[load_a_ptr_q];
+  assign dp_free_a = !Solo || !load_twist[0] || (dp_quiet && !dp_load_busy[1]);
+  assign dp_free_b = !Solo || !load_twist[1] ||
+      (dp_quiet && !dp_load_busy[0] && !(load_a_can_start && load_twist[0]));
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      automatic slot_idx_t e = load_ptr[s];
+      load_ready_to_start[s] = load_needed[s] && ((s == 0) ? !spm0_busy_q : !spm1_busy_q) &&
+          ((s == 0) ? !hazard_a_q[e] : !hazard_b_q[e]) && ((s == 0) ? dp_free_a : dp_free_b);
+    end
+  end
+
+  // Datapath 0 follows the last pass that was given to it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dp_route_q <= RouteSpm0;
+    end else if (!Solo) begin
+      dp_route_q <= RouteSpm0;
+    end else if (comp_issue) begin
+      dp_route_q <= comp_route;
+    end else if (twist_issue[0]) begin
+      dp_route_q <= RouteSpm0;
+    end else if (twist_issue[1]) begin
+      dp_route_q <= RouteSpm1;
+    end
+  end
+
+  assign dp_route_o = dp_route_q;
 
   always_comb begin
     compute_done_set = '0;
@@ -765,6 +849,7 @@ module mk_seq
         pass_cmd_o[s].log_n = slot_q[load_ptr[s]].log_n;
         pass_cmd_o[s].twist = slot_q[load_ptr[s]].opcode == OpPolyNegacyclic;
         pass_cmd_o[s].xform = XformMulForward;
+        pass_cmd_o[s].solo = Solo && is_two_operand(slot_q[load_ptr[s]].opcode);
       end
       if (load_state_q[s] != LoadIdle && load_pass_sent_q[s]) begin
         pass_abort_o[s] = load_abort_o[s];
@@ -780,6 +865,8 @@ module mk_seq
           pass_cmd_o[s].log_n = comp_job.log_n;
           pass_cmd_o[s].stage = comp_stage_q;
           pass_cmd_o[s].negacyclic = comp_job.opcode == OpPolyNegacyclic;
+          pass_cmd_o[s].solo = Solo && comp_two_operand;
+          pass_cmd_o[s].operand_b = comp_b_q;
         end
       end
     end
@@ -793,6 +880,7 @@ module mk_seq
       pass_valid_o[0] = 1'b1;
       pass_cmd_o[0].op = AguStore;
       pass_cmd_o[0].log_n = store_job.log_n;
+      pass_cmd_o[0].solo = Solo && is_two_operand(store_job.opcode);
       unique case (store_job.opcode)
         OpNttForward: pass_cmd_o[0].xform = XformNttForward;
         OpNttInverse: pass_cmd_o[0].xform = XformNttInverse;
@@ -864,6 +952,11 @@ module mk_seq
   `MK_ASSERT(RetireInOrder, retire |-> store_done_q[head_q], clk_i, rst_ni)
   `MK_ASSERT(LoadAndStagePassApart, !(load_valid_o[1] && comp_issue && comp_use[1]), clk_i, rst_ni)
   `MK_ASSERT(PendingBounded, comp_pending_q[0] <= 2'd2 && comp_pending_q[1] <= 2'd2, clk_i, rst_ni)
+  `MK_ASSERT(DatapathOneUser, !(comp_issue && (twist_issue != '0)) && (twist_issue != 2'b11),
+             clk_i, rst_ni)
+  `MK_ASSERT(DatapathFreeForTwist,
+             (dp_load_busy != '0) |-> comp_state_q == CompIdle && dp_load_busy != 2'b11, clk_i,
+             rst_ni)
   `MK_ASSERT(OneComputeUser, (comp_state_q != CompIdle) |-> valid_q[compute_ptr_q], clk_i, rst_ni)
 
 endmodule
