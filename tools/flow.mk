@@ -44,3 +44,33 @@ top-event-%: $(BUILD)/venv/.done
 # The proof harness's properties as concurrent assertions in simulation
 formal-sim: | $(BUILD)
 	$(POPPY) sim -f dv/formal/agu/files.f --top tb_fv_agu --seed $(SEED)
+
+# ---------------------------------------------------------------------------
+# Synthesis at the slow corner of ASAP7 with the RVT cells alone, as the flow
+# uses by default, and its barred cells. The RAM wrappers stay black boxes.
+ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_LIBS ?= $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYN_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYN_SDC ?= syn/mk_engine.sdc
+SYN_UNITS := mulmod bu twg swr agu spm dma crr jobq seq
+SYN_RUN = SYN_LIBS='$(SYN_LIBS)' SYN_DONT_USE='$(SYN_DONT_USE)' SYN_THREADS=$(JOBS) RESET_UNTIMED=1 \
+  $(GATESYN) tools/synth.tcl
+
+.PHONY: synth synth-units
+synth: | $(BUILD)
+	mkdir -p $(BUILD)/synth
+	$(SYN_RUN) mk_engine $(BUILD)/synth $(SYN_SDC) rtl/build_default.f >$(BUILD)/synth/synth.log 2>&1 \
+	  || { tail -20 $(BUILD)/synth/synth.log; exit 1; }
+	@bash tools/synth_summary.sh $(BUILD)/synth
+
+synth-units: $(addprefix synth-unit-,$(SYN_UNITS))
+	@bash tools/synth_summary.sh $(addprefix $(BUILD)/synth/units/mk_,$(SYN_UNITS))
+
+synth-unit-%: | $(BUILD)
+	mkdir -p $(BUILD)/synth/units/mk_$*
+	$(SYN_RUN) mk_$* $(BUILD)/synth/units/mk_$* $(SYN_SDC) rtl/build_default.f \
+	  >$(BUILD)/synth/units/mk_$*/synth.log 2>&1 || { tail -20 $(BUILD)/synth/units/mk_$*/synth.log; exit 1; }
