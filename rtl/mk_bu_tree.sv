@@ -120,7 +120,9 @@ module mk_bu_tree
             + {1'b0, pair[1][seg*SegmentBits+:SegmentBits]};
       segment_d[seg] = total[SegmentBits-1:0];
       generate_d[seg] = total[SegmentBits];
-      propagate_d[seg] = &total[SegmentBits-1:0];
+      // x + y is all ones exactly when y = ~x, so the flag skips the adder
+      propagate_d[seg] = &(pair[0][seg*SegmentBits+:SegmentBits]
+                         ^ pair[1][seg*SegmentBits+:SegmentBits]);
     end
   end
 
