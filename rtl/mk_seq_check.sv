@@ -1,4 +1,4 @@
-// Descriptor checks, two pipeline stages from job in to status out
+// Descriptor checks, three pipeline stages from job in to status out
 
 `include "mk_assert.svh"
 
@@ -20,32 +20,50 @@ module mk_seq_check
 
   localparam int unsigned RangeWidth = 66;
 
-  // Stage 1: register the job with its range ends
+  // Stage 1: register the job as it arrives
+  logic job_valid_in_q;
+  job_t job_in_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_valid_in_q <= 1'b0;
+    end else begin
+      job_valid_in_q <= job_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_valid_i) begin
+      job_in_q <= job_i;
+    end
+  end
+
+  // Stage 2: the range ends
   logic job_valid_q;
   job_t job_q;
   logic [RangeWidth-1:0] a_end_d, b_end_d, r_int_end_d, r_point_end_d;
   logic [RangeWidth-1:0] a_end_q, b_end_q, r_int_end_q, r_point_end_q;
   logic [4:0] log_n_in;
 
-  assign log_n_in = (job_i.desc.log_n > 8'(MaxLogNLimit)) ? 5'(MaxLogNLimit) : job_i.desc.log_n[4:0];
-  assign r_point_end_d = RangeWidth'(job_i.desc.r_addr) + (RangeWidth'(1) << (log_n_in + 5'd3));
+  assign log_n_in = (job_in_q.desc.log_n > 8'(MaxLogNLimit)) ? 5'(MaxLogNLimit) : job_in_q.desc.log_n[4:0];
+  assign r_point_end_d = RangeWidth'(job_in_q.desc.r_addr) + (RangeWidth'(1) << (log_n_in + 5'd3));
 
-  assign a_end_d = RangeWidth'(job_i.desc.a_addr) + RangeWidth'(job_i.desc.a_len);
-  assign b_end_d = RangeWidth'(job_i.desc.b_addr) + RangeWidth'(job_i.desc.b_len);
-  assign r_int_end_d = RangeWidth'(job_i.desc.r_addr) + RangeWidth'(job_i.desc.a_len) +
-      RangeWidth'(job_i.desc.b_len);
+  assign a_end_d = RangeWidth'(job_in_q.desc.a_addr) + RangeWidth'(job_in_q.desc.a_len);
+  assign b_end_d = RangeWidth'(job_in_q.desc.b_addr) + RangeWidth'(job_in_q.desc.b_len);
+  assign r_int_end_d = RangeWidth'(job_in_q.desc.r_addr) + RangeWidth'(job_in_q.desc.a_len) +
+      RangeWidth'(job_in_q.desc.b_len);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_valid_q <= 1'b0;
     end else begin
-      job_valid_q <= job_valid_i;
+      job_valid_q <= job_valid_in_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (job_valid_i) begin
-      job_q <= job_i;
+    if (job_valid_in_q) begin
+      job_q <= job_in_q;
       a_end_q <= a_end_d;
       b_end_q <= b_end_d;
       r_int_end_q <= r_int_end_d;
@@ -53,7 +71,7 @@ module mk_seq_check
     end
   end
 
-  // Stage 2: checks in the specification's order
+  // Stage 3: checks in the specification's order
   // The tag passes through unchecked
   // verilator lint_off UNUSEDSIGNAL
   desc_t desc;
