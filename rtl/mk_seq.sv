@@ -199,13 +199,6 @@ module mk_seq
     LoadDrain
   } load_state_e;
 
-  typedef enum logic [1:0] {
-    CompIdle,
-    CompRun,
-    CompDrain,
-    CompFlush
-  } comp_state_e;
-
   typedef enum logic [2:0] {
     StoreIdle,
     StoreIssue,
@@ -432,33 +425,24 @@ module mk_seq
   end
 
   // ---------------------------------------------------------------------------
-  // Forward and inverse phases. A pass is handed to its address generators as
-  // soon as they take it, which is once the previous pass has issued its last
-  // read, so the next pass's twiddles are generated while the previous drains.
-  localparam int unsigned PendingWidth = 2;
-
-  comp_state_e comp_state_q;
-  logic comp_inverse_q;
-  logic [StageIdxWidth-1:0] comp_stage_q;
-  logic comp_issued_all_q;
-  logic comp_spm1_held_q;
-  logic [1:0][PendingWidth-1:0] comp_pending_q;
-  logic [1:0][PendingWidth-1:0] comp_pending_d;
+  // Forward and inverse phases
   // Each phase reads only the fields of the job that it needs
   // verilator lint_off UNUSEDSIGNAL
   slot_t comp_job;
   // verilator lint_on UNUSEDSIGNAL
   logic comp_has_job, comp_ready, comp_skip, comp_start;
-  logic comp_b_q;
   logic comp_two_operand;
-  logic [StageIdxWidth-1:0] comp_last_stage;
-  xform_e comp_xform;
   logic comp_failed;
-  logic [1:0] comp_use;
+  logic comp_active, comp_finish, comp_flush;
   logic comp_issue;
-  logic [1:0] comp_done;
-  logic comp_quiet;
-  logic comp_last_pass;
+  logic [1:0] comp_use;
+  logic [StageIdxWidth-1:0] comp_stage;
+  xform_e comp_xform;
+  logic comp_operand_b;
+  logic [1:0] comp_abort;
+  logic comp_spm1_release;
+  dp_route_e comp_route;
+  dp_route_e dp_route_q;
 
   assign comp_job = slot_q[compute_ptr_q];
   assign comp_has_job = valid_q[compute_ptr_q] && !compute_done_q[compute_ptr_q] &&
@@ -466,130 +450,38 @@ module mk_seq
   assign comp_two_operand = is_two_operand(comp_job.opcode);
   assign comp_skip = comp_has_job && (status_q[compute_ptr_q] != StOk);
   assign comp_ready = comp_has_job && (status_q[compute_ptr_q] == StOk);
-  assign comp_last_stage = num_stages(comp_job.log_n) - 1'b1;
   assign comp_failed = status_q[compute_ptr_q] != StOk;
 
-  always_comb begin
-    unique case (comp_job.opcode)
-      OpNttForward: comp_xform = XformNttForward;
-      OpNttInverse: comp_xform = XformNttInverse;
-      default: comp_xform = comp_inverse_q ? XformMulInverse : XformMulForward;
-    endcase
-  end
-
-  // The forward phase of a product runs on both datapaths in lockstep. With
-  // one datapath, A runs on address generator 0, B on 1, and B's last stage
-  // on both, reading A's word beside B's.
-  always_comb begin
-    if (!comp_two_operand || comp_inverse_q) begin
-      comp_use = 2'b01;
-    end else if (!Solo) begin
-      comp_use = 2'b11;
-    end else if (!comp_b_q) begin
-      comp_use = 2'b01;
-    end else begin
-      comp_use = (comp_stage_q == comp_last_stage) ? 2'b11 : 2'b10;
-    end
-  end
-
-  // Datapath 0 changes scratchpads only between passes, so with one
-  // datapath a pass that needs another route waits for the previous to end
-  dp_route_e comp_route;
-  dp_route_e dp_route_q;
-
-  always_comb begin
-    if (!Solo || !comp_b_q) begin
-      comp_route = RouteSpm0;
-    end else begin
-      comp_route = (comp_use == 2'b11) ? RouteFused : RouteSpm1;
-    end
-  end
-
-  assign comp_issue = (comp_state_q == CompRun) && !comp_issued_all_q && !comp_failed &&
-      (((pass_ready_i | ~comp_use) & 2'b11) == 2'b11) &&
-      (!Solo || (comp_route == dp_route_q) || (comp_pending_q == '0));
-  assign comp_last_pass = (comp_stage_q == comp_last_stage) &&
-      (comp_inverse_q || !comp_two_operand);
-
-  // Passes handed out and not yet finished, per address generator
-  always_comb begin
-    for (int s = 0; s < 2; s++) begin
-      comp_done[s] = pass_done_i[s] && (comp_pending_q[s] != '0);
-      comp_pending_d[s] = comp_pending_q[s] + PendingWidth'(comp_issue && comp_use[s]) -
-          PendingWidth'(comp_done[s]);
-    end
-  end
-
-  assign comp_quiet = comp_pending_d == '0;
+  mk_seq_xform #(
+      .NumDatapaths(NumDatapaths)
+  ) u_xform (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (comp_start && !comp_active),
+      .failed_i      (comp_failed),
+      .opcode_i      (comp_job.opcode),
+      .log_n_i       (comp_job.log_n),
+      .route_i       (dp_route_q),
+      .pass_ready_i  (pass_ready_i),
+      .pass_done_i   (pass_done_i),
+      .issue_o       (comp_issue),
+      .use_o         (comp_use),
+      .stage_o       (comp_stage),
+      .xform_o       (comp_xform),
+      .operand_b_o   (comp_operand_b),
+      .route_o       (comp_route),
+      .abort_o       (comp_abort),
+      .active_o      (comp_active),
+      .finish_o      (comp_finish),
+      .flush_o       (comp_flush),
+      .spm1_release_o(comp_spm1_release)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      comp_state_q <= CompIdle;
-      comp_inverse_q <= 1'b0;
-      comp_stage_q <= '0;
-      comp_issued_all_q <= 1'b0;
-      comp_pending_q <= '0;
-      comp_b_q <= 1'b0;
       compute_ptr_q <= '0;
-    end else begin
-      comp_pending_q <= comp_pending_d;
-      unique case (comp_state_q)
-        CompIdle: begin
-          if (comp_skip) begin
-            compute_ptr_q <= compute_ptr_q + 1'b1;
-          end else if (comp_start) begin
-            comp_state_q <= CompRun;
-            comp_inverse_q <= 1'b0;
-            comp_b_q <= 1'b0;
-            comp_stage_q <= '0;
-            comp_issued_all_q <= 1'b0;
-          end
-        end
-        CompRun: begin
-          if (comp_issue) begin
-            if (comp_last_pass) begin
-              comp_issued_all_q <= 1'b1;
-            end else if (comp_stage_q != comp_last_stage) begin
-              comp_stage_q <= comp_stage_q + 1'b1;
-            end else if (Solo && !comp_b_q) begin
-              comp_b_q <= 1'b1;
-              comp_stage_q <= '0;
-            end else begin
-              comp_inverse_q <= 1'b1;
-              comp_b_q <= 1'b0;
-              comp_stage_q <= '0;
-            end
-          end
-          if (comp_failed) begin
-            comp_state_q <= CompDrain;
-          end else if (comp_issued_all_q && comp_quiet) begin
-            comp_state_q  <= CompIdle;
-            compute_ptr_q <= compute_ptr_q + 1'b1;
-          end
-        end
-        CompDrain: begin
-          // Passes not yet handed out are dropped, handed ones drain
-          if (comp_quiet) begin
-            comp_state_q <= CompFlush;
-          end
-        end
-        CompFlush: begin
-          comp_state_q  <= CompIdle;
-          compute_ptr_q <= compute_ptr_q + 1'b1;
-        end
-        default: comp_state_q <= CompIdle;
-      endcase
-    end
-  end
-
-  // Scratchpad 1 stays with a product until its last forward pass has finished
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      comp_spm1_held_q <= 1'b0;
-    end else if ((comp_state_q == CompIdle) && comp_start) begin
-      comp_spm1_held_q <= comp_two_operand;
-    end else if (spm1_release) begin
-      comp_spm1_held_q <= 1'b0;
+    end else if (comp_finish || (!comp_active && comp_skip)) begin
+      compute_ptr_q <= compute_ptr_q + 1'b1;
     end
   end
 
@@ -606,7 +498,7 @@ module mk_seq
   end
 
   assign comp_start = comp_ready && (dp_load_busy == '0);
-  assign dp_quiet = (comp_state_q == CompIdle) && !comp_start;
+  assign dp_quiet = !comp_active && !comp_start;
   assign load_a_can_start = load_needed[0] && (load_state_q[0] == LoadIdle) && !spm0_busy_q &&
       !hazard_a_q[load_a_ptr_q];
   assign dp_free_a = !Solo || !load_twist[0] || (dp_quiet && !dp_load_busy[1]);
@@ -640,18 +532,12 @@ module mk_seq
 
   always_comb begin
     compute_done_set = '0;
-    if (comp_skip && (comp_state_q == CompIdle)) begin
-      compute_done_set[compute_ptr_q] = 1'b1;
-    end
-    if ((comp_state_q == CompRun) && !comp_failed && comp_issued_all_q && comp_quiet) begin
-      compute_done_set[compute_ptr_q] = 1'b1;
-    end
-    if (comp_state_q == CompFlush) begin
+    if ((!comp_active && comp_skip) || comp_finish) begin
       compute_done_set[compute_ptr_q] = 1'b1;
     end
   end
 
-  assign tw_flush_o = comp_state_q == CompFlush;
+  assign tw_flush_o = comp_flush;
 
   // ---------------------------------------------------------------------------
   // Store
@@ -811,10 +697,8 @@ module mk_seq
       store_released_q <= 1'b1;
     end
   end
-  assign spm1_release = (comp_spm1_held_q && (comp_inverse_q || comp_issued_all_q) &&
-                         comp_done[1] && (comp_pending_d[1] == '0)) ||
-      (comp_spm1_held_q && (comp_state_q == CompFlush)) ||
-      ((comp_state_q == CompIdle) && comp_skip && slot_loaded_b[compute_ptr_q]);
+  assign spm1_release = comp_spm1_release ||
+      (!comp_active && comp_skip && slot_loaded_b[compute_ptr_q]);
 
   // Which jobs took a scratchpad
 
@@ -863,18 +747,14 @@ module mk_seq
           pass_cmd_o[s].op = AguStage;
           pass_cmd_o[s].xform = comp_xform;
           pass_cmd_o[s].log_n = comp_job.log_n;
-          pass_cmd_o[s].stage = comp_stage_q;
+          pass_cmd_o[s].stage = comp_stage;
           pass_cmd_o[s].negacyclic = comp_job.opcode == OpPolyNegacyclic;
           pass_cmd_o[s].solo = Solo && comp_two_operand;
-          pass_cmd_o[s].operand_b = comp_b_q;
+          pass_cmd_o[s].operand_b = comp_operand_b;
         end
       end
     end
-    if (comp_state_q == CompDrain) begin
-      for (int s = 0; s < 2; s++) begin
-        pass_abort_o[s] = pass_abort_o[s] || (comp_pending_q[s] != '0);
-      end
-    end
+    pass_abort_o = pass_abort_o | comp_abort;
     if (store_state_q == StoreIssue && store_cmd_sent_q && !store_pass_sent_q &&
         (status_q[store_ptr_q] == StOk)) begin
       pass_valid_o[0] = 1'b1;
@@ -905,7 +785,7 @@ module mk_seq
       end
     end
     // Scratchpad reads belong to the computing job, else to the storing job
-    if (comp_state_q != CompIdle) begin
+    if (comp_active) begin
       if (|ecc_fatal_i) begin
         status_err_set[compute_ptr_q]   = 1'b1;
         status_err_value[compute_ptr_q] = StEccError;
@@ -951,12 +831,10 @@ module mk_seq
   `MK_ASSERT(StoreAfterCompute, store_has_job |-> compute_done_q[store_ptr_q], clk_i, rst_ni)
   `MK_ASSERT(RetireInOrder, retire |-> store_done_q[head_q], clk_i, rst_ni)
   `MK_ASSERT(LoadAndStagePassApart, !(load_valid_o[1] && comp_issue && comp_use[1]), clk_i, rst_ni)
-  `MK_ASSERT(PendingBounded, comp_pending_q[0] <= 2'd2 && comp_pending_q[1] <= 2'd2, clk_i, rst_ni)
   `MK_ASSERT(DatapathOneUser, !(comp_issue && (twist_issue != '0)) && (twist_issue != 2'b11),
              clk_i, rst_ni)
-  `MK_ASSERT(DatapathFreeForTwist,
-             (dp_load_busy != '0) |-> comp_state_q == CompIdle && dp_load_busy != 2'b11, clk_i,
-             rst_ni)
-  `MK_ASSERT(OneComputeUser, (comp_state_q != CompIdle) |-> valid_q[compute_ptr_q], clk_i, rst_ni)
+  `MK_ASSERT(DatapathFreeForTwist, (dp_load_busy != '0) |-> !comp_active && dp_load_busy != 2'b11,
+             clk_i, rst_ni)
+  `MK_ASSERT(OneComputeUser, comp_active |-> valid_q[compute_ptr_q], clk_i, rst_ni)
 
 endmodule

@@ -343,7 +343,7 @@ module tb_top
           doorbell_cycle != 0) begin
         record_cycle = cycle;
       end
-      if (dut.u_seq.comp_state_q != '0) begin
+      if (dut.u_seq.comp_active) begin
         if (phase_count == 0) phase_first = cycle;
         phase_last = cycle;
         phase_count++;
