@@ -100,6 +100,7 @@ module mk_dma
   localparam int unsigned BeatAddrWidth = AxiAddrWidth - AxiBeatBytesLog2;
   localparam int unsigned BeatCountWidth = MaxLogN - 5;
   localparam int unsigned RoundCountWidth = BeatCountWidth - 3;
+  localparam int unsigned SlotAddrWidth = LaneIdxWidth + $clog2(MaxBurstBeats);
 
   // Load control to read engine and unpackers
   logic [1:0] round_req, round_active, round_gnt;
@@ -107,7 +108,7 @@ module mk_dma
   logic [1:0][BeatAddrWidth-1:0] burst_beat;
   logic [1:0][4:0] burst_len;
   logic [1:0][LaneIdxWidth-1:0] burst_lane;
-  logic [1:0][3:0] burst_pos;
+  logic [1:0][SlotAddrWidth-1:0] burst_addr;
   logic [1:0] read_error, drained;
   logic [1:0] plan_clear, plan_start, plan_is_int, halt;
   digit_bits_t [1:0] plan_digit_bits;
@@ -120,16 +121,15 @@ module mk_dma
   // Unpackers to read engine
   logic [1:0] release_round;
   logic [1:0] gather_req, gather_gnt, gather_valid;
-  logic [1:0][LaneIdxWidth-1:0] gather_lane;
-  logic [1:0][BeatCountWidth-1:0] gather_beat;
+  logic [1:0][1:0] gather_round;
+  logic [1:0][SlotAddrWidth-1:0] gather_addr;
   logic [AxiDataWidth-1:0] gather_data;
   logic [1:0] arrive_valid;
   logic [LaneIdxWidth-1:0] arrive_lane;
 
   mk_dma_rd #(
       .AxiAddrWidth(AxiAddrWidth),
-      .AxiIdWidth  (AxiIdWidth),
-      .MaxLogN     (MaxLogN)
+      .AxiIdWidth  (AxiIdWidth)
   ) u_rd (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -160,14 +160,14 @@ module mk_dma
       .burst_beat_i    (burst_beat),
       .burst_len_i     (burst_len),
       .burst_lane_i    (burst_lane),
-      .burst_pos_i     (burst_pos),
+      .burst_addr_i    (burst_addr),
       .load_end_i      (load_done_o),
       .read_error_o    (read_error),
       .drained_o       (drained),
       .release_i       (release_round),
       .gather_req_i    (gather_req),
-      .gather_lane_i   (gather_lane),
-      .gather_beat_i   (gather_beat),
+      .gather_round_i  (gather_round),
+      .gather_addr_i   (gather_addr),
       .gather_gnt_o    (gather_gnt),
       .gather_valid_o  (gather_valid),
       .gather_data_o   (gather_data),
@@ -206,7 +206,7 @@ module mk_dma
         .burst_beat_o         (burst_beat[s]),
         .burst_len_o          (burst_len[s]),
         .burst_lane_o         (burst_lane[s]),
-        .burst_pos_o          (burst_pos[s]),
+        .burst_addr_o         (burst_addr[s]),
         .read_error_i         (read_error[s]),
         .drained_i            (drained[s]),
         .unpack_finished_i    (unpack_finished[s]),
@@ -229,8 +229,8 @@ module mk_dma
         .plan_fetch_i     (plan_fetch[s]),
         .halt_i           (halt[s]),
         .gather_req_o     (gather_req[s]),
-        .gather_lane_o    (gather_lane[s]),
-        .gather_beat_o    (gather_beat[s]),
+        .gather_round_o   (gather_round[s]),
+        .gather_addr_o    (gather_addr[s]),
         .gather_gnt_i     (gather_gnt[s]),
         .gather_valid_i   (gather_valid[s]),
         .gather_data_i    (gather_data),

@@ -2,8 +2,10 @@
 //
 // A load is cut into 16 lanes (8 for integers) of N/16 points each. We first walk the lanes
 // once to find each lane's first beat, beat count and byte offsets, then issue the reads in
-// rounds of up to 16 beats per lane, one round slot of the gather buffer per round. Errors,
-// noncanonical points and aborts stop the issue, and the load ends once its reads have drained.
+// rounds, one round slot of the gather buffer per round. A point round is 16 beats of each of
+// the 16 lanes. An integer load has 8 lanes, so its rounds are 32 beats deep to fill the slot.
+// Errors, noncanonical points and aborts stop the issue, and the load ends once its reads have
+// drained.
 
 `include "mk_assert.svh"
 
@@ -14,7 +16,8 @@ module mk_dma_issue
     parameter int unsigned MaxLogN = 16,
     localparam int unsigned BeatAddrWidth = AxiAddrWidth - AxiBeatBytesLog2,
     localparam int unsigned BeatCountWidth = MaxLogN - 5,
-    localparam int unsigned RoundCountWidth = BeatCountWidth - 3
+    localparam int unsigned RoundCountWidth = BeatCountWidth - 3,
+    localparam int unsigned SlotAddrWidth = LaneIdxWidth + $clog2(MaxBurstBeats)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -50,7 +53,7 @@ module mk_dma_issue
     output logic [BeatAddrWidth-1:0] burst_beat_o,
     output logic [              4:0] burst_len_o,
     output logic [ LaneIdxWidth-1:0] burst_lane_o,
-    output logic [              3:0] burst_pos_o,
+    output logic [SlotAddrWidth-1:0] burst_addr_o,
 
     // Events
     input logic read_error_i,
@@ -192,9 +195,11 @@ module mk_dma_issue
     end
   end
 
-  // Next burst of the current lane, cut at the round's end and at 4 KiB
+  // Next burst of the current lane, cut at 16 beats, the round's end and 4 KiB
   logic [BeatCountWidth-1:0] lane_issued, lane_left;
-  logic [4:0] to_round_end;
+  logic [5:0] round_pos;
+  logic [5:0] round_beats;
+  logic [5:0] to_round_end;
   logic [6:0] to_page_end;
   logic [4:0] len;
   logic lane_has_beats;
@@ -203,11 +208,16 @@ module mk_dma_issue
   assign lane_issued = issued_q[issue_lane_q];
   assign lane_left = fetch_q[issue_lane_q] - lane_issued;
   assign lane_has_beats = (lane_left != '0);
-  assign to_round_end = 5'd16 - 5'(lane_issued[3:0]);
+  assign round_beats = cmd_q.is_int ? 6'd32 : 6'd16;
+  assign round_pos = cmd_q.is_int ? 6'(lane_issued[4:0]) : 6'(lane_issued[3:0]);
+  assign to_round_end = round_beats - round_pos;
   assign to_page_end = 7'd64 - 7'(next_beat_q[issue_lane_q][5:0]);
 
   always_comb begin
-    len = to_round_end;
+    len = 5'(MaxBurstBeats);
+    if (to_round_end < 6'(len)) begin
+      len = 5'(to_round_end);
+    end
     if (7'(len) > to_page_end) begin
       len = 5'(to_page_end);
     end
@@ -217,13 +227,14 @@ module mk_dma_issue
   end
 
   assign lane_round_done = !lane_has_beats ||
-      (burst_ready_i && (5'(lane_issued[3:0]) + len == 5'd16 || BeatCountWidth'(len) == lane_left));
+      (burst_ready_i && (6'(len) == to_round_end || BeatCountWidth'(len) == lane_left));
 
   assign burst_valid_o = (state_q == LoadIssue) && !stop && lane_has_beats;
   assign burst_beat_o = next_beat_q[issue_lane_q];
   assign burst_len_o = len;
   assign burst_lane_o = issue_lane_q;
-  assign burst_pos_o = lane_issued[3:0];
+  assign burst_addr_o = cmd_q.is_int ? {issue_lane_q[LaneIdxWidth-2:0], lane_issued[4:0]}
+                                     : {issue_lane_q, lane_issued[3:0]};
 
   // Load sequence
   always_comb begin
@@ -310,19 +321,23 @@ module mk_dma_issue
   assign plan_is_int_o = cmd_q.is_int;
   assign plan_digit_bits_o = cmd_q.digit_bits;
   assign plan_log_n_o = cmd_q.log_n;
-  assign plan_rounds_o = RoundCountWidth'((max_fetch_q + BeatCountWidth'(15)) >> 4);
+  assign plan_rounds_o = cmd_q.is_int ? RoundCountWidth'((max_fetch_q + BeatCountWidth'(31)) >> 5)
+                                      : RoundCountWidth'((max_fetch_q + BeatCountWidth'(15)) >> 4);
   assign plan_offset_o = offset_q;
   assign plan_end_offset_o = end_offset_q;
   assign plan_fetch_o = fetch_q;
 
   // Assertions
   `MK_ASSERT_HANDSHAKE(BurstHandshake, burst_valid_o, burst_ready_i, {
-                       burst_beat_o, burst_len_o, burst_lane_o, burst_pos_o}, clk_i, rst_ni)
+                       burst_beat_o, burst_len_o, burst_lane_o, burst_addr_o}, clk_i, rst_ni)
   `MK_ASSERT(BurstLenRange, burst_valid_o |-> burst_len_o != '0 && burst_len_o <= 5'd16, clk_i,
              rst_ni)
   `MK_ASSERT(BurstInPage, burst_valid_o |-> 7'(burst_beat_o[5:0]) + 7'(burst_len_o) <= 7'd64,
              clk_i, rst_ni)
-  `MK_ASSERT(BurstInRound, burst_valid_o |-> 5'(burst_pos_o) + burst_len_o <= 5'd16, clk_i, rst_ni)
+  `MK_ASSERT(BurstInRound, burst_valid_o |-> 6'(round_pos) + 6'(burst_len_o) <= round_beats, clk_i,
+             rst_ni)
+  `MK_ASSERT(IntLanesOnly, burst_valid_o && cmd_q.is_int |-> 32'(burst_lane_o) < Lanes / 2, clk_i,
+             rst_ni)
   `MK_ASSERT(IssuedWithinFetch, state_q == LoadIssue |-> lane_issued <= fetch_q[issue_lane_q],
              clk_i, rst_ni)
   `MK_ASSERT(GrantOnlyOnRequest, round_gnt_i |-> round_req_o, clk_i, rst_ni)

@@ -1,9 +1,10 @@
 // AXI4 read engine: descriptor fetches, operand bursts and the gather buffer
 //
 // Descriptor reads use ID 0 and go straight back to the queues. Operand bursts use ID 1 and
-// land in the gather buffer, which has three round slots of 16 lanes by 16 beats. Each slot is
-// a 1R1W RAM, so the R beat write and the unpackers' lane read never contend. A slot is taken
-// for each round before its bursts go out, so RREADY stays high.
+// land in the gather buffer, which has three round slots of 256 beats (16 lanes by 16 beats for
+// points, 8 lanes by 32 beats for integers). Each slot is a 1R1W RAM, so the R beat write and the
+// unpackers' lane read never contend. A slot is taken for each round before its bursts go out, so
+// RREADY stays high, and is given back once its last beat has been read into the lane windows.
 
 `include "mk_assert.svh"
 
@@ -14,9 +15,8 @@ module mk_dma_rd
 #(
     parameter int unsigned AxiAddrWidth = 48,
     parameter int unsigned AxiIdWidth = 4,
-    parameter int unsigned MaxLogN = 16,
     localparam int unsigned BeatAddrWidth = AxiAddrWidth - AxiBeatBytesLog2,
-    localparam int unsigned BeatCountWidth = MaxLogN - 5
+    localparam int unsigned SlotAddrWidth = LaneIdxWidth + $clog2(MaxBurstBeats)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -57,21 +57,21 @@ module mk_dma_rd
     input  logic [1:0][BeatAddrWidth-1:0] burst_beat_i,
     input  logic [1:0][              4:0] burst_len_i,
     input  logic [1:0][ LaneIdxWidth-1:0] burst_lane_i,
-    input  logic [1:0][              3:0] burst_pos_i,
+    input  logic [1:0][SlotAddrWidth-1:0] burst_addr_i,
     input  logic [1:0]                    load_end_i,
     output logic [1:0]                    read_error_o,
     output logic [1:0]                    drained_o,
 
     // Unpackers
-    input  logic [             1:0]                     release_i,
-    input  logic [             1:0]                     gather_req_i,
-    input  logic [             1:0][  LaneIdxWidth-1:0] gather_lane_i,
-    input  logic [             1:0][BeatCountWidth-1:0] gather_beat_i,
-    output logic [             1:0]                     gather_gnt_o,
-    output logic [             1:0]                     gather_valid_o,
-    output logic [AxiDataWidth-1:0]                     gather_data_o,
-    output logic [             1:0]                     arrive_valid_o,
-    output logic [LaneIdxWidth-1:0]                     arrive_lane_o
+    input  logic [             1:0]                    release_i,
+    input  logic [             1:0]                    gather_req_i,
+    input  logic [             1:0][              1:0] gather_round_i,
+    input  logic [             1:0][SlotAddrWidth-1:0] gather_addr_i,
+    output logic [             1:0]                    gather_gnt_o,
+    output logic [             1:0]                    gather_valid_o,
+    output logic [AxiDataWidth-1:0]                    gather_data_o,
+    output logic [             1:0]                    arrive_valid_o,
+    output logic [LaneIdxWidth-1:0]                    arrive_lane_o
 );
 
   localparam int unsigned Slots = 3;
@@ -82,10 +82,10 @@ module mk_dma_rd
   localparam int unsigned RoundTags = 4;
 
   typedef struct packed {
-    logic                    load;
-    logic [LaneIdxWidth-1:0] lane;
-    logic [SlotIdxWidth-1:0] slot;
-    logic [3:0]              pos;
+    logic                     load;
+    logic [LaneIdxWidth-1:0]  lane;
+    logic [SlotIdxWidth-1:0]  slot;
+    logic [SlotAddrWidth-1:0] addr;
   } track_t;
 
   // Read address channel
@@ -185,7 +185,7 @@ module mk_dma_rd
           load: burst_sel,
           lane: burst_lane_i[burst_sel],
           slot: cur_slot_q,
-          pos: burst_pos_i[burst_sel]
+          addr: burst_addr_i[burst_sel]
       };
 
   mk_fifo #(
@@ -289,6 +289,52 @@ module mk_dma_rd
     end
   end
 
+  // Slot age, older_q[i][j] set when slot i was granted before slot j
+  logic [Slots-1:0][Slots-1:0] older_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_q <= '0;
+    end else if (gnt_any) begin
+      for (int unsigned i = 0; i < Slots; i++) begin
+        older_q[i][free_slot] <= (i != 32'(free_slot));
+        older_q[free_slot][i] <= 1'b0;
+      end
+    end
+  end
+
+  // The unpacker of the older head round has the gather port first. Sharing it evenly would
+  // stretch both rounds to twice their read time and keep two slots from the issue side.
+  logic [1:0][SlotIdxWidth-1:0] head_slot;
+  logic [1:0] holds_round;
+  logic head_older;
+  logic gather_first_q;
+
+  for (genvar s = 0; s < 2; s++) begin : g_head
+    assign head_slot[s]   = slot_of_q[s][head_tag_q[s]];
+    assign holds_round[s] = (alloc_tag_q[s] != head_tag_q[s]);
+  end
+
+  // Compare by slot so that the unused fourth code reads zero
+  always_comb begin
+    head_older = 1'b0;
+    for (int i = 0; i < Slots; i++) begin
+      for (int j = 0; j < Slots; j++) begin
+        if (32'(head_slot[1]) == i && 32'(head_slot[0]) == j) begin
+          head_older = older_q[i][j];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gather_first_q <= 1'b0;
+    end else begin
+      gather_first_q <= holds_round[1] && (!holds_round[0] || head_older);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= '0;
@@ -325,7 +371,6 @@ module mk_dma_rd
   // Gather buffer
   logic gather_sel;
   logic gather_any;
-  logic last_gather_q;
   logic [SlotIdxWidth-1:0] gather_slot;
   logic [SlotIdxWidth-1:0] gather_slot_q;
   logic [1:0] gather_valid_q;
@@ -333,25 +378,23 @@ module mk_dma_rd
 
   always_comb begin
     if (gather_req_i == 2'b11) begin
-      gather_sel = !last_gather_q;
+      gather_sel = gather_first_q;
     end else begin
       gather_sel = gather_req_i[1];
     end
     gather_any = (gather_req_i != '0);
     gather_gnt_o = '0;
     gather_gnt_o[gather_sel] = gather_any;
-    gather_slot = slot_of_q[gather_sel][gather_beat_i[gather_sel][5:4]];
+    gather_slot = slot_of_q[gather_sel][gather_round_i[gather_sel]];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_gather_q  <= 1'b0;
       gather_valid_q <= '0;
       gather_slot_q  <= '0;
     end else begin
       gather_valid_q <= gather_gnt_o;
       if (gather_any) begin
-        last_gather_q <= gather_sel;
         gather_slot_q <= gather_slot;
       end
     end
@@ -364,10 +407,10 @@ module mk_dma_rd
     ) u_ram (
         .clk_i  (clk_i),
         .we_i   (r_operand_beat && track_head.slot == SlotIdxWidth'(i)),
-        .waddr_i({track_head.lane, track_head.pos + beat_q}),
+        .waddr_i(track_head.addr + SlotAddrWidth'(beat_q)),
         .wdata_i(r_data_q),
         .re_i   (gather_any && gather_slot == SlotIdxWidth'(i)),
-        .raddr_i({gather_lane_i[gather_sel], gather_beat_i[gather_sel][3:0]}),
+        .raddr_i(gather_addr_i[gather_sel]),
         .rdata_o(slot_rdata[i])
     );
   end
@@ -400,6 +443,12 @@ module mk_dma_rd
       ReleaseOwnSlot,
       release_i[0] && !load_end_i[0] |-> busy_q[slot_of_q[0][head_tag_q[0]]] && !owner_q[slot_of_q[0][head_tag_q[0]]],
       clk_i, rst_ni)
+  `MK_ASSERT(
+      WriteHeldSlot,
+      r_operand_beat |-> busy_q[track_head.slot] && owner_q[track_head.slot] == track_head.load,
+      clk_i, rst_ni)
+  `MK_ASSERT(ReadHeldSlot, gather_any |-> busy_q[gather_slot] && owner_q[gather_slot] == gather_sel,
+             clk_i, rst_ni)
   `MK_ASSERT(OneRoundActive, round_active_i != 2'b11, clk_i, rst_ni)
   `MK_ASSERT(BurstFromActive, burst_valid_i != '0 |-> (burst_valid_i & ~round_active_i) == '0,
              clk_i, rst_ni)

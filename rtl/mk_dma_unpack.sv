@@ -12,7 +12,8 @@ module mk_dma_unpack
 #(
     parameter int unsigned MaxLogN = 16,
     localparam int unsigned BeatCountWidth = MaxLogN - 5,
-    localparam int unsigned RoundCountWidth = BeatCountWidth - 3
+    localparam int unsigned RoundCountWidth = BeatCountWidth - 3,
+    localparam int unsigned SlotAddrWidth = LaneIdxWidth + $clog2(MaxBurstBeats)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -30,15 +31,15 @@ module mk_dma_unpack
     input logic                                                  halt_i,
 
     // Gather buffer
-    output logic                      gather_req_o,
-    output logic [  LaneIdxWidth-1:0] gather_lane_o,
-    output logic [BeatCountWidth-1:0] gather_beat_o,
-    input  logic                      gather_gnt_i,
-    input  logic                      gather_valid_i,
-    input  logic [  AxiDataWidth-1:0] gather_data_i,
-    input  logic                      arrive_valid_i,
-    input  logic [  LaneIdxWidth-1:0] arrive_lane_i,
-    output logic                      release_o,
+    output logic                     gather_req_o,
+    output logic [              1:0] gather_round_o,
+    output logic [SlotAddrWidth-1:0] gather_addr_o,
+    input  logic                     gather_gnt_i,
+    input  logic                     gather_valid_i,
+    input  logic [ AxiDataWidth-1:0] gather_data_i,
+    input  logic                     arrive_valid_i,
+    input  logic [ LaneIdxWidth-1:0] arrive_lane_i,
+    output logic                     release_o,
 
     // Words to the scratchpad
     output logic  [1:0] ld_valid_o,
@@ -67,7 +68,6 @@ module mk_dma_unpack
   logic [Lanes-1:0] head_q, tail_q;
   logic [Lanes-1:0][PosWidth-1:0] pos_q;
   logic [Lanes-1:0][BeatCountWidth-1:0] requested_q, arrived_q;
-  logic [Lanes-1:0][BeatCountWidth:0] popped_q;
   logic [Lanes-1:0][1:0] inflight_q;
 
   logic [Lanes-1:0] active;
@@ -138,9 +138,14 @@ module mk_dma_unpack
     end
   end
 
-  assign gather_req_o  = pick_valid;
-  assign gather_lane_o = pick;
-  assign gather_beat_o = requested_q[pick];
+  // Round tag and place in the slot, as the issue side laid the round out
+  logic [6:0] pick_beat;
+
+  assign pick_beat = requested_q[pick][6:0];
+  assign gather_req_o = pick_valid;
+  assign gather_round_o = plan_is_int_i ? pick_beat[6:5] : pick_beat[5:4];
+  assign gather_addr_o = plan_is_int_i ? {pick[LaneIdxWidth-2:0], pick_beat[4:0]}
+                                       : {pick, pick_beat[3:0]};
 
   // Returned beats, with the operand's tail bytes cleared
   logic [LaneIdxWidth-1:0] return_lane_q;
@@ -176,7 +181,6 @@ module mk_dma_unpack
       pos_q <= '0;
       requested_q <= '0;
       arrived_q <= '0;
-      popped_q <= '0;
       inflight_q <= '0;
       rr_q <= '0;
     end else if (plan_clear_i) begin
@@ -185,7 +189,6 @@ module mk_dma_unpack
       tail_q <= '0;
       requested_q <= '0;
       arrived_q <= '0;
-      popped_q <= '0;
       inflight_q <= '0;
       rr_q <= '0;
     end else begin
@@ -219,7 +222,6 @@ module mk_dma_unpack
         if (pop[l]) begin
           fill_q[l][head_q[l]] <= 1'b0;
           head_q[l] <= !head_q[l];
-          popped_q[l] <= popped_q[l] + 1'b1;
         end
       end
     end
@@ -235,19 +237,21 @@ module mk_dma_unpack
     end
   end
 
-  // Round release once every lane has left the oldest round
+  // Round release once every lane has read its last beat of the oldest round. The beats then sit
+  // in the lane windows, so the slot is not held while a digit or point that spans into the next
+  // round waits for that round to arrive.
   logic [RoundCountWidth-1:0] head_round_q;
   logic round_left;
 
   always_comb begin
     logic [BeatCountWidth:0] limit;
-    limit = (BeatCountWidth + 1)'(head_round_q + 1'b1) << 4;
+    limit = (BeatCountWidth + 1)'(head_round_q + 1'b1) << (plan_is_int_i ? 5 : 4);
     round_left = run_q && (head_round_q < plan_rounds_i);
     for (int unsigned l = 0; l < Lanes; l++) begin
       logic [BeatCountWidth:0] need;
       need = (limit < (BeatCountWidth + 1)'(plan_fetch_i[l])) ? limit
            : (BeatCountWidth + 1)'(plan_fetch_i[l]);
-      if (popped_q[l] < need) begin
+      if ((BeatCountWidth + 1)'(requested_q[l]) < need) begin
         round_left = 1'b0;
       end
     end

@@ -669,6 +669,59 @@ module tb_mk_dma;
     ld_stall[1] = on ? 35 : 0;
   endtask
 
+  // Two loads started together on an always-ready memory, with the bus figure from the first
+  // operand AR to the last operand R beat
+  longint unsigned span;
+
+  // Beats that the lanes of an operand span: 16 lanes of 8 * N / 16 bytes for points, 8 lanes of
+  // b * N / 128 bytes for integers
+  function automatic longint unsigned operand_beats(input load_cmd_t c);
+    longint unsigned lane_bytes, lo, hi, total;
+    lane_bytes = c.is_int ? longint'(c.digit_bits) << (c.log_n - 7) : 64'(1) << (c.log_n - 1);
+    total = 0;
+    for (int l = 0; l < (c.is_int ? 8 : 16); l++) begin
+      lo = c.addr + l * lane_bytes;
+      hi = lo + lane_bytes;
+      if (hi > c.addr + c.len) hi = c.addr + c.len;
+      if (hi > lo) total += (hi + 63) / 64 - lo / 64;
+    end
+    return total;
+  endfunction
+
+  task automatic two_loads(input load_cmd_t c0, input load_cmd_t c1, input string name);
+    measuring = 1;
+    first_ar  = 0;
+    r_beats   = 0;
+    fork
+      begin
+        start_load(0, c0);
+        wait_load(0, StOk, {name, ", scratchpad 0"});
+      end
+      begin
+        start_load(1, c1);
+        wait_load(1, StOk, {name, ", scratchpad 1"});
+      end
+    join
+    measuring = 0;
+    span = last_r - first_ar + 1;
+    $display("dma: throughput %s %0d beats in %0d cycles (%0.1f%%)", name, r_beats, span,
+             100.0 * r_beats / span);
+  endtask
+
+  // Largest gap between operand AR handshakes while gap_on is set
+  bit gap_on = 0;
+  longint unsigned last_operand_ar, max_ar_gap;
+
+  always @(posedge clk) begin
+    if (gap_on && arvalid && arready && arid == 1) begin
+      if (last_operand_ar != 0 && cycle - last_operand_ar > max_ar_gap) begin
+        max_ar_gap = cycle - last_operand_ar;
+      end
+      last_operand_ar = cycle;
+    end
+  end
+
+  int unsigned round_bits[4] = '{8, 13, 24, 28};
   // Test sequence
   initial begin
     int unsigned seed;
@@ -793,6 +846,32 @@ module tb_mk_dma;
     // Large store and the throughput case
     set_random_stalls(0);
     latency = 0;
+    // Two integer loads at N = 256 started together, one round each. The issue walk visits the
+    // eight integer lanes once, one burst a cycle, and the round state that follows the last lane
+    // grants the waiting load, which issues in the next cycle. So the second load's first AR comes
+    // at most two cycles after the first load's last one.
+    foreach (round_bits[i]) begin
+      int unsigned b;
+      b = round_bits[i];
+      fill_random(64'h1100_0000, 16 * b + 64);
+      fill_random(64'h1180_0000, 16 * b + 64);
+      gap_on = 1;
+      last_operand_ar = 0;
+      max_ar_gap = 0;
+      fork
+        begin
+          start_load(0, int_cmd(64'h1100_0000 + 64'(b), 16 * b - 3, b, 8));
+          wait_load(0, StOk, $sformatf("round hand-over b=%0d, scratchpad 0", b));
+        end
+        begin
+          start_load(1, int_cmd(64'h1180_0000 + 64'(2 * b), 16 * b, b, 8));
+          wait_load(1, StOk, $sformatf("round hand-over b=%0d, scratchpad 1", b));
+        end
+      join
+      gap_on = 0;
+      check(max_ar_gap <= 2, $sformatf(
+            "round hand-over b=%0d: %0d cycles between operand ARs", b, max_ar_gap));
+    end
     run_store(64'h6300_0021, 196608, 1, 16, StOk, "int store 196608 bytes");
     latency = 200;
     fill_points(64'h8000_0000, 65536);
@@ -806,6 +885,37 @@ module tb_mk_dma;
              100.0 * r_beats / (last_r - first_ar + 1));
     check(r_beats * 10 >= (last_r - first_ar + 1) * 9, "throughput at least 90%");
     if (r_beats * 10 >= (last_r - first_ar + 1) * 9) passed++;
+
+    // Two point operands off the beat grid, so every lane reads one beat more and a pair of
+    // points can span two rounds. The bus figure must reach 90%.
+    fill_points(64'h8400_0008, 65536);
+    fill_points(64'h8500_0038, 65536);
+    two_loads(point_cmd(64'h8400_0008, 8 * 65536, 16), point_cmd(64'h8500_0038, 8 * 65536, 16),
+              "two point loads N=65536, latency 200");
+    check(r_beats * 10 >= span * 9, "two point loads, throughput at least 90%");
+    if (r_beats * 10 >= span * 9) passed++;
+
+    // Two integer operands of 1,536 beats each, the second one off the beat grid (1,544 beats).
+    // The unpackers take 2,048 cycles at two words per cycle and the gather port reads one beat
+    // per cycle, so the bus bounds the time at (beats + latency) * 1.1 cycles.
+    fill_random(64'h8200_0000, 98304);
+    fill_random(64'h8300_0005, 98304);
+    begin
+      load_cmd_t c0, c1;
+      longint unsigned beats;
+      c0 = int_cmd(64'h8200_0000, 98304, 24, 16);
+      c1 = int_cmd(64'h8300_0005, 98304, 24, 16);
+      beats = operand_beats(c0) + operand_beats(c1);
+      two_loads(c0, c1, "two integer loads N=65536 b=24, latency 200");
+      check(r_beats == beats && span * 10 <= (beats + latency) * 11, $sformatf(
+            "two integer loads: %0d beats in %0d cycles, bound %0d",
+            r_beats,
+            span,
+            (beats + latency) * 11 / 10
+            ));
+      if (r_beats == beats && span * 10 <= (beats + latency) * 11) passed++;
+    end
+
     set_random_stalls(1);
     latency = 200;
     int_load(1, 64'h1009_0003, 98304, 24, 16);
