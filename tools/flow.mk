@@ -20,8 +20,7 @@ elab-%: | $(BUILD)
 test-poppy: $(addprefix poppy-unit-,$(UNITS))
 
 poppy-unit-%: | $(BUILD)
-	mkdir -p $(BUILD)/poppy/$*
-	cd $(BUILD)/poppy/$* && $(POPPY) sim -F $(CURDIR)/dv/unit/$*/files.poppy.f --top tb_mk_$* --seed $(SEED) +seed=$(SEED)
+	$(POPPY) sim -f dv/unit/$*/files.f --top tb_mk_$* --seed $(SEED) +seed=$(SEED)
 
 # Top-level tests in the event simulator, one compile and run per test
 EVENT_SIM := $(POPPY) sim -Irtl -f {files} -f dv/tb/files.f --top tb_top --seed {seed} +test={test} {plusargs}
