@@ -119,16 +119,22 @@ module mk_dma_issue
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // First stage of the plan: clip the lane to the operand
+  // First stage of the plan: clip the lane to the operand. The cycle after a
+  // command is taken only forms the first lane's end, so no sum runs from the
+  // command port into a register.
+  logic setup_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       plan_lane_q <= '0;
       plan_b_valid_q <= 1'b0;
+      setup_q <= 1'b0;
     end else begin
       plan_b_valid_q <= 1'b0;
+      setup_q <= state_q == LoadIdle && load_valid_i;
       if (state_q == LoadIdle && load_valid_i) begin
         plan_lane_q <= '0;
-      end else if (state_q == LoadPlan && !plan_lane_q[LaneIdxWidth]) begin
+      end else if (state_q == LoadPlan && !setup_q && !plan_lane_q[LaneIdxWidth]) begin
         plan_lane_q <= plan_lane_q + 1'b1;
         plan_b_valid_q <= 1'b1;
       end
@@ -138,10 +144,11 @@ module mk_dma_issue
   always_ff @(posedge clk_i) begin
     if (state_q == LoadIdle && load_valid_i) begin
       cmd_q <= load_cmd_i;
-      lane_bytes_q <= lane_bytes(load_cmd_i);
       lane_start_q <= PosWidth'(load_cmd_i.addr[AxiAddrWidth-1:0]);
-      lane_end_q <= PosWidth'(load_cmd_i.addr[AxiAddrWidth-1:0]) + lane_bytes(load_cmd_i);
-      op_end_q <= PosWidth'(load_cmd_i.addr[AxiAddrWidth-1:0]) + PosWidth'(load_cmd_i.len);
+    end else if (setup_q) begin
+      lane_bytes_q <= lane_bytes(cmd_q);
+      lane_end_q <= lane_start_q + lane_bytes(cmd_q);
+      op_end_q <= lane_start_q + PosWidth'(cmd_q.len);
     end else if (state_q == LoadPlan && !plan_lane_q[LaneIdxWidth]) begin
       lane_start_q <= lane_end_q;
       lane_end_q <= lane_end_q + lane_bytes_q;
