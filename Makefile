@@ -16,7 +16,7 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall dv/lint/waivers.vlt
 VERILATOR_SIM := $(VERILATOR) --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O1 --build-jobs $(JOBS)
 
-.PHONY: all lint test elab model unit top-verilator formal clean
+.PHONY: all lint test elab model unit top-verilator formal mutants clean
 all: lint test elab
 
 include tools/flow.mk
@@ -33,10 +33,11 @@ lint-%:
 	$(SLANG) --quiet -f rtl/build_$*.f --top mk_engine
 
 # ---------------------------------------------------------------------------
-# Tests: reference model self-check, unit testbenches, top-level tests. The
-# top-level tests run in the event simulator (rule in tools/flow.mk), which is
-# far faster on the whole engine; top-verilator runs the same tests for coverage.
-test: model unit top-event
+# Tests: reference model self-check, unit testbenches, top-level tests of the
+# default and reduced builds, and the performance tests. The top-level tests
+# run in the event simulator (rules in tools/flow.mk), which is far faster on
+# the whole engine; top-verilator runs the same tests under Verilator.
+test: model unit top-event top-event-dp1 top-event-nocarry perf-event
 
 $(BUILD)/venv/.done:
 	$(PYTHON) -m venv $(BUILD)/venv
@@ -69,6 +70,16 @@ $(BUILD)/top/Vtb_top: FORCE | $(BUILD)
 	mkdir -p $(BUILD)/top
 	$(VERILATOR_SIM) -f rtl/build_default.f -f dv/tb/files.f --top-module tb_top \
 	  -Mdir $(BUILD)/top -o Vtb_top >$(BUILD)/top.build.log 2>&1 || { tail -40 $(BUILD)/top.build.log; exit 1; }
+
+# ---------------------------------------------------------------------------
+# Mutation run: each row of dv/mutants/mutants.tsv is applied to a scratch copy
+# of the tree and run against its unit test or top-event, with half as many rows
+# at once as there are cores. A survivor or time-out fails the target unless it
+# is listed in dv/mutants/proved.tsv or dv/mutants/waivers.tsv.
+MUT_JOBS ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
+
+mutants:
+	MUT_BUILD=$(abspath $(BUILD))/mut MUT_JOBS=$(MUT_JOBS) dv/mutants/run.sh
 
 $(BUILD):
 	mkdir -p $(BUILD)

@@ -79,9 +79,10 @@ figure says so.
 | NTT + INTT phases, N = 256 / 1,024 / 4,096 / 16,384 | 256 / 672 / 1,824 / 8,576 | 219 / 595 / 1,771 / 8,479 | `make perf-event` |
 | NTT + INTT phases, N = 512 / 2,048 / 8,192 / 32,768, against 2·⌈m/4⌉·(N/16 + 48) | 480 / 1,056 / 4,480 / 16,768 | 396 / 987 / 4,379 / 16,679 | `make perf-event` |
 | the same against the literal 2·(m/4)·(N/16 + 48) | 360 / 968 / 3,640 / 15,720 | missed, see known issues | `make perf-event` |
-| 786,432-bit INT_MUL, doorbell to completion record, 200-cycle reads | 43,225 cycles | 43,544 (missed) | `make perf-event` (perf_mul_65536) |
+| 786,432-bit INT_MUL, doorbell to completion record, 200-cycle reads | 43,225 cycles | 41,378 | `make perf-event` (perf_mul_65536) |
 | operand read bus use, one point operand, N = 65,536, 200-cycle reads | 90 % | 97.6 % | `make unit-dma` |
-| operand read bus use, two point operands, N = 65,536, 200-cycle reads | 90 % | 57.0 % (missed) | `make perf-event` (perf_ntt_65536) |
+| operand read bus use, two point operands, N = 65,536, 200-cycle reads | 90 % | 95.5 % | `make perf-event` (perf_ntt_65536), `make unit-dma` |
+| operand read bus use, two integer operands, b = 24, N = 65,536 | none given | 86.6 % | `make unit-dma` |
 | result write bus use, N = 65,536 points | 90 % | 94.1 % | `make perf-event` (perf_ntt_65536) |
 
 ## Known issues
