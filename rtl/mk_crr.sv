@@ -52,10 +52,11 @@ module mk_crr
   localparam int unsigned SlotIdxWidth = 5;
   localparam int unsigned UnitsWidth = 16;
   localparam int unsigned OutDepth = 16;
-  localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
+  localparam int unsigned OutCountWidth = $clog2(OutDepth + 4);
   localparam int unsigned OutBytesWidth = 7;
   localparam int unsigned SplitBase = Lanes * MinDigitBits;
   localparam int unsigned PendingWords = SpmReadLatency + 1;
+  localparam int unsigned ShiftChoices = MaxDigitBits - MinDigitBits + 1;
 
   typedef logic [DigitsWidth-1:0] digits_t;
   typedef logic [SumWidth-1:0] sum_t;
@@ -72,6 +73,7 @@ module mk_crr
   logic                             active_q;
   digit_bits_t                      digit_bits_q;
   digit_bits_t                      digit_shift_q;
+  logic        [  ShiftChoices-1:0] shift_select_q;
   logic        [WordCountWidth-1:0] last_word_q;
   logic        [WordCountWidth-1:0] word_count_q;
   logic                             words_left_q;
@@ -79,20 +81,22 @@ module mk_crr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q      <= 1'b0;
-      digit_bits_q  <= digit_bits_t'(MinDigitBits);
-      digit_shift_q <= '0;
-      last_word_q   <= '0;
-      word_count_q  <= '0;
-      words_left_q  <= 1'b0;
+      active_q       <= 1'b0;
+      digit_bits_q   <= digit_bits_t'(MinDigitBits);
+      digit_shift_q  <= '0;
+      shift_select_q <= ShiftChoices'(1);
+      last_word_q    <= '0;
+      word_count_q   <= '0;
+      words_left_q   <= 1'b0;
     end else begin
       if (start_i) begin
-        active_q      <= 1'b1;
-        digit_bits_q  <= digit_bits_i;
-        digit_shift_q <= digit_bits_i - digit_bits_t'(MinDigitBits);
-        last_word_q   <= (WordCountWidth'(1) << (log_n_i - log_n_t'(LaneIdxWidth))) - 1'b1;
-        word_count_q  <= '0;
-        words_left_q  <= 1'b1;
+        active_q       <= 1'b1;
+        digit_bits_q   <= digit_bits_i;
+        digit_shift_q  <= digit_bits_i - digit_bits_t'(MinDigitBits);
+        shift_select_q <= ShiftChoices'(1) << (digit_bits_i - digit_bits_t'(MinDigitBits));
+        last_word_q    <= (WordCountWidth'(1) << (log_n_i - log_n_t'(LaneIdxWidth))) - 1'b1;
+        word_count_q   <= '0;
+        words_left_q   <= 1'b1;
       end else begin
         if (job_done) begin
           active_q <= 1'b0;
@@ -130,13 +134,13 @@ module mk_crr
         .OutWidth(QuadWidth),
         .Step    (1)
     ) u_sum4 (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .valid_i      (in_valid_i),
-        .digit_shift_i(digit_shift_q),
-        .operand_i    (in_data_i[4*j+:4]),
-        .valid_o      (quad_valid[j]),
-        .sum_o        (quad_sum[j])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .valid_i       (in_valid_i),
+        .shift_select_i(shift_select_q),
+        .operand_i     (in_data_i[4*j+:4]),
+        .valid_o       (quad_valid[j]),
+        .sum_o         (quad_sum[j])
     );
   end
 
@@ -149,13 +153,13 @@ module mk_crr
       .OutWidth(GroupWidth),
       .Step    (4)
   ) u_group (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .valid_i      (quad_valid[0]),
-      .digit_shift_i(digit_shift_q),
-      .operand_i    (quad_sum),
-      .valid_o      (group_valid),
-      .sum_o        (group_sum)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .valid_i       (quad_valid[0]),
+      .shift_select_i(shift_select_q),
+      .operand_i     (quad_sum),
+      .valid_o       (group_valid),
+      .sum_o         (group_sum)
   );
 
   logic [TreeLatency-1:0] tree_last_q;
@@ -500,7 +504,10 @@ module mk_crr
   end
 
   // Output queue
-  mk_fifo #(
+  // The chunks are held in a register-file macro behind a two-entry flop head.
+  logic out_head_empty;
+
+  mk_twg_fifo #(
       .Width($bits(chunk_t)),
       .Depth(OutDepth)
   ) u_out (
@@ -512,11 +519,13 @@ module mk_crr
       .full_o (out_full),
       .pop_i  (out_valid_o && out_ready_i),
       .data_o (out_chunk),
-      .empty_o(out_empty),
+      .empty_o(out_head_empty),
       .count_o(out_count)
   );
 
-  assign out_valid_o = !out_empty;
+  // The head can run dry for a cycle while a read is in flight, so the job end waits for no chunk at all
+  assign out_empty   = out_count == '0;
+  assign out_valid_o = !out_head_empty;
   assign out_data_o  = out_chunk.data;
   assign out_bytes_o = out_chunk.bytes;
   assign out_last_o  = out_chunk.last;

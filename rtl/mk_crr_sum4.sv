@@ -3,32 +3,33 @@
 `include "mk_assert.svh"
 
 // Computes x0 + x1*2^(s*b) + x2*2^(2*s*b) + x3*2^(3*s*b) for the job's digit
-// width b. The first stage shifts the operands, compresses them to two rows
-// and adds the rows in 32-bit chunks. The second stage resolves the chunk
-// carries with a Kogge-Stone prefix and increments the chunks that take one.
+// width b. The first stage aligns the operands with a one-hot select of b,
+// registered by the owner at job start, and compresses them to two rows. The
+// second stage adds the rows in 32-bit chunks with and without a carry in,
+// resolves the chunk carries with a Kogge-Stone prefix and picks each chunk.
 module mk_crr_sum4
   import mk_pkg::*;
 #(
     parameter int unsigned InWidth = 64,
     parameter int unsigned OutWidth = 160,
-    parameter int unsigned Step = 1
+    parameter int unsigned Step = 1,
+    localparam int unsigned ShiftChoices = MaxDigitBits - MinDigitBits + 1
 ) (
-    input  logic                                    clk_i,
+    input  logic                                 clk_i,
     // verilator lint_off SYNCASYNCNET
     // The assertions' disable iff reads the asynchronous reset
-    input  logic                                    rst_ni,
+    input  logic                                 rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic                                    valid_i,
-    input  digit_bits_t                             digit_shift_i,
-    input  logic        [         3:0][InWidth-1:0] operand_i,
-    output logic                                    valid_o,
-    output logic        [OutWidth-1:0]              sum_o
+    input  logic                                 valid_i,
+    input  logic [ShiftChoices-1:0]              shift_select_i,
+    input  logic [             3:0][InWidth-1:0] operand_i,
+    output logic                                 valid_o,
+    output logic [    OutWidth-1:0]              sum_o
 );
 
   localparam int unsigned Operands = 4;
   localparam int unsigned ChunkWidth = 32;
   localparam int unsigned Chunks = OutWidth / ChunkWidth;
-  localparam int unsigned ShiftBits = 5;
 
   typedef logic [OutWidth-1:0] row_t;
   typedef logic [Chunks-1:0] chunk_flags_t;
@@ -62,12 +63,12 @@ module mk_crr_sum4
   row_t [Operands-1:0] aligned;
 
   always_comb begin
-    for (int m = 0; m < int'(Operands); m++) begin
-      aligned[m] = row_t'(operand_i[m]) << (m * int'(Step) * int'(MinDigitBits));
-      for (int i = 0; i < int'(ShiftBits); i++) begin
-        if (digit_shift_i[i]) begin
-          aligned[m] = aligned[m] << (m * int'(Step) * (1 << i));
-        end
+    aligned[0] = row_t'(operand_i[0]);
+    for (int m = 1; m < int'(Operands); m++) begin
+      aligned[m] = '0;
+      for (int shift = 0; shift < int'(ShiftChoices); shift++) begin
+        aligned[m] |= {OutWidth{shift_select_i[shift]}} &
+            (row_t'(operand_i[m]) << (m * int'(Step) * (int'(MinDigitBits) + shift)));
       end
     end
   end
@@ -87,21 +88,9 @@ module mk_crr_sum4
                   | (carry_first & aligned[3])) << 1;
   end
 
-  // Chunk sums
-  row_t         partial;
-  chunk_flags_t partial_generate;
-
-  always_comb begin
-    for (int j = 0; j < int'(Chunks); j++) begin
-      {partial_generate[j], partial[j*ChunkWidth+:ChunkWidth]} =
-          {1'b0, sum_second[j*ChunkWidth+:ChunkWidth]}
-          + {1'b0, carry_second[j*ChunkWidth+:ChunkWidth]};
-    end
-  end
-
-  logic         partial_valid_q;
-  row_t         partial_q;
-  chunk_flags_t partial_generate_q;
+  logic partial_valid_q;
+  row_t sum_q;
+  row_t carry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -113,24 +102,38 @@ module mk_crr_sum4
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      partial_q          <= partial;
-      partial_generate_q <= partial_generate;
+      sum_q   <= sum_second;
+      carry_q <= carry_second;
+    end
+  end
+
+  // Chunk sums with a carry in of zero and of one
+  row_t         chunk_plain;
+  row_t         chunk_plus;
+  chunk_flags_t chunk_generate;
+  chunk_flags_t chunk_propagate;
+
+  always_comb begin
+    for (int j = 0; j < int'(Chunks); j++) begin
+      {chunk_generate[j], chunk_plain[j*ChunkWidth+:ChunkWidth]} =
+          {1'b0, sum_q[j*ChunkWidth+:ChunkWidth]} + {1'b0, carry_q[j*ChunkWidth+:ChunkWidth]};
+      {chunk_propagate[j], chunk_plus[j*ChunkWidth+:ChunkWidth]} =
+          {1'b0, sum_q[j*ChunkWidth+:ChunkWidth]} + {1'b0, carry_q[j*ChunkWidth+:ChunkWidth]}
+          + (ChunkWidth + 1)'(1);
     end
   end
 
   // Chunk carries
-  chunk_flags_t partial_propagate;
+  // The carry out with a carry in of one stands for propagate, because it
+  // already covers the chunks that generate.
   chunk_flags_t carry_in;
   row_t         total;
 
   always_comb begin
+    carry_in = chunk_carries(chunk_generate, chunk_propagate);
     for (int j = 0; j < int'(Chunks); j++) begin
-      partial_propagate[j] = &partial_q[j*ChunkWidth+:ChunkWidth];
-    end
-    carry_in = chunk_carries(partial_generate_q, partial_propagate);
-    for (int j = 0; j < int'(Chunks); j++) begin
-      total[j*ChunkWidth+:ChunkWidth] = partial_q[j*ChunkWidth+:ChunkWidth]
-                                      + ChunkWidth'(carry_in[j]);
+      total[j*ChunkWidth+:ChunkWidth] = carry_in[j] ? chunk_plus[j*ChunkWidth+:ChunkWidth]
+                                                    : chunk_plain[j*ChunkWidth+:ChunkWidth];
     end
   end
 
@@ -157,5 +160,6 @@ module mk_crr_sum4
   `MK_ASSERT_INIT(WholeChunks, OutWidth % ChunkWidth == 0 && Chunks > 1)
   `MK_ASSERT_INIT(OperandsFit, InWidth + 3 * Step * MaxDigitBits <= OutWidth)
   `MK_ASSERT_KNOWN(ValidKnown, valid_i, clk_i, rst_ni)
+  `MK_ASSERT(ShiftOneHot, valid_i |-> $onehot(shift_select_i), clk_i, rst_ni)
 
 endmodule

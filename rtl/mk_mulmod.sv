@@ -5,10 +5,13 @@
 // The assertion macros sample the reset in disable iff, which is not a sync use
 /* verilator lint_off SYNCASYNCNET */
 
-// The 64x64 product is built from sixteen 16x16 tiles, which are laid out as
-// seven non-overlapping rows and compressed to two rows with carry-save adders.
-// Two more cycles resolve the carries, and the last three reduce the 128-bit
-// product with 2^64 = 2^32 - 1 and 2^96 = -1 (mod p) and make it canonical.
+// The 64x64 product is built from sixteen 16x16 tiles. Stage 1 compresses the
+// sixteen partial-product rows of every tile to a sum and a carry row and
+// stops there, because a carry-propagate add per tile would not fit the cycle.
+// Stage 2 lays the tile rows out as fourteen non-overlapping rows and
+// compresses them to two. Two more cycles resolve the carries, and the last
+// three reduce the 128-bit product with 2^64 = 2^32 - 1 and 2^96 = -1 (mod p)
+// and make it canonical.
 module mk_mulmod
   import mk_pkg::*;
 (
@@ -28,94 +31,108 @@ module mk_mulmod
   localparam int unsigned Tiles = PointWidth / TileWidth;
   localparam int unsigned TileProductWidth = 2 * TileWidth;
   localparam int unsigned ProductWidth = 2 * PointWidth;
-  localparam int unsigned Rows = 7;
+  localparam int unsigned PlaceRows = 7;
   localparam int unsigned EvenRows = 3;
+  localparam int unsigned Rows = 2 * PlaceRows;
   localparam int unsigned LimbWidth = PointWidth / 2;
   localparam int unsigned WideWidth = PointWidth + 3;
   localparam point_t Epsilon = 64'h0000_0000_FFFF_FFFF;
 
   typedef logic [ProductWidth-1:0] product_t;
+  typedef logic [TileProductWidth-1:0] tile_row_t;
   typedef logic [WideWidth-1:0] wide_t;
-
-  function automatic product_t csa_sum(input product_t x, input product_t y, input product_t z);
-    return x ^ y ^ z;
-  endfunction
-
-  function automatic product_t csa_carry(input product_t x, input product_t y, input product_t z);
-    return ((x & y) | (x & z) | (y & z)) << 1;
-  endfunction
 
   logic [MulModStages-1:0] valid_q;
 
-  // Stage 1: operand select and tile products
+  // Stage 1: operand select
+  logic select_factor, select_one, select_partner, select_delayed;
   point_t operand;
-  logic [Tiles-1:0][Tiles-1:0][TileProductWidth-1:0] tile_d, tile_q;
 
-  always_comb begin
-    case (sel_i)
-      MmOne: operand = point_t'(1);
-      MmPartner: operand = partner_i;
-      MmDelayed: operand = delayed_i;
-      default: operand = factor_i;
-    endcase
-  end
+  assign select_factor = sel_i == MmFactor;
+  assign select_one = sel_i == MmOne;
+  assign select_partner = sel_i == MmPartner;
+  assign select_delayed = sel_i == MmDelayed;
+  assign operand = ({PointWidth{select_factor}} & factor_i) |
+      ({PointWidth{select_partner}} & partner_i) | ({PointWidth{select_delayed}} & delayed_i) |
+      point_t'(select_one);
 
-  always_comb begin
-    for (int i = 0; i < Tiles; i++) begin
-      for (int j = 0; j < Tiles; j++) begin
-        tile_d[i][j] = a_i[i*TileWidth+:TileWidth] * operand[j*TileWidth+:TileWidth];
+  // Stage 1: tiles in carry-save form
+  tile_row_t [Tiles-1:0][Tiles-1:0] tile_sum_d, tile_sum_q, tile_carry_d, tile_carry_q;
+
+  for (genvar i = 0; i < Tiles; i++) begin : g_tile_a
+    for (genvar j = 0; j < Tiles; j++) begin : g_tile_b
+      tile_row_t partial[TileWidth];
+      tile_row_t pair[2];
+
+      for (genvar bit_index = 0; bit_index < TileWidth; bit_index++) begin : g_partial
+        logic [TileWidth-1:0] masked;
+        assign masked = a_i[i*TileWidth+:TileWidth] & {TileWidth{operand[j*TileWidth+bit_index]}};
+        assign partial[bit_index] = tile_row_t'(masked) << bit_index;
       end
+
+      mk_bu_wallace #(
+          .Width    (TileProductWidth),
+          .NumIn    (TileWidth),
+          .NumOut   (2),
+          .EndAround(1'b0)
+      ) u_tree (
+          .operand_i(partial),
+          .result_o (pair)
+      );
+
+      assign tile_sum_d[i][j]   = pair[0];
+      assign tile_carry_d[i][j] = pair[1];
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      tile_q <= tile_d;
+      tile_sum_q   <= tile_sum_d;
+      tile_carry_q <= tile_carry_d;
     end
   end
 
-  // Stage 2: row placement and 7:2 compression
-  product_t [Rows-1:0] row;
-  product_t sum_l1a, carry_l1a, sum_l1b, carry_l1b;
-  product_t sum_l2, carry_l2, sum_l3, carry_l3;
-  product_t sum_d, carry_d, sum_q, carry_q;
+  // Stage 2: row placement and 14:2 compression
+  product_t row[Rows];
+  product_t pair_d[2];
+  product_t sum_q, carry_q;
 
-  // Tiles on one anti-diagonal i + j share a weight. Even diagonals fill rows
-  // 0..2 and odd diagonals rows 3..6, one tile per row and diagonal.
+  // Tiles on one anti-diagonal i + j share a weight. Even diagonals fill
+  // placement rows 0..2 and odd diagonals rows 3..6, one tile per row and
+  // diagonal. Sums and carries take separate copies of that layout.
   always_comb begin
     int diagonal;
     int slot;
-    row = '0;
+    for (int index = 0; index < Rows; index++) begin
+      row[index] = '0;
+    end
     for (int i = 0; i < Tiles; i++) begin
       for (int j = 0; j < Tiles; j++) begin
         diagonal = i + j;
         slot = (diagonal < Tiles) ? i : i - (diagonal - Tiles + 1);
         if (diagonal[0]) begin
-          row[EvenRows+slot][diagonal*TileWidth+:TileProductWidth] = tile_q[i][j];
-        end else begin
-          row[slot][diagonal*TileWidth+:TileProductWidth] = tile_q[i][j];
+          slot = slot + EvenRows;
         end
+        row[slot][diagonal*TileWidth+:TileProductWidth] = tile_sum_q[i][j];
+        row[PlaceRows+slot][diagonal*TileWidth+:TileProductWidth] = tile_carry_q[i][j];
       end
     end
   end
 
-  always_comb begin
-    sum_l1a   = csa_sum(row[0], row[1], row[2]);
-    carry_l1a = csa_carry(row[0], row[1], row[2]);
-    sum_l1b   = csa_sum(row[3], row[4], row[5]);
-    carry_l1b = csa_carry(row[3], row[4], row[5]);
-    sum_l2    = csa_sum(sum_l1a, carry_l1a, sum_l1b);
-    carry_l2  = csa_carry(sum_l1a, carry_l1a, sum_l1b);
-    sum_l3    = csa_sum(sum_l2, carry_l2, carry_l1b);
-    carry_l3  = csa_carry(sum_l2, carry_l2, carry_l1b);
-    sum_d     = csa_sum(sum_l3, carry_l3, row[6]);
-    carry_d   = csa_carry(sum_l3, carry_l3, row[6]);
-  end
+  mk_bu_wallace #(
+      .Width    (ProductWidth),
+      .NumIn    (Rows),
+      .NumOut   (2),
+      .EndAround(1'b0)
+  ) u_tree (
+      .operand_i(row),
+      .result_o (pair_d)
+  );
 
   always_ff @(posedge clk_i) begin
     if (valid_q[0]) begin
-      sum_q   <= sum_d;
-      carry_q <= carry_d;
+      sum_q   <= pair_d[0];
+      carry_q <= pair_d[1];
     end
   end
 
@@ -157,9 +174,24 @@ module mk_mulmod
   // Stage 6: signed sum in (-2^32, 2^65 - 2^33]
   wide_t reduced_q;
 
+  // Carry-select add: both upper sums are formed beside the lower one
+  localparam int unsigned HighWidth = WideWidth - LimbWidth;
+
+  logic [LimbWidth:0] reduced_low_sum;
+  logic [HighWidth-1:0] diff_high, fold_high, reduced_high, reduced_high_carry;
+
+  assign reduced_low_sum = {1'b0, low_diff_q[LimbWidth-1:0]} + {1'b0, fold_q[LimbWidth-1:0]};
+  assign diff_high = {{2{low_diff_q[PointWidth]}}, low_diff_q[PointWidth:LimbWidth]};
+  assign fold_high = HighWidth'(fold_q[PointWidth-1:LimbWidth]);
+  assign reduced_high = diff_high + fold_high;
+  assign reduced_high_carry = diff_high + fold_high + 1'b1;
+
   always_ff @(posedge clk_i) begin
     if (valid_q[4]) begin
-      reduced_q <= {{2{low_diff_q[PointWidth]}}, low_diff_q} + wide_t'(fold_q);
+      reduced_q <= {
+        reduced_low_sum[LimbWidth] ? reduced_high_carry : reduced_high,
+        reduced_low_sum[LimbWidth-1:0]
+      };
     end
   end
 
@@ -202,6 +234,8 @@ module mk_mulmod
   `MK_ASSERT(SelKnown, valid_i |-> !$isunknown(sel_i), clk_i, rst_ni)
   `MK_ASSERT(InputCanonical, valid_i |-> canonical(a_i), clk_i, rst_ni)
   `MK_ASSERT(OperandCanonical, valid_i |-> canonical(operand), clk_i, rst_ni)
+  `MK_ASSERT(SelectOneHot, valid_i |-> $onehot({select_factor, select_one, select_partner,
+                                                select_delayed}), clk_i, rst_ni)
   `MK_ASSERT(OutputCanonical, valid_o |-> canonical(p_o), clk_i, rst_ni)
   `MK_ASSERT(ReducedInRange, valid_q[5] |-> !reduced_q[WideWidth-1] || reduced_low > ~Epsilon,
              clk_i, rst_ni)

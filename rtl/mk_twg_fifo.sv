@@ -6,10 +6,10 @@
 /* verilator lint_off SYNCASYNCNET */
 
 // Words are kept in the RAM macro, and a two-entry flop buffer holds the head
-// so that data_o is valid without a read cycle. A push bypasses the RAM while
-// the RAM is empty and no read is in flight. Reads are issued ahead of time
-// whenever the buffer will have room for the returning word, which sustains
-// one pop per cycle.
+// so that data_o is valid without a read cycle and comes straight from flops.
+// A push bypasses the RAM while the RAM is empty and no read is in flight.
+// Reads are issued ahead of time whenever the buffer will have room for the
+// returning word, which sustains one pop per cycle.
 module mk_twg_fifo
   import mk_pkg::*;
 #(
@@ -96,8 +96,9 @@ module mk_twg_fifo
 
   // Head buffer
   mk_fifo #(
-      .Width(Width),
-      .Depth(HeadDepth)
+      .Width   (Width),
+      .Depth   (HeadDepth),
+      .FlopHead(1'b1)
   ) u_head (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

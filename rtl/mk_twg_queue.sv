@@ -91,8 +91,9 @@ module mk_twg_queue
     );
   end else begin : g_flops
     mk_fifo #(
-        .Width(WordWidth),
-        .Depth(Depth)
+        .Width   (WordWidth),
+        .Depth   (Depth),
+        .FlopHead(1'b1)
     ) u_fifo (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
