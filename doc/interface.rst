@@ -266,8 +266,9 @@ Queue q (0 to 3) has its registers at 0x100 + 0x40·q.
      - Writing 1 to bit 0 aborts the queue. Reads zero.
 
 ``SQ_BASE_*``, ``SQ_SIZE``, ``CQ_BASE_*`` and ``CQ_SIZE`` can only be written
-while the queue is IDLE or STOPPED with no job in flight, and writes at other
-times are ignored. Writing ``SQ_BASE_*`` or ``SQ_SIZE`` sets ``SQ_HEAD`` and
+while the queue is IDLE or STOPPED with no job in flight (``CQ_BASE_*`` and
+``CQ_SIZE`` also in ERROR with no job in flight), and writes at other times
+are ignored. Writing ``SQ_BASE_*`` or ``SQ_SIZE`` sets ``SQ_HEAD`` and
 ``SQ_TAIL`` to zero. Writing ``CQ_BASE_*`` or ``CQ_SIZE`` sets ``CQ_HEAD`` and
 ``CQ_TAIL`` to zero and the phase to one, and moves a queue in ERROR to IDLE
 (it also clears ``CPL_ERROR``). A size field of 0 or above 15 is stored as
@@ -345,7 +346,9 @@ If a record write gets SLVERR or DECERR, ``CQ_TAIL`` does not advance, the
 queue enters ERROR, ENABLE reads zero, ``IRQ_STATUS.ERROR`` is set, and
 ``CPL_ERROR`` holds the job's SQ index and status. That register is the job's
 completion. The queue's later accepted jobs run to completion without writing
-records and are counted in ``CPL_ERROR[31:24]``. Other queues go on.
+records and are counted in ``CPL_ERROR[31:24]``. Other queues go on. An abort of a
+queue in ERROR lets its jobs drain and then enters STOPPED, and ``CPL_ERROR``
+keeps its value.
 
 Interrupts
 ~~~~~~~~~~
