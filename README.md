@@ -84,6 +84,8 @@ figure says so.
 | operand read bus use, two point operands, N = 65,536, 200-cycle reads | 90 % | 95.5 % | `make perf-event` (perf_ntt_65536), `make unit-dma` |
 | operand read bus use, two integer operands, b = 24, N = 65,536 | none given | 86.6 % | `make unit-dma` |
 | result write bus use, N = 65,536 points | 90 % | 94.1 % | `make perf-event` (perf_ntt_65536) |
+| clock period, ASAP7 slow corner, whole engine after synthesis | 2,500 ps | worst slack −294 ps; layout estimate 2,680 ps (missed) | `make synth` |
+| cells and area after synthesis, RAMs as black boxes | none given | 1,931,411 cells, 273,852 µm² | `make synth` |
 
 ## Known issues
 
@@ -91,4 +93,27 @@ figure says so.
   log16 N = m/4, is below the time needed to stream N points through a stage
   at 16 points per cycle (at N = 32,768 it allows 15,720 cycles for 16,384
   cycles of streaming), so it cannot be met. The design is built to
-  2·⌈m/4⌉·(N/16 + 48).
+  2·⌈m/4⌉·(N/16 + 48), which it meets at every N (`make perf-event`).
+- 400 MHz is not met in synthesis at the slow corner after two rounds of
+  fixes. The best whole-engine figure (`make synth`) is a worst setup slack of −294 ps on the netlist report, and the synthesis tool's layout estimate misses the 2,500 ps clock by 180 ps (about 373 MHz).
+  The worst paths are the reduction adders of the butterfly and the request
+  stage of the twiddle generator. Layout (`make pnr`), equivalence of the
+  routed netlist and the gate-level test have not been built or run.
+- The synthesis raises its memory limit to 65,536 bits because one result
+  FIFO of the DMA (8,192 bits) is built from registers.
+- The whole-engine bounded proof of the address generator at N = 4,096 was
+  not decided within its time (it reached step 62 of 300), and the switcher's
+  per-location proof reaches only 10 cycles (`make formal`). The proof that
+  every accepted descriptor gets exactly one completion in order per queue
+  across aborts has not been written. `make formal` is not part of CI
+  because it takes about an hour.
+- The switcher's write-back FIFOs have 32 entries per bank. A bounded proof
+  shows at most 34 waiting words with adversarial twiddle stalls at
+  N ≤ 512, so the depth rests on the twiddle generator running ahead, which
+  the assertion `NoOverflow` checks in every simulation.
+- Line and branch coverage are not measured yet (no `make coverage`), and the
+  top-level tests under Verilator (`make top-verilator`) are not in CI.
+- The address generator's unit testbench does not drive the single-datapath
+  roles. They are covered by the schedule model and the top-level tests of
+  the one-datapath build, which reach N = 8,192.
+MUTANT_PLACEHOLDER
