@@ -41,7 +41,7 @@ if [ ! -e "$table" ]; then
     printf '#id\tunit\tfile\tline\told\tnew\ttest\n'
   } > "$table"
 fi
-next_id=$(($(grep -vc '^#' "$table" || true) + 1))
+next_id=$(($(grep -v '^#' "$table" | cut -f1 | sort -n | tail -1) + 1))
 
 # Lines already in the table are not drawn again
 candidates | shuf --random-source=<(yes "$seed") |
@@ -55,7 +55,7 @@ candidates | shuf --random-source=<(yes "$seed") |
     BEGIN { require "./dv/mutants/operators.pl"; $id = shift @ARGV }
     chomp; my ($unit, $file, $line, $class, $text) = split /\t/, $_, 5;
     my $new = mutate($text, $id);
-    my $test = ($unit eq "seq" || $unit eq "engine") ? "top" : "unit-$unit";
+    my $test = ($unit eq "seq" || $unit eq "engine") ? "top-event" : "unit-$unit";
     print join("\t", $id++, $unit, $file, $line, $text, $new, $test), "\n";
   ' "$next_id" >> "$table"
 grep -v '^#' "$table" | wc -l
