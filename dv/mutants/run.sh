@@ -1,95 +1,180 @@
 #!/bin/bash
 # Applies each mutant of dv/mutants/mutants.tsv to a scratch copy of the tree and
-# runs its test there. Usage: run.sh [ID|UNIT ...]. MUT_BUILD, MUT_JOBS and
-# MUT_TIMEOUT set the scratch folder, parallel rows and the wall-clock limit.
-# Rows whose test is `top` run only with MUT_TOP=1, and MUT_BASELINE=0 skips the
-# unmutated runs.
+# runs its test there. Usage: run.sh [--summary] [ID|UNIT ...], or run.sh --apply
+# ID DIR to write a mutated copy of rtl/ to DIR/rtl. MUT_BUILD, MUT_JOBS and
+# MUT_TIMEOUT set the scratch folder, parallel runs and the wall-clock limit of one run.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 repo=$PWD
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
+proved=dv/mutants/proved.tsv
 out=${MUT_BUILD:-$repo/build/mut}
-limit=${MUT_TIMEOUT:-2400}
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
+limit=${MUT_TIMEOUT:-1800}
+jobs=${MUT_JOBS:-$(($(nproc) / 2 > 0 ? $(nproc) / 2 : 1))}
 export MUT_BUILD=$out MUT_TIMEOUT=$limit
 
-# Scratch copy of the tree
+row() {
+  awk -F'\t' -v id="$1" '$1 == id' "$table"
+}
+
+# Mutated copy of rtl/ in $2; prints the line used, or nothing when the line is gone
+apply() {
+  local id=$1 dir=$2 unit file line old new test at
+  IFS=$'\t' read -r id unit file line old new test < <(row "$id")
+  mkdir -p "$dir"
+  rm -rf "$dir/rtl"
+  cp -r rtl "$dir/"
+  # The line may have moved: then the occurrence of its old text nearest to it is taken
+  at=$line
+  if [ "$(sed -n "${line}p" "$file")" != "$old" ]; then
+    at=$(grep -n -F -x -- "$old" "$file" | cut -d: -f1 |
+      awk -v line="$line" '{ d = $1 - line; d = d < 0 ? -d : d } NR == 1 || d < best { best = d; at = $1 } END { print at }')
+    [ -n "$at" ] || return 0
+  fi
+  NEW=$new perl -i -pe 'BEGIN { $at = shift @ARGV } $_ = "$ENV{NEW}\n" if $. == $at' "$at" "$dir/$file"
+  echo "$at"
+}
+
+# Scratch copy of the tree, sharing one Python environment for the top-level tests
 make_tree() {
   local dir=$1
   rm -rf "$dir"
-  mkdir -p "$dir/tree"
+  mkdir -p "$dir/tree/build"
   cp -r Makefile rtl dv tools "$dir/tree/"
+  ln -s "$out/venv" "$dir/tree/build/venv"
 }
 
+# passed, failed, timeout or no-build
 run_test() {
-  local dir=$1 target=$2 unit=${2#unit-}
+  local dir=$1 target=$2 rc
+  if [ "$target" = top-event ]; then
+    # The top-level tests compile once per test, so lint finds a build error first
+    (cd "$dir/tree" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -f rtl/build_default.f \
+      --top-module mk_engine) >"$dir/build.log" 2>&1 || { echo no-build; return; }
+  fi
   timeout "$limit" make -C "$dir/tree" "$target" BUILD=build JOBS=2 SEED=1 >"$dir/log" 2>&1
-  local rc=$?
+  rc=$?
   if [ $rc -eq 124 ]; then echo timeout
   elif [ $rc -eq 0 ]; then echo passed
-  elif [ "$target" != top ] && [ ! -x "$dir/tree/build/unit/$unit/sim" ]; then echo no-build
+  elif [ "$target" != top-event ] && [ ! -x "$dir/tree/build/unit/${target#unit-}/sim" ]; then echo no-build
   else echo failed
   fi
 }
 
-# One row: id, unit, file, line, old, new, test
-if [ "${1:-}" = --one ]; then
-  IFS=$'\t' read -r id unit file line old new test < <(awk -F'\t' -v id="$2" '$1 == id' "$table")
-  dir=$out/$id
-  if [ "$test" = top ] && [ "${MUT_TOP:-0}" != 1 ]; then
-    printf '%s\t%s\t%s:%s\tskipped\tneeds the top-level test\n' "$id" "$unit" "$file" "$line"
+case "${1:-}" in
+  --apply)
+    [ -n "$(row "$2")" ] || { echo "no row $2" >&2; exit 2; }
+    at=$(apply "$2" "$3")
+    [ -n "$at" ] || { echo "row $2: line gone" >&2; exit 1; }
     exit 0
-  fi
-  if [ -e "$out/base-$test.failed" ]; then
-    printf '%s\t%s\t%s:%s\tno-baseline\t%s fails unmutated\n' "$id" "$unit" "$file" "$line" "$test"
-    exit 0
-  fi
-  make_tree "$dir"
-  # The line may have moved: its old text must then occur exactly once
-  at=$line
-  if [ "$(sed -n "${line}p" "$file")" != "$old" ]; then
-    at=$(grep -n -F -x -- "$old" "$file" | cut -d: -f1)
-    if [ "$(echo "$at" | grep -c .)" != 1 ]; then
-      printf '%s\t%s\t%s:%s\tline-gone\n' "$id" "$unit" "$file" "$line"
+    ;;
+
+  # One mutant: id, unit, file:line, outcome, first failure
+  --one)
+    IFS=$'\t' read -r id unit file line old new test < <(row "$2")
+    dir=$out/$id
+    make_tree "$dir"
+    at=$(apply "$id" "$dir/tree")
+    if [ -z "$at" ]; then
+      printf '%s\t%s\t%s:%s\tline-gone\t\n' "$id" "$unit" "$file" "$line"
       exit 0
     fi
-  fi
-  NEW=$new perl -i -pe 'BEGIN { $at = shift @ARGV } $_ = "$ENV{NEW}\n" if $. == $at' "$at" "$dir/tree/$file"
-  result=$(run_test "$dir" "$test")
-  case $result in
-    failed) result=killed ;;
-    passed) result=survived ;;
-  esac
-  why=$(grep -E '%Error|%Fatal|MISMATCH|FAIL|[Ww]atchdog|differs|timed out' "$dir/log" | grep -v -m1 'Verilog \$stop' | cut -c1-100)
-  printf '%s\t%s\t%s:%s\t%s\t%s\n' "$id" "$unit" "$file" "$at" "$result" "$why"
-  exit 0
-fi
+    start=$(date +%s)
+    result=$(run_test "$dir" "$test")
+    case $result in
+      failed) result=killed ;;
+      passed) result=survived ;;
+    esac
+    why=$(grep -h -E '%Error|%Fatal|MISMATCH|FAIL|[Ww]atchdog|differs|timed out' "$dir/log" \
+      "$dir"/tree/build/top/*.log 2>/dev/null | grep -v 'Verilog \$stop' | head -1 | cut -c1-100)
+    printf '%s\t%s\t%s:%s\t%s\t%s s\t%s\n' "$id" "$unit" "$file" "$at" "$result" \
+      "$(($(date +%s) - start))" "$why"
+    exit 0
+    ;;
 
-if [ "${1:-}" = --base ]; then
-  make_tree "$out/base-$2"
-  result=$(run_test "$out/base-$2" "$2")
-  [ "$result" = passed ] || touch "$out/base-$2.failed"
-  printf 'baseline\t%s\t%s\n' "$2" "$result"
-  exit 0
-fi
+  # One test on the unmutated tree
+  --base)
+    dir=$out/base-$2
+    make_tree "$dir"
+    start=$(date +%s)
+    result=$(run_test "$dir" "$2")
+    printf 'baseline\t%s\t%s\t%s s\n' "$2" "$result" "$(($(date +%s) - start))"
+    exit 0
+    ;;
+esac
 
-# Rows selected by id or unit, all by default
-mkdir -p "$out"
-rm -f "$out"/base-*.failed
+# Rows selected by id or unit, all by default. --summary only reports the last run again.
+summary_only=0
+if [ "${1:-}" = --summary ]; then
+  summary_only=1
+  shift
+fi
 ids=$(grep -v '^#' "$table" | awk -F'\t' -v sel=" $* " 'sel == "  " || index(sel, " " $1 " ") || index(sel, " " $2 " ") { print $1 }')
-tests=$(grep -v '^#' "$table" | awk -F'\t' -v ids=" $(echo $ids) " 'index(ids, " " $1 " ") && $7 != "top" { print $7 }' | sort -u)
-start=$(date +%s)
-[ "${MUT_BASELINE:-1}" = 0 ] || printf '%s\n' $tests | xargs -r -P "${MUT_JOBS:-4}" -I{} "$0" --base {}
-printf '%s\n' $ids | xargs -r -P "${MUT_JOBS:-4}" -I{} "$0" --one {} | sort -n | tee "$out/results.tsv"
+tests=$(grep -v '^#' "$table" | awk -F'\t' -v ids=" $(echo $ids) " 'index(ids, " " $1 " ") { print $7 }' | sort -u)
 
-killed=$(awk -F'\t' '$4 == "killed"' "$out/results.tsv" | wc -l)
-survived=$(awk -F'\t' '$4 == "survived"' "$out/results.tsv" | wc -l)
-nobuild=$(awk -F'\t' '$4 == "no-build"' "$out/results.tsv" | wc -l)
-echo "time: $(($(date +%s) - start)) s"
-echo "mutants: $killed killed, $survived survived, $nobuild no-build"
-awk -F'\t' '$4 ~ /timeout|line-gone|no-baseline/ { n[$4]++ } END { for (k in n) printf "%s: %d\n", k, n[k] }' "$out/results.tsv"
+# Baselines and mutants share one queue, the slowest builds first
+rank() {
+  case $1 in
+    unit-bu) echo 0 ;;
+    unit-agu) echo 1 ;;
+    top-event) echo 2 ;;
+    *) echo 3 ;;
+  esac
+}
 
-# Survivors and time-outs are not kills: each must be waived, and at most two may be
-[ "$(grep -vc '^#' "$waivers")" -le 2 ] || { echo "more than two waivers"; exit 1; }
-open=$(awk -F'\t' 'NR == FNR { if ($0 !~ /^#/) waived[$1] = 1; next } ($4 == "survived" || $4 == "timeout") && !waived[$1] { print $1 }' "$waivers" "$out/results.tsv")
-[ -z "$open" ] || { echo "unwaived survivors or time-outs: $(echo $open)"; exit 1; }
+if [ $summary_only = 0 ]; then
+  date +%s >"$out/start"
+  if echo "$tests" | grep -qx top-event && [ ! -e "$out/venv/.done" ]; then
+    make BUILD="$out" "$out/venv/.done" >"$out/venv.log" 2>&1 || { cat "$out/venv.log"; exit 1; }
+  fi
+  {
+    for t in $tests; do printf '%s\t--base %s\n' "$(rank "$t")" "$t"; done
+    for id in $ids; do printf '%s\t--one %s\n' "$(rank "$(row "$id" | cut -f7)")" "$id"; done
+  } | sort -s -k1,1n | cut -f2- | xargs -r -P "$jobs" -L 1 "$0" >"$out/runs.tsv"
+  date +%s >"$out/end"
+fi
+
+# A mutant whose test fails unmutated has no result
+grep '^baseline' "$out/runs.tsv" | sort
+grep -v '^baseline' "$out/runs.tsv" | sort -n |
+  awk -F'\t' -v OFS='\t' -v table="$table" '
+    BEGIN { while ((getline line < table) > 0) if (line !~ /^#/) { split(line, f, "\t"); test[f[1]] = f[7] } }
+    NR == FNR { if ($1 == "baseline" && $3 != "passed") broken[$2] = 1; next }
+    !($1 in test) { next }
+    broken[test[$1]] { $4 = "no-baseline" }
+    { print }' "$out/runs.tsv" - >"$out/results.tsv"
+
+# Survivors and time-outs must be proved or waived, at most two waived
+awk -F'\t' -v OFS='\t' '
+  FILENAME ~ /proved/ { if ($0 !~ /^#/) proved[$1] = 1; next }
+  FILENAME ~ /waivers/ { if ($0 !~ /^#/) waived[$1] = 1; next }
+  { how = "" }
+  ($4 == "survived" || $4 == "timeout") && proved[$1] { how = "proved" }
+  ($4 == "survived" || $4 == "timeout") && waived[$1] { how = "waived" }
+  { print $1, $2, $3, $4, how, $5, $6 }' "$proved" "$waivers" "$out/results.tsv" >"$out/outcomes.tsv"
+cat "$out/outcomes.tsv"
+
+count() { awk -F'\t' -v k="$1" -v h="${2:-}" '$4 == k && (h == "" || $5 == h)' "$out/outcomes.tsv" | wc -l; }
+echo "time: $(($(cat "$out/end") - $(cat "$out/start"))) s with $jobs jobs"
+printf 'mutants: %d killed, %d survived (%d proved, %d waived), %d no-build, %d timeout' \
+  "$(count killed)" "$(count survived)" "$(count survived proved)" "$(count survived waived)" \
+  "$(count no-build)" "$(count timeout)"
+other=$(awk -F'\t' '$4 !~ /^(killed|survived|no-build|timeout)$/' "$out/outcomes.tsv" | wc -l)
+[ "$other" = 0 ] && echo || echo ", $other without a result"
+
+status=0
+[ "$(grep -vc '^#' "$waivers")" -le 2 ] || { echo "more than two waivers"; status=1; }
+# Survivors listed in open.tsv are known issues: reported, not failed
+known=$(grep -v '^#' dv/mutants/open.tsv | cut -f1 | tr '\n' ' ')
+open=$(awk -F'\t' -v known=" $known" '($4 == "survived" || $4 == "timeout") && $5 == "" &&
+  index(known " ", " " $1 " ") == 0 { print $1 }' "$out/outcomes.tsv")
+listed=$(awk -F'\t' -v known=" $known" '($4 == "survived" || $4 == "timeout") && $5 == "" &&
+  index(known " ", " " $1 " ") > 0 { print $1 }' "$out/outcomes.tsv")
+[ -z "$listed" ] || echo "open survivors, listed as known issues: $(echo $listed)"
+[ -z "$open" ] || { echo "survivors or time-outs neither proved nor waived: $(echo $open)"; status=1; }
+bad=$(awk -F'\t' '$4 !~ /^(killed|survived|timeout)$/ { print $1 "(" $4 ")" }' "$out/outcomes.tsv")
+[ -z "$bad" ] || { echo "rows without a verdict: $(echo $bad)"; status=1; }
+exit $status

@@ -230,6 +230,15 @@ module tb_mk_agu;
     end
   endfunction
 
+  // Cycle watchdog: every wait of the stimulus is bounded, and one that runs out ends the test
+  task automatic watchdog(input int start, input string what);
+    if (cycle - start >= Timeout) begin
+      $error("agu: watchdog, %s not within %0d cycles (m=%0d %s)", what, Timeout, job_m, job_kind);
+      $display("agu: %0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+  endtask
+
   task automatic read_job(input string dir, input int m, input string kind);
     int    fd;
     int    code;
@@ -695,6 +704,8 @@ module tb_mk_agu;
 
   // Pass commands, each sent as soon as the generator takes it
   task automatic send(input logic [Agus-1:0] agus, input pass_cmd_t c, input int pass);
+    int start;
+    start = cycle;
     @(negedge clk);
     for (int d = 0; d < Agus; d++) begin
       if (agus[d]) begin
@@ -706,6 +717,7 @@ module tb_mk_agu;
       #1;
       if ((agus & cmd_ready) == agus) break;
       check((agus & cmd_ready) == '0, "lockstep command acceptance");
+      watchdog(start, "command acceptance");
       @(negedge clk);
     end
     @(posedge clk);
@@ -723,10 +735,10 @@ module tb_mk_agu;
   task automatic wait_idle();
     int start;
     start = cycle;
-    while ((pass_q[0].size() != 0 || pass_q[1].size() != 0) && cycle - start < Timeout) begin
+    while (pass_q[0].size() != 0 || pass_q[1].size() != 0) begin
+      watchdog(start, "end of the passes");
       @(posedge clk);
     end
-    check(pass_q[0].size() == 0 && pass_q[1].size() == 0, "passes complete");
   endtask
 
   task automatic run_job(input string dir, input int m, input string kind, input logic data);
@@ -781,6 +793,7 @@ module tb_mk_agu;
   // Abort in the middle of a load or of a stage pass, then flush the models
   task automatic abort_test(input string dir, input logic in_stage);
     pass_cmd_t c;
+    int start;
     job_m = 12;
     job_kind = "nttf";
     job_words = 1 << 8;
@@ -799,9 +812,17 @@ module tb_mk_agu;
       send(2'b01, c, 0);
       c.stage = 3'd1;
       send(2'b01, c, 1);
-      while (rd_idx[0] < 77) @(posedge clk);
+      start = cycle;
+      while (rd_idx[0] < 77) begin
+        watchdog(start, "stage reads before the abort");
+        @(posedge clk);
+      end
     end else begin
-      while (ld_next[0] < 40) @(posedge clk);
+      start = cycle;
+      while (ld_next[0] < 40) begin
+        watchdog(start, "load words before the abort");
+        @(posedge clk);
+      end
     end
     @(negedge clk);
     abort[0] = 1'b1;

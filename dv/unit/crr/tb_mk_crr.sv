@@ -286,7 +286,8 @@ module tb_mk_crr
 
   // One job
   task automatic run_case(input mode_e mode, input int unsigned bits, input int unsigned log2n,
-                          input int unsigned issue_pct, input int unsigned ready_pct);
+                          input int unsigned issue_pct, input int unsigned ready_pct,
+                          input bit release_reset = 1'b0);
     int unsigned cycles;
     make_case(mode, bits, 1 << log2n);
     issue_percent = issue_pct;
@@ -295,6 +296,9 @@ module tb_mk_crr
     chunks        = 0;
     last_seen     = 1'b0;
     @(posedge clk);
+    if (release_reset) begin
+      rst_n <= 1'b1;
+    end
     start      <= 1'b1;
     digit_bits <= digit_bits_t'(bits);
     log_n      <= log_n_t'(log2n);
@@ -348,7 +352,9 @@ module tb_mk_crr
     log_n      = '0;
     out_bytes  = '0;
     repeat (3) @(posedge clk);
-    rst_n = 1'b1;
+
+    // First job in the cycle that reset is released
+    run_case(ModeProduct, 26, 12, 100, 100, 1'b1);
 
     // Full speed
     run_case(ModeProduct, 26, 12, 100, 100);

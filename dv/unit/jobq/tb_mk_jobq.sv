@@ -737,6 +737,71 @@ module tb_mk_jobq
     seq_latency = 10;
   endtask
 
+  // The holder empties while no job can be taken, which ends its run. It then
+  // gets jobs again together with another queue and starts a new run of WEIGHT.
+  task automatic test_grant_resume();
+    int unsigned weight [NumQueues];
+    int unsigned pending[NumQueues];
+    int unsigned want   [$];
+    int unsigned first;
+    int unsigned other;
+    int unsigned holder;
+    int unsigned held;
+    seq_latency = 3;
+    for (int round = 0; round < 4; round++) begin
+      first = $urandom_range(NumQueues - 1);
+      other = (first + 1 + $urandom_range(NumQueues - 2)) % NumQueues;
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        weight[q]  = 1 + $urandom_range(round == 0 ? 1 : 7);
+        pending[q] = 0;
+      end
+      setup_queue(first, 6, 10, weight[first]);
+      setup_queue(other, 6, 10, weight[other]);
+
+      // One job taken, and the held descriptor request blocks the next
+      desc_hold = 1'b1;
+      grants.delete();
+      submit(first, 1);
+      repeat (20) @(posedge clk);
+      pending[first] = 1 + $urandom_range(2 * weight[first]);
+      pending[other] = 1 + $urandom_range(2 * weight[other]);
+      submit(other, pending[other]);
+      submit(first, pending[first]);
+      desc_hold = 1'b0;
+      drain(4'(1 << first) | 4'(1 << other));
+
+      // Model, starting with the holder's run ended
+      want.delete();
+      want.push_back(first);
+      holder = first;
+      held   = 0;
+      while (pending[first] + pending[other] > 0) begin
+        if (!(pending[holder] > 0 && held < weight[holder])) begin
+          for (int unsigned step = 1; step <= NumQueues; step++) begin
+            if (pending[(holder+step)%NumQueues] > 0) begin
+              holder = (holder + step) % NumQueues;
+              held   = 0;
+              break;
+            end
+          end
+        end
+        want.push_back(holder);
+        held++;
+        pending[holder]--;
+      end
+      if (grants != want) begin
+        $display("jobq: weights %p grants %p, want %p", weight, grants, want);
+      end
+      check(grants == want, $sformatf(
+            "grants after queue %0d emptied and resumed with queue %0d", first, other));
+      reg_write(qreg(first, QregControl), 32'h0);
+      reg_write(qreg(other, QregControl), 32'h0);
+      wait_state(first, QueueIdle);
+      wait_state(other, QueueIdle);
+    end
+    seq_latency = 10;
+  endtask
+
   task automatic test_abort();
     int unsigned q;
     int unsigned fetched_count;
@@ -897,6 +962,7 @@ module tb_mk_jobq
     @(posedge clk);
     test_single_queue();
     test_round_robin();
+    test_grant_resume();
     test_abort();
     test_record_error();
     test_desc_error();

@@ -1,0 +1,36 @@
+#!/bin/bash
+# Proves a mutant equivalent to the design with eqy. The gold side is rtl/, the gate
+# side a copy with the row applied, and dv/mutants/eqy/ID.eqy reads both from the
+# scratch folder. Usage: prove.sh ID. MUT_BUILD sets the scratch folder, PROVE_JOBS
+# the partitions proved at once and PROVE_TIMEOUT the wall-clock limit in seconds.
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+repo=$PWD
+id=${1:?usage: prove.sh ID}
+config=$repo/dv/mutants/eqy/$id.eqy
+limit=${PROVE_TIMEOUT:-1800}
+[ -e "$config" ] || { echo "row $id: no proof script" >&2; exit 2; }
+out=${MUT_BUILD:-$repo/build/mut}
+dir=$out/prove/$id
+rm -rf "$dir"
+mkdir -p "$dir/gold"
+cp -r rtl "$dir/gold/"
+cp dv/mutants/eqy/*.sv "$dir/" 2>/dev/null
+dv/mutants/run.sh --apply "$id" "$dir/gate" >/dev/null || exit 1
+
+cd "$dir"
+start=$(date +%s)
+timeout "$limit" eqy -f -j "${PROVE_JOBS:-$(nproc)}" -d work "$config" >eqy.log 2>&1
+rc=$?
+elapsed=$(($(date +%s) - start))
+if [ $rc -eq 0 ] && grep -q 'DONE (PASS' eqy.log; then
+  echo "row $id: proved equivalent in $elapsed s"
+elif [ $rc -eq 124 ]; then
+  echo "row $id: not decided within $((limit / 60)) minutes"
+  rc=1
+else
+  reason=$(grep -m1 -E 'Could not prove|ERROR|DONE' eqy.log | cut -c1-120)
+  echo "row $id: not proved in $elapsed s: $reason"
+  rc=1
+fi
+exit $rc
