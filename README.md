@@ -64,7 +64,7 @@ register map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 | `make mutants` | the mutation table of dv/mutants/ |
 
 CI runs `bash .ci/run`, which installs what it uses and then runs
-`make lint elab test`. The tool versions and which tool runs each step are in
+`make lint elab test mutants`. The tool versions and which tool runs each step are in
 [tools/README.rst](tools/README.rst).
 
 ## Measured results
@@ -116,4 +116,6 @@ figure says so.
 - The address generator's unit testbench does not drive the single-datapath
   roles. They are covered by the schedule model and the top-level tests of
   the one-datapath build, which reach N = 8,192.
-MUTANT_PLACEHOLDER
+- Two survivors of the mutation table (rows 23 and 24 of dv/mutants/mutants.tsv)
+  change only bits that no reader sees, but their equivalence proofs did not
+  finish in 20 to 30 minutes, so they stand open (dv/mutants/open.tsv).
