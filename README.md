@@ -116,6 +116,12 @@ figure says so.
 - The address generator's unit testbench does not drive the single-datapath
   roles. They are covered by the schedule model and the top-level tests of
   the one-datapath build, which reach N = 8,192.
+- The top-level tests started from a random two-state initial state fail an
+  assertion at the first clock edge (`NoAxiValidInReset` in `mk_dma`):
+  when the reset net starts low there is no falling edge, so the
+  asynchronous resets act only at that edge. The testbench should drive
+  the reset high and then low at time 0. The unit testbenches run from
+  random initial state and pass.
 - Two survivors of the mutation table (rows 23 and 24 of dv/mutants/mutants.tsv)
   change only bits that no reader sees, but their equivalence proofs did not
   finish in 20 to 30 minutes, so they stand open (dv/mutants/open.tsv).
