@@ -86,7 +86,7 @@ $(BUILD):
 
 FORCE:
 
-# Proofs, outside the per-landing CI because the deep bounded proofs take
+# Proofs, outside CI because the deep bounded proofs take
 # about an hour; dv/formal/README.rst lists the depths and results
 formal: | $(BUILD)
 	bash dv/formal/run.sh $(CURDIR)/$(BUILD)/formal
