@@ -122,6 +122,10 @@ figure says so.
   asynchronous resets act only at that edge. The testbench should drive
   the reset high and then low at time 0. The unit testbenches run from
   random initial state and pass.
-- Two survivors of the mutation table (rows 23 and 24 of dv/mutants/mutants.tsv)
-  change only bits that no reader sees, but their equivalence proofs did not
-  finish in 20 to 30 minutes, so they stand open (dv/mutants/open.tsv).
+- Three survivors of the mutation table (rows 21, 23 and 24 of
+  dv/mutants/mutants.tsv) change only values that no reader sees, but their
+  equivalence proofs have not finished (rows 23 and 24 ran 20 to 30 minutes
+  without an answer, row 21 became a reset-value mutant when carry resolution
+  was reworked), so they stand open (dv/mutants/open.tsv). The last
+  `make mutants` ended with 21 killed, 9 survived (4 proved, 2 waived,
+  3 open).
