@@ -78,21 +78,66 @@ Ports
      - Level interrupt per queue, ``irq_o[q] = |(IRQ_STATUS[q] & IRQ_ENABLE[q])``.
        Driven from a register.
 
-AXI4-Lite subordinate (registers), 12-bit address, 32-bit data: ``s_axil_awaddr``,
-``s_axil_awprot``, ``s_axil_awvalid``, ``s_axil_awready``, ``s_axil_wdata``,
-``s_axil_wstrb``, ``s_axil_wvalid``, ``s_axil_wready``, ``s_axil_bresp``,
-``s_axil_bvalid``, ``s_axil_bready``, ``s_axil_araddr``, ``s_axil_arprot``,
-``s_axil_arvalid``, ``s_axil_arready``, ``s_axil_rdata``, ``s_axil_rresp``,
-``s_axil_rvalid``, ``s_axil_rready``. Every access is a full 32-bit access:
+AXI4-Lite subordinate (registers), 12-bit address, 32-bit data. Each port
+carries the AXI4-Lite signal of the same name after the prefix, with the
+suffix giving its direction:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Inputs
+     - Outputs
+   * - Write address
+     - ``s_axil_awaddr_i``, ``s_axil_awprot_i``, ``s_axil_awvalid_i``
+     - ``s_axil_awready_o``
+   * - Write data
+     - ``s_axil_wdata_i``, ``s_axil_wstrb_i``, ``s_axil_wvalid_i``
+     - ``s_axil_wready_o``
+   * - Write response
+     - ``s_axil_bready_i``
+     - ``s_axil_bresp_o``, ``s_axil_bvalid_o``
+   * - Read address
+     - ``s_axil_araddr_i``, ``s_axil_arprot_i``, ``s_axil_arvalid_i``
+     - ``s_axil_arready_o``
+   * - Read data
+     - ``s_axil_rready_i``
+     - ``s_axil_rdata_o``, ``s_axil_rresp_o``, ``s_axil_rvalid_o``
+
+Every access is a full 32-bit access:
 ``wstrb`` must be all ones (other values are ignored and the write is done as
 a full word), and the two low address bits are ignored. Accesses to unmapped
 offsets read zero and ignore writes, with an OKAY response. The subordinate
 takes one access at a time, so a second request waits for the first response.
 
-AXI4 manager (memory), 512-bit data: ``m_axi_aw{id,addr,len,size,burst,valid,ready}``,
-``m_axi_w{data,strb,last,valid,ready}``, ``m_axi_b{id,resp,valid,ready}``,
-``m_axi_ar{id,addr,len,size,burst,valid,ready}``,
-``m_axi_r{id,data,resp,last,valid,ready}``. Every burst is INCR with
+AXI4 manager (memory), 512-bit data, named the same way:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Outputs
+     - Inputs
+   * - Write address
+     - ``m_axi_awid_o``, ``m_axi_awaddr_o``, ``m_axi_awlen_o``, ``m_axi_awsize_o``,
+       ``m_axi_awburst_o``, ``m_axi_awvalid_o``
+     - ``m_axi_awready_i``
+   * - Write data
+     - ``m_axi_wdata_o``, ``m_axi_wstrb_o``, ``m_axi_wlast_o``, ``m_axi_wvalid_o``
+     - ``m_axi_wready_i``
+   * - Write response
+     - ``m_axi_bready_o``
+     - ``m_axi_bid_i``, ``m_axi_bresp_i``, ``m_axi_bvalid_i``
+   * - Read address
+     - ``m_axi_arid_o``, ``m_axi_araddr_o``, ``m_axi_arlen_o``, ``m_axi_arsize_o``,
+       ``m_axi_arburst_o``, ``m_axi_arvalid_o``
+     - ``m_axi_arready_i``
+   * - Read data
+     - ``m_axi_rready_o``
+     - ``m_axi_rid_i``, ``m_axi_rdata_i``, ``m_axi_rresp_i``, ``m_axi_rlast_i``,
+       ``m_axi_rvalid_i``
+
+Every burst is INCR with
 ``size`` = 6 (64 bytes) and at most 16 beats, and never crosses a 4 KiB
 boundary. Bursts start on a 64-byte boundary, and write strobes mark the bytes
 written. The engine has at most 32 reads and 16 writes outstanding.

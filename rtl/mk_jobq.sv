@@ -17,39 +17,36 @@ module mk_jobq
     parameter int unsigned AxiAddrWidth = 48
 ) (
     input  logic                                 clk_i,
-    // verilator lint_off SYNCASYNCNET
-    // The assertions' disable iff reads the asynchronous reset
     input  logic                                 rst_ni,
-    // verilator lint_on SYNCASYNCNET
     // AXI4-Lite subordinate, named as the interface lists them
     // verilator lint_off UNUSEDSIGNAL
     // The two low address bits and the protection attributes are ignored
-    input  logic      [  AxilAddrWidth-1:0]      s_axil_awaddr,
-    input  logic      [                2:0]      s_axil_awprot,
+    input  logic      [  AxilAddrWidth-1:0]      s_axil_awaddr_i,
+    input  logic      [                2:0]      s_axil_awprot_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                 s_axil_awvalid,
-    output logic                                 s_axil_awready,
-    input  logic      [  AxilDataWidth-1:0]      s_axil_wdata,
+    input  logic                                 s_axil_awvalid_i,
+    output logic                                 s_axil_awready_o,
+    input  logic      [  AxilDataWidth-1:0]      s_axil_wdata_i,
     // verilator lint_off UNUSEDSIGNAL
     // Every write is done as a full word
-    input  logic      [AxilDataWidth/8-1:0]      s_axil_wstrb,
+    input  logic      [AxilDataWidth/8-1:0]      s_axil_wstrb_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                 s_axil_wvalid,
-    output logic                                 s_axil_wready,
-    output logic      [                1:0]      s_axil_bresp,
-    output logic                                 s_axil_bvalid,
-    input  logic                                 s_axil_bready,
+    input  logic                                 s_axil_wvalid_i,
+    output logic                                 s_axil_wready_o,
+    output logic      [                1:0]      s_axil_bresp_o,
+    output logic                                 s_axil_bvalid_o,
+    input  logic                                 s_axil_bready_i,
     // verilator lint_off UNUSEDSIGNAL
     // The two low address bits and the protection attributes are ignored
-    input  logic      [  AxilAddrWidth-1:0]      s_axil_araddr,
-    input  logic      [                2:0]      s_axil_arprot,
+    input  logic      [  AxilAddrWidth-1:0]      s_axil_araddr_i,
+    input  logic      [                2:0]      s_axil_arprot_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                 s_axil_arvalid,
-    output logic                                 s_axil_arready,
-    output logic      [  AxilDataWidth-1:0]      s_axil_rdata,
-    output logic      [                1:0]      s_axil_rresp,
-    output logic                                 s_axil_rvalid,
-    input  logic                                 s_axil_rready,
+    input  logic                                 s_axil_arvalid_i,
+    output logic                                 s_axil_arready_o,
+    output logic      [  AxilDataWidth-1:0]      s_axil_rdata_o,
+    output logic      [                1:0]      s_axil_rresp_o,
+    output logic                                 s_axil_rvalid_o,
+    input  logic                                 s_axil_rready_i,
     // Descriptor reads
     output logic                                 desc_req_valid_o,
     input  logic                                 desc_req_ready_i,
@@ -115,8 +112,8 @@ module mk_jobq
   logic                     read_take;
 
   assign axil_idle  = alive_q && !write_pending_q && !read_pending_q && !bvalid_q && !rvalid_q;
-  assign write_take = axil_idle && s_axil_awvalid && s_axil_wvalid;
-  assign read_take  = axil_idle && s_axil_arvalid && !(s_axil_awvalid && s_axil_wvalid);
+  assign write_take = axil_idle && s_axil_awvalid_i && s_axil_wvalid_i;
+  assign read_take  = axil_idle && s_axil_arvalid_i && !(s_axil_awvalid_i && s_axil_wvalid_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -133,33 +130,33 @@ module mk_jobq
       write_pending_q <= write_take;
       read_pending_q  <= read_take;
       if (write_take) begin
-        addr_q  <= s_axil_awaddr[AxilAddrWidth-1:2];
-        wdata_q <= s_axil_wdata;
+        addr_q  <= s_axil_awaddr_i[AxilAddrWidth-1:2];
+        wdata_q <= s_axil_wdata_i;
       end else if (read_take) begin
-        addr_q <= s_axil_araddr[AxilAddrWidth-1:2];
+        addr_q <= s_axil_araddr_i[AxilAddrWidth-1:2];
       end
       if (write_pending_q) begin
         bvalid_q <= 1'b1;
-      end else if (s_axil_bready) begin
+      end else if (s_axil_bready_i) begin
         bvalid_q <= 1'b0;
       end
       if (read_pending_q) begin
         rvalid_q <= 1'b1;
         rdata_q  <= rdata;
-      end else if (s_axil_rready) begin
+      end else if (s_axil_rready_i) begin
         rvalid_q <= 1'b0;
       end
     end
   end
 
-  assign s_axil_awready = write_take;
-  assign s_axil_wready  = write_take;
-  assign s_axil_arready = read_take;
-  assign s_axil_bvalid  = bvalid_q;
-  assign s_axil_bresp   = AxiRespOkay;
-  assign s_axil_rvalid  = rvalid_q;
-  assign s_axil_rdata   = rdata_q;
-  assign s_axil_rresp   = AxiRespOkay;
+  assign s_axil_awready_o = write_take;
+  assign s_axil_wready_o  = write_take;
+  assign s_axil_arready_o = read_take;
+  assign s_axil_bvalid_o  = bvalid_q;
+  assign s_axil_bresp_o   = AxiRespOkay;
+  assign s_axil_rvalid_o  = rvalid_q;
+  assign s_axil_rdata_o   = rdata_q;
+  assign s_axil_rresp_o   = AxiRespOkay;
 
   // Register decode
   logic                       queue_page;
@@ -493,18 +490,18 @@ module mk_jobq
   end
 
   // Assertions
-  `MK_ASSERT_HANDSHAKE(AxilB, s_axil_bvalid, s_axil_bready, s_axil_bresp, clk_i, rst_ni)
-  `MK_ASSERT_HANDSHAKE(AxilR, s_axil_rvalid, s_axil_rready, {s_axil_rdata, s_axil_rresp}, clk_i,
+  `MK_ASSERT_HANDSHAKE(AxilB, s_axil_bvalid_o, s_axil_bready_i, s_axil_bresp_o, clk_i, rst_ni)
+  `MK_ASSERT_HANDSHAKE(AxilR, s_axil_rvalid_o, s_axil_rready_i, {s_axil_rdata_o, s_axil_rresp_o}, clk_i,
                        rst_ni)
   `MK_ASSERT_HANDSHAKE(DescRequest, desc_req_valid_o, desc_req_ready_i, desc_req_addr_o, clk_i,
                        rst_ni)
   `MK_ASSERT_HANDSHAKE(CplRequest, cpl_req_valid_o, cpl_req_ready_i, {
                        cpl_req_addr_o, cpl_req_data_o}, clk_i, rst_ni)
-  `MK_ASSERT(AxilOneAccess, !(s_axil_awready && s_axil_arready), clk_i, rst_ni)
-  `MK_ASSERT(
+  `MK_ASSERT(AxilOneAccess, !(s_axil_awready_o && s_axil_arready_o), clk_i, rst_ni)
+  `MK_ASSERT_IN_RESET(
       AxilQuietInReset,
-      !rst_ni |-> !(s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid),
-      clk_i, 1'b1)
+      !(s_axil_awready_o || s_axil_wready_o || s_axil_arready_o || s_axil_bvalid_o || s_axil_rvalid_o),
+      clk_i, rst_ni)
   `MK_ASSERT(JobSlotLimit, total_inflight <= TotalWidth'(JobSlots), clk_i, rst_ni)
   `MK_ASSERT(FetchRoom, fetch_push |-> !fetch_full, clk_i, rst_ni)
   `MK_ASSERT(DescResponseExpected, desc_rsp_valid_i |-> !fetch_empty, clk_i, rst_ni)
