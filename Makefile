@@ -12,7 +12,7 @@ TOP_TESTS := $(shell cat dv/tests/top_tests.txt 2>/dev/null)
 
 VERILATOR ?= verilator
 SLANG ?= slang
-VERILATOR_LINT := $(VERILATOR) --lint-only -Wall dv/lint/waivers.vlt
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall +define+MK_LINT dv/lint/waivers.vlt
 VERILATOR_SIM := $(VERILATOR) --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O1 --build-jobs $(JOBS)
 

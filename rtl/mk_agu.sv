@@ -2,9 +2,6 @@
 
 `include "mk_assert.svh"
 
-// The assertion macros sample the reset in disable iff, which is not a sync use
-/* verilator lint_off SYNCASYNCNET */
-
 // A pass is taken into the issue slot as soon as the previous one has
 // issued its last read, so its twiddle requests run ahead while the
 // previous pass drains. Its reads wait until that pass is complete, which

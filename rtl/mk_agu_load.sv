@@ -2,9 +2,6 @@
 
 `include "mk_assert.svh"
 
-// The assertion macros sample the reset in disable iff, which is not a sync use
-/* verilator lint_off SYNCASYNCNET */
-
 // A plain load registers each slot on the load port of its bank. A twisted
 // load parks up to two words in the same registers and sends them one per
 // cycle, lowest location first, to the butterfly's load port once the

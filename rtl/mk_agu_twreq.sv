@@ -2,9 +2,6 @@
 
 `include "mk_assert.svh"
 
-// The assertion macros sample the reset in disable iff, which is not a sync use
-/* verilator lint_off SYNCASYNCNET */
-
 // A second copy of the read counter runs ahead of the reads and turns each
 // location into a twiddle request. The three stages (location, exponent
 // operands, exponent) move together and stop only while the output waits

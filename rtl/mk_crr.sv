@@ -12,10 +12,7 @@ module mk_crr
   import mk_pkg::*;
 (
     input  logic                clk_i,
-    // verilator lint_off SYNCASYNCNET
-    // The assertions' disable iff reads the asynchronous reset
     input  logic                rst_ni,
-    // verilator lint_on SYNCASYNCNET
     // Job
     input  logic                start_i,
     input  digit_bits_t         digit_bits_i,

@@ -16,10 +16,7 @@ module mk_crr_sum4
     localparam int unsigned ShiftChoices = MaxDigitBits - MinDigitBits + 1
 ) (
     input  logic                                 clk_i,
-    // verilator lint_off SYNCASYNCNET
-    // The assertions' disable iff reads the asynchronous reset
     input  logic                                 rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  logic                                 valid_i,
     input  logic [ShiftChoices-1:0]              shift_select_i,
     input  logic [             3:0][InWidth-1:0] operand_i,

@@ -14,9 +14,7 @@ module mk_dma
     parameter int unsigned MaxLogN = 16
 ) (
     input logic clk_i,
-    // verilator lint_off SYNCASYNCNET  // the reset check below samples rst_ni as data
     input logic rst_ni,
-    // verilator lint_on SYNCASYNCNET
 
     // AXI4 manager
     output logic [  AxiIdWidth-1:0] m_axi_awid_o,
@@ -311,9 +309,9 @@ module mk_dma
              res_valid_i && !res_ready_o && !store_ready_o |=> (res_valid_i && $stable
              ({res_data_i, res_bytes_i, res_last_i})) || store_ready_o, clk_i, rst_ni)
   `MK_ASSERT(DescAligned, desc_req_valid_i |-> desc_req_addr_i[5:0] == '0, clk_i, rst_ni)
-  `MK_ASSERT(
+  `MK_ASSERT_IN_RESET(
       NoAxiValidInReset,
-      !rst_ni |-> !m_axi_arvalid_o && !m_axi_awvalid_o && !m_axi_wvalid_o && !m_axi_rready_o && !m_axi_bready_o,
-      clk_i, 1'b1)
+      !m_axi_arvalid_o && !m_axi_awvalid_o && !m_axi_wvalid_o && !m_axi_rready_o && !m_axi_bready_o,
+      clk_i, rst_ni)
 
 endmodule

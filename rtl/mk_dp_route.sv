@@ -12,10 +12,10 @@ module mk_dp_route
   import mk_pkg::*;
 (
     input  logic            clk_i,
-    // verilator lint_off SYNCASYNCNET
-    // The assertions' disable iff reads the asynchronous reset
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the assertions read the reset, and lint leaves their reset term out
     input  logic            rst_ni,
-    // verilator lint_on SYNCASYNCNET
+    // verilator lint_on UNUSEDSIGNAL
     input  dp_route_e       route_i,
     // Address generators
     input  logic      [1:0] rd_valid_i,

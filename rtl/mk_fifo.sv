@@ -104,7 +104,10 @@ module mk_fifo #(
 
   `MK_ASSERT(NoOverflow, push_i |-> !full_o || pop_i, clk_i, rst_ni)
   `MK_ASSERT(NoUnderflow, pop_i |-> !empty_o, clk_i, rst_ni)
-  `MK_ASSERT(CountInRange, 32'(count_q) <= Depth, clk_i, rst_ni)
+  // A depth of 2^k - 1 fills the count's range, so there is nothing to check
+  if (Depth + 1 < (1 << CountWidth)) begin : g_count_check
+    `MK_ASSERT(CountInRange, 32'(count_q) <= Depth, clk_i, rst_ni)
+  end
   `MK_ASSERT_KNOWN(PushKnown, push_i, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(PopKnown, pop_i, clk_i, rst_ni)
 

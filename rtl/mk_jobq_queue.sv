@@ -13,10 +13,7 @@ module mk_jobq_queue
     parameter int unsigned Index = 0
 ) (
     input  logic                          clk_i,
-    // verilator lint_off SYNCASYNCNET
-    // The assertions' disable iff reads the asynchronous reset
     input  logic                          rst_ni,
-    // verilator lint_on SYNCASYNCNET
     // Register access
     input  logic                          reg_write_i,
     input  logic      [              5:0] reg_offset_i,

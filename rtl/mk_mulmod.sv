@@ -2,9 +2,6 @@
 
 `include "mk_assert.svh"
 
-// The assertion macros sample the reset in disable iff, which is not a sync use
-/* verilator lint_off SYNCASYNCNET */
-
 // The 64x64 product is built from sixteen 16x16 tiles. Stage 1 compresses the
 // sixteen partial-product rows of every tile to a sum and a carry row and
 // stops there, because a carry-propagate add per tile would not fit the cycle.

@@ -13,10 +13,7 @@ module mk_spm
     parameter int unsigned MaxLogN = 16
 ) (
     input  logic            clk_i,
-    // verilator lint_off SYNCASYNCNET
-    // The assertions' disable iff reads the asynchronous reset
     input  logic            rst_ni,
-    // verilator lint_on SYNCASYNCNET
     // Stage read
     input  logic            rd_valid_i,
     input  spm_loc_t        rd_loc_i,

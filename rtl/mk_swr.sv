@@ -21,10 +21,7 @@ module mk_swr
     parameter int unsigned FifoDepth = 32
 ) (
     input  logic      clk_i,
-    // verilator lint_off SYNCASYNCNET
-    // The assertions' disable iff reads the asynchronous reset
     input  logic      rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  swr_mode_t mode_i,
     input  logic      in_valid_i,
     input  word_t     in_data_i,

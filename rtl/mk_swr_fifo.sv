@@ -18,10 +18,7 @@ module mk_swr_fifo
     localparam int unsigned LevelWidth = $clog2(Depth + HeadDepth + 1)
 ) (
     input  logic                  clk_i,
-    // verilator lint_off SYNCASYNCNET
-    // The assertions' disable iff reads the asynchronous reset
     input  logic                  rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  logic                  flush_i,
     input  logic                  push_i,
     input  logic [  TagWidth-1:0] push_tag_i,

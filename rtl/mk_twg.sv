@@ -2,9 +2,6 @@
 
 `include "mk_assert.svh"
 
-// The assertion macros sample the reset in disable iff, which is not a sync use
-/* verilator lint_off SYNCASYNCNET */
-
 // Each request becomes one word of sixteen lane factors, and every lane factor
 // is a psi power times a power of two. The request stage works out each lane's
 // psi exponent x and rotation amount. A lane then looks up psi^x[11:0] in two

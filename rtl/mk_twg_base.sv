@@ -2,9 +2,6 @@
 
 `include "mk_assert.svh"
 
-// The assertion macros sample the reset in disable iff, which is not a sync use
-/* verilator lint_off SYNCASYNCNET */
-
 module mk_twg_base
   import mk_pkg::*;
 #(

@@ -2,9 +2,6 @@
 
 `include "mk_assert.svh"
 
-// The assertion macros sample the reset in disable iff, which is not a sync use
-/* verilator lint_off SYNCASYNCNET */
-
 // Words are kept in the RAM macro, and a two-entry flop buffer holds the head
 // so that data_o is valid without a read cycle and comes straight from flops.
 // A push bypasses the RAM while the RAM is empty and no read is in flight.

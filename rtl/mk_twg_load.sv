@@ -2,9 +2,6 @@
 
 `include "mk_assert.svh"
 
-// The assertion macros sample the reset in disable iff, which is not a sync use
-/* verilator lint_off SYNCASYNCNET */
-
 // Every load request is a TwShift request, so all lanes share the base psi^E.
 // One table multiplier forms psi^E[11:0], and each lane applies
 // 2^(78 E[16:12] + shift + step * lane) with its own shifter.

@@ -2,9 +2,6 @@
 
 `include "mk_assert.svh"
 
-// The assertion macros sample the reset in disable iff, which is not a sync use
-/* verilator lint_off SYNCASYNCNET */
-
 // A request is accepted only while the words in flight plus the words queued
 // stay below Depth, so the storage never overflows. A shift register of valid
 // bits follows every accepted request through the generator and pushes its

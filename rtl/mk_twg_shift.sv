@@ -2,9 +2,6 @@
 
 `include "mk_assert.svh"
 
-// The assertion macros sample the reset in disable iff, which is not a sync use
-/* verilator lint_off SYNCASYNCNET */
-
 // Because 2^192 = 1 (mod p), x * 2^s is a rotation of x inside a 192-bit
 // field. The field is split into 32-bit limbs a..f and reduced with eq. (4) of
 // "Low-Complexity VLSI Design of Large Integer Multipliers for Fully

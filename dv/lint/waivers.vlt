@@ -2,7 +2,5 @@
 // The package is shared by every unit and each unit uses only part of it
 lint_off -rule UNUSEDPARAM -file "*/mk_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/mk_pkg.sv"
-// The disable iff of a concurrent assertion reads rst_ni at the clock, which Verilator takes for a synchronous use of the asynchronous reset
-lint_off -rule SYNCASYNCNET
 // The struct field name queue is legal SystemVerilog; the warning concerns C++ names in Verilator's own output
 lint_off -rule SYMRSVDWORD
