@@ -20,20 +20,16 @@ row() {
   awk -F'\t' -v id="$1" '$1 == id' "$table"
 }
 
-# Mutated copy of rtl/ in $2; prints the line used, or nothing when the line is gone
+# Mutated copy of rtl/ in $2; prints the line used, or nothing when the line no longer holds the row's text
 apply() {
   local id=$1 dir=$2 unit file line old new test at
   IFS=$'\t' read -r id unit file line old new test < <(row "$id")
   mkdir -p "$dir"
   rm -rf "$dir/rtl"
   cp -r rtl "$dir/"
-  # The line may have moved: then the occurrence of its old text nearest to it is taken
+  # The row names its line exactly; relocate.py moves rows after an RTL change
   at=$line
-  if [ "$(sed -n "${line}p" "$file")" != "$old" ]; then
-    at=$(grep -n -F -x -- "$old" "$file" | cut -d: -f1 |
-      awk -v line="$line" '{ d = $1 - line; d = d < 0 ? -d : d } NR == 1 || d < best { best = d; at = $1 } END { print at }')
-    [ -n "$at" ] || return 0
-  fi
+  [ "$(sed -n "${line}p" "$file")" = "$old" ] || return 0
   NEW=$new perl -i -pe 'BEGIN { $at = shift @ARGV } $_ = "$ENV{NEW}\n" if $. == $at' "$at" "$dir/$file"
   echo "$at"
 }

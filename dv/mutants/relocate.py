@@ -1,0 +1,83 @@
+#!/usr/bin/env python3
+"""Moves each row of the mutation table to where its line now stands.
+
+A row's line is followed from the newest commit of its file in which the
+row's line number still holds the row's old text, through diff to the working
+tree: a line that diff keeps unchanged moves with its neighbours, and a line
+that was edited or deleted is gone. Rows whose line moved get the new number; rows whose line is gone are
+listed and left for the table's owner to take out. Usage: relocate.py [--write]
+"""
+import difflib
+import subprocess
+import sys
+
+TABLE = "dv/mutants/mutants.tsv"
+
+
+def git(*args):
+    return subprocess.run(["git", *args], check=True, capture_output=True, text=True).stdout
+
+
+def anchor(path, line, old):
+    """Newest version of path whose line holds old, as (text, line), or None.
+
+    Rows drawn before the run applied them exactly may name a line that never
+    held their text in a commit. They are anchored where the earlier run put
+    them: the occurrence of the text nearest to the named line in HEAD.
+    """
+    for commit in git("log", "--format=%H", "--", path).split():
+        text = git("show", f"{commit}:{path}")
+        lines = text.splitlines()
+        if line <= len(lines) and lines[line - 1] == old:
+            return text, line
+    text = git("show", f"HEAD:{path}")
+    hits = [n + 1 for n, body in enumerate(text.splitlines()) if body == old]
+    if not hits:
+        return None
+    return text, min(hits, key=lambda n: abs(n - line))
+
+
+def line_map(old_text, new_text):
+    old, new = old_text.splitlines(), new_text.splitlines()
+    mapping = {}
+    matcher = difflib.SequenceMatcher(None, old, new, autojunk=False)
+    for tag, i1, i2, j1, _ in matcher.get_opcodes():
+        if tag == "equal":
+            for k in range(i2 - i1):
+                mapping[i1 + k + 1] = j1 + k + 1
+    return mapping
+
+
+def main():
+    write = "--write" in sys.argv[1:]
+    lines = open(TABLE).read().splitlines()
+    out, moved, gone = [], [], []
+    for text in lines:
+        if text.startswith("#") or not text.strip():
+            out.append(text)
+            continue
+        fields = text.split("\t")
+        row_id, path, line, old = fields[0], fields[2], int(fields[3]), fields[4]
+        current_text = open(path).read()
+        current = current_text.splitlines()
+        if line <= len(current) and current[line - 1] == old:
+            out.append(text)
+            continue
+        base = anchor(path, line, old)
+        at = None if base is None else line_map(base[0], current_text).get(base[1])
+        if at is None or current[at - 1] != old:
+            gone.append(row_id)
+            out.append(text)
+            continue
+        if at != line:
+            moved.append(f"{row_id}:{line}->{at}")
+            fields[3] = str(at)
+        out.append("\t".join(fields))
+    print("moved:", " ".join(moved) or "none")
+    print("gone:", " ".join(gone) or "none")
+    if write:
+        open(TABLE, "w").write("\n".join(out) + "\n")
+
+
+if __name__ == "__main__":
+    main()
