@@ -9,7 +9,8 @@
 // Gray-coded counter whose bits are rotated onto the switcher's field, so
 // every transposition group is 16 consecutive words and the read bank
 // alternates each cycle. Each read's location travels with the word to the
-// switcher as its tag.
+// switcher as its tag. Stage reads also wait for the switcher's write-back
+// room, which only long twiddle stalls ever take away.
 module mk_agu
   import mk_pkg::*;
   import mk_agu_pkg::*;
@@ -40,6 +41,7 @@ module mk_agu
     output logic            swr_valid_o,
     output word_tag_t       swr_tag_o,
     input  logic            wr_done_i,
+    input  logic            wb_room_i,
     // Stage twiddles
     output logic            tw_req_valid_o,
     input  logic            tw_req_ready_i,
@@ -147,7 +149,8 @@ module mk_agu
 
   assign words = count_t'(a_cfg_q.last_word) + 1'b1;
   assign count_last = (count_q == a_cfg_q.last_word);
-  assign rd_issue = a_go && !a_stop && (a_cfg_q.op == AguStage) && (!a_cfg_q.factor || tw_avail_i);
+  assign rd_issue = a_go && !a_stop && (a_cfg_q.op == AguStage) && (!a_cfg_q.factor || tw_avail_i)
+                  && wb_room_i;
   assign st_issue = a_go && !a_stop && (a_cfg_q.op == AguStore) && st_ready_i;
   assign a_finish = ((rd_issue || st_issue) && count_last) || ld_last || (a_go && a_stop);
 
@@ -419,10 +422,12 @@ module mk_agu
   `MK_ASSERT(LoadsApartFromStages, tl_valid_o |-> !(|line_busy_q[LoadTap-1:0]), clk_i, rst_ni)
   `MK_ASSERT(StoreAfterReady, st_valid_o |-> $past(st_ready_i), clk_i, rst_ni)
   `MK_ASSERT(ClaimOnlyAvailable, tw_claim_o |-> tw_avail_i, clk_i, rst_ni)
+  `MK_ASSERT(ReadOnlyWithRoom, rd_valid_o |-> $past(wb_room_i), clk_i, rst_ni)
   `MK_ASSERT(WritesWithinPass, wr_count_q <= b_expect_q || !b_active_q || b_abort_q, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(CmdValidKnown, cmd_valid_i, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(AbortKnown, abort_i, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(WrDoneKnown, wr_done_i, clk_i, rst_ni)
+  `MK_ASSERT_KNOWN(WbRoomKnown, wb_room_i, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(TwAvailKnown, tw_avail_i, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(StReadyKnown, st_ready_i, clk_i, rst_ni)
 

@@ -26,6 +26,7 @@ module mk_dp_route
     input  logic      [1:0] swr_valid_i,
     input  word_tag_t [1:0] swr_tag_i,
     output logic      [1:0] wr_done_o,
+    output logic      [1:0] wb_room_o,
     input  logic      [1:0] tl_valid_i,
     input  word_t     [1:0] tl_data_i,
     input  logic      [1:0] abort_i,
@@ -65,6 +66,7 @@ module mk_dp_route
     output logic            swr_rd_valid_o,
     output logic            swr_rd_bank_o,
     output logic            swr_flush_o,
+    input  logic            swr_room_i,
     input  logic            swr_wr_valid_i,
     input  spm_loc_t        swr_wr_loc_i,
     input  word_t           swr_wr_data_i
@@ -116,6 +118,9 @@ module mk_dp_route
     spm_wr_valid_o[ctrl] = swr_wr_valid_i;
     wr_done_o[ctrl]      = swr_wr_valid_i;
   end
+
+  // Both generators wait on the one switcher, which keeps the fused pass in lockstep
+  assign wb_room_o     = {2{swr_room_i}};
 
   assign spm_wr_loc_o  = {2{swr_wr_loc_i}};
   assign spm_wr_data_o = {2{swr_wr_data_i}};

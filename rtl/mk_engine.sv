@@ -130,6 +130,7 @@ module mk_engine
   logic st_ready_route;
 
   logic [1:0] wr_done;
+  logic [1:0] wb_room;
 
   // Twiddles
   logic [1:0] tw_req_valid, tw_req_ready, tw_claim, tw_pop;
@@ -174,6 +175,7 @@ module mk_engine
   logic [1:0][Lanes-1:0] mm_valid;
   word_t [1:0] mm_product, mm_factor, mm_partner;
   logic [1:0] swr_wr_valid;
+  logic [1:0] swr_room;
   // Kept visible for debug, the address generators count writes instead
   // verilator lint_off UNUSEDSIGNAL
   logic [1:0] swr_empty;
@@ -377,6 +379,7 @@ module mk_engine
         .swr_valid_o      (swr_in_valid[s]),
         .swr_tag_o        (swr_in_tag[s]),
         .wr_done_i        (wr_done[s]),
+        .wb_room_i        (wb_room[s]),
         .tw_req_valid_o   (tw_req_valid[s]),
         .tw_req_ready_i   (tw_req_ready[s]),
         .tw_req_o         (tw_req[s]),
@@ -477,6 +480,7 @@ module mk_engine
           .wr_loc_o  (swr_wr_loc[d]),
           .wr_data_o (swr_wr_data[d]),
           .empty_o   (swr_empty[d]),
+          .room_o    (swr_room[d]),
           .flush_i   (dp_flush[d])
       );
     end else begin : g_off
@@ -490,6 +494,7 @@ module mk_engine
       assign swr_wr_loc[d] = '0;
       assign swr_wr_data[d] = '0;
       assign swr_empty[d] = 1'b1;
+      assign swr_room[d] = 1'b1;
     end
   end
 
@@ -512,6 +517,7 @@ module mk_engine
         .swr_valid_i   (swr_in_valid),
         .swr_tag_i     (swr_in_tag),
         .wr_done_o     (wr_done),
+        .wb_room_o     (wb_room),
         .tl_valid_i    (tl_valid),
         .tl_data_i     (tl_data),
         .abort_i       (pass_abort),
@@ -547,6 +553,7 @@ module mk_engine
         .swr_rd_valid_o(dp_swr_rd_valid[0]),
         .swr_rd_bank_o (dp_swr_rd_bank[0]),
         .swr_flush_o   (dp_flush[0]),
+        .swr_room_i    (swr_room[0]),
         .swr_wr_valid_i(swr_wr_valid[0]),
         .swr_wr_loc_i  (swr_wr_loc[0]),
         .swr_wr_data_i (swr_wr_data[0])
@@ -591,6 +598,9 @@ module mk_engine
       assign wr_done[d] = swr_wr_valid[d];
       assign tw_req_ready[d] = (d == 0) ? twg_req_ready : 1'b0;
     end
+
+    // Both generators share the leader's twiddle stream, so they wait on both switchers
+    assign wb_room = {2{&swr_room}};
 
     assign twg_req_valid = tw_req_valid[0];
     assign twg_req = tw_req[0];

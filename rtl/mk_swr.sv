@@ -9,15 +9,16 @@
 // one output word per cycle. An output word is a lane gather across the rows, set by the mode and
 // the drain counter. Each output word then waits in the FIFO of its
 // destination bank, and every cycle the older head whose bank is not being
-// read is written.
+// read is written. The backlog in the FIFOs grows only in a cycle in which a
+// stage read keeps the only waiting bank from being written, so room_o tells
+// the address generator to hold its reads while the backlog is within
+// RoomLead words of the depth.
 module mk_swr
   import mk_pkg::*;
 #(
-    // Entries per bank FIFO. A stage reads every group with balanced bank
-    // parity and the counter's low bits are binary, so a bank is read only a
-    // few cycles in a row. The unit testbench, with extra reads on nine in
-    // ten idle cycles, peaked at eight entries. The NoOverflow assertion
-    // guards the depth against the real address order.
+    // Entries per bank FIFO. Normal passes hold far fewer (the unit
+    // testbench peaked at eight), so room_o only acts under long twiddle
+    // stalls and costs no cycles otherwise.
     parameter int unsigned FifoDepth = 32
 ) (
     input  logic      clk_i,
@@ -32,6 +33,7 @@ module mk_swr
     output spm_loc_t  wr_loc_o,
     output word_t     wr_data_o,
     output logic      empty_o,
+    output logic      room_o,
     input  logic      flush_i
 );
 
@@ -46,6 +48,11 @@ module mk_swr
   localparam int unsigned SeqWidth = $clog2(Banks * FifoCapacity) + 1;
   localparam int unsigned TagWidth = SeqWidth + SpmAddrWidth;
   localparam int unsigned LevelWidth = $clog2(FifoCapacity + 1);
+  localparam int unsigned BacklogWidth = LevelWidth + 1;
+  // Cycles from a backlog sample to the last write that a read issued on it
+  // can block: room_o register, read issue register, the blocked write
+  localparam int unsigned RoomLead = 3;
+  localparam int unsigned RoomLimit = FifoDepth - RoomLead;
 
   typedef logic [RowIdxWidth-1:0] row_idx_t;
   typedef logic [SeqWidth-1:0] seq_t;
@@ -261,6 +268,25 @@ module mk_swr
 
   assign empty_o = (fill_count_q == '0) && (ready_q == '0) && (&fifo_empty);
 
+  // Write-back room
+  // Both FIFOs count, because a word that loses the pick to the other bank
+  // waits without any read. A stage read issued on room_o can block writes
+  // RoomLead cycles after the sample, so the backlog stays within FifoDepth.
+  logic [BacklogWidth-1:0] backlog;
+  logic room_q;
+
+  assign backlog = BacklogWidth'(fifo_level[0]) + BacklogWidth'(fifo_level[1]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= 1'b1;
+    end else begin
+      room_q <= (32'(backlog) <= RoomLimit);
+    end
+  end
+
+  assign room_o = room_q;
+
   // Protocol checks
   `MK_ASSERT(BankRule, wr_valid_o && rd_valid_i |-> wr_loc_o.bank != rd_bank_i, clk_i, rst_ni)
   `MK_ASSERT(NoGroupOverrun, in_valid_i |-> !ready_q[fill_sel_q], clk_i, rst_ni)
@@ -278,9 +304,12 @@ module mk_swr
       GroupShared,
       in_valid_i && (fill_count_q != '0) |-> ((in_tag_i.loc ^ group_loc_q[fill_sel_q]) & ~field_mask) == '0,
       clk_i, rst_ni)
+  `MK_ASSERT(ReadsHonourRoom, rd_valid_i |-> $past(room_o), clk_i, rst_ni)
+  `MK_ASSERT(BacklogWithinDepth, 32'(backlog) <= FifoDepth, clk_i, rst_ni)
   `MK_ASSERT(FifoLevelBounded,
              32'(fifo_level[0]) <= FifoCapacity && 32'(fifo_level[1]) <= FifoCapacity, clk_i,
              rst_ni)
+  `MK_ASSERT_INIT(DepthCoversLead, FifoDepth > RoomLead)
   `MK_ASSERT_KNOWN(InValidKnown, in_valid_i, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(RdValidKnown, rd_valid_i, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(WrValidKnown, wr_valid_o, clk_i, rst_ni)
@@ -335,6 +364,25 @@ module mk_swr
 `endif
 
 `ifdef FORMAL
+`ifdef MK_SWR_ROOM_KEPT
+  // Only where the harness closes the loop through a real address generator
+  logic formal_room_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      formal_room_q <= 1'b1;
+    end else begin
+      formal_room_q <= room_o;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      assert (!rd_valid_i || formal_room_q);
+      assert (32'(backlog) <= FifoDepth);
+    end
+  end
+`else
   // Single-expression forms for the model checker
   localparam int unsigned HeldWidth = 16;
 
@@ -380,6 +428,7 @@ module mk_swr
       assert (32'(fifo_level[0]) <= FifoCapacity && 32'(fifo_level[1]) <= FifoCapacity);
     end
   end
+`endif
 `endif
 
 endmodule
