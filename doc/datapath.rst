@@ -260,6 +260,36 @@ starting 19 to 38 cycles ahead of the switcher output, at most 1 word waits
 without read stalls and at most 2 with random stalls, at every N from 16 to
 65,536.
 
+Write-back
+----------
+
+Every switcher output word waits in a 32-entry FIFO of its destination bank
+(``mk_swr``), and in every cycle the older head whose bank is not being read
+is written. A word that arrives while nothing can be written adds to the
+backlog of the two FIFOs, and that happens only when a stage read blocks the
+one bank with words waiting (or, for a cycle after a refill from the FIFO's
+RAM, while each FIFO holds at most three words). The backlog therefore grows
+by at most one word per cycle, and only in cycles with a stage read.
+
+The switcher turns this into a rule for the address generator. Its
+``room_o`` is a register that is set while at most 29 words (the depth
+minus three) wait in the two FIFOs together, and a stage read is issued
+only in a cycle in which ``room_o`` is set (``wb_room_i`` on ``mk_agu``).
+A read issued on a sample can block writes up to three cycles after it (the
+``room_o`` register, the read register and the blocked write), so the backlog
+never passes 32 words and no FIFO overflows, whatever the twiddle stalls,
+radix, mode or build. In the default build both address generators wait on
+the room of both switchers, because they share the leader's twiddle factors.
+In the one-datapath build both wait on datapath 0's switcher, which keeps
+the fused pass in lockstep. Twisted loads and store reads are not held,
+because no stage read of the same switcher runs beside them.
+
+Normal passes keep the backlog far below the limit (the schedule model above,
+and at most 9 words in the switcher's unit testbench with extra reads), so
+``room_o`` stays set and the rule costs no cycles. The bound is proved by
+k-induction on one address generator closed through one switcher at
+N = 512 and 4,096 with free twiddle stalls (``dv/formal/backlog``).
+
 Twiddle generator
 -----------------
 

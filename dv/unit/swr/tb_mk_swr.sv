@@ -35,6 +35,7 @@ module tb_mk_swr;
   spm_loc_t wr_loc;
   word_t wr_data;
   logic empty;
+  logic room;
   logic flush;
 
   mk_swr dut (
@@ -50,6 +51,7 @@ module tb_mk_swr;
       .wr_loc_o  (wr_loc),
       .wr_data_o (wr_data),
       .empty_o   (empty),
+      .room_o    (room),
       .flush_i   (flush)
   );
 
@@ -69,6 +71,8 @@ module tb_mk_swr;
   int passes_failed;
   int words_checked;
   int max_latency;
+  int max_backlog;
+  int room_low_cycles;
 
   function automatic void fail(input string what);
     pass_errors++;
@@ -160,6 +164,12 @@ module tb_mk_swr;
       end
       if (in_valid) begin
         group_last_in[group_of[int'(in_tag.loc)]] = cycle;
+      end
+      if (int'(dut.fifo_level[0]) + int'(dut.fifo_level[1]) > max_backlog) begin
+        max_backlog = int'(dut.fifo_level[0]) + int'(dut.fifo_level[1]);
+      end
+      if (!room) begin
+        room_low_cycles++;
       end
       if (wr_valid) begin
         int loc;
@@ -368,6 +378,107 @@ module tb_mk_swr;
     end
   endtask
 
+  // Closed loop as the address generator runs it: a read is issued only in a
+  // cycle with room, is seen by the switcher a cycle later and its word
+  // arrives after the pipeline latency. Reads stall in long random runs as
+  // when the twiddle factors run dry. The adversary also reads the bank with
+  // more waiting words in every cycle without a word read, room permitting,
+  // so the backlog climbs until room_o holds the reads.
+  task automatic run_closed(input swr_mode_t m, input int unsigned loc_bits, input logic adversary);
+    int unsigned latency;
+    int next;
+    int arrived;
+    int stall_left;
+    int arrive_at[int];
+    logic read_next;
+    logic bank_next;
+    int waited;
+    int t;
+
+    pass_errors = 0;
+    build_pass(m, loc_bits);
+    latency = $urandom_range(2, 30);
+    mode = m;
+    next = 0;
+    arrived = 0;
+    stall_left = 0;
+    read_next = 1'b0;
+    bank_next = 1'b0;
+    t = 0;
+
+    while (arrived < items.size()) begin
+      logic issue;
+      logic extra;
+      logic bank;
+      int   level0;
+      int   level1;
+      @(negedge clk);
+      rd_valid = read_next;
+      rd_bank  = bank_next;
+      if (arrive_at.exists(t)) begin
+        in_valid = 1'b1;
+        in_data  = items[arrive_at[t]].data;
+        in_tag   = '{loc: items[arrive_at[t]].loc, last: items[arrive_at[t]].last};
+        arrived++;
+      end else begin
+        idle_inputs();
+      end
+
+      // Issue decision at the end of the cycle, with the room of this cycle
+      // and the FIFO levels of the next
+      @(posedge clk);
+      issue = 1'b0;
+      bank  = 1'b0;
+      if (next < items.size()) begin
+        bank = ^items[next].loc;
+        if (stall_left > 0) begin
+          stall_left--;
+        end else if ($urandom_range(0, 99) < 4) begin
+          stall_left = $urandom_range(8, 80);
+        end else begin
+          issue = room;
+        end
+      end
+      extra = adversary && !issue && room;
+      if (extra) begin
+        level0 = int'(dut.fifo_level[0]) + int'(dut.fifo_push[0]) - int'(dut.fifo_pop[0]);
+        level1 = int'(dut.fifo_level[1]) + int'(dut.fifo_push[1]) - int'(dut.fifo_pop[1]);
+        bank   = (level1 > level0);
+      end
+      if (issue) begin
+        arrive_at[t+1+int'(latency)] = next;
+        next++;
+      end
+      read_next = issue || extra;
+      bank_next = bank;
+      t++;
+      if (t > 200 * items.size() + 1000) begin
+        fail("closed loop did not finish");
+        break;
+      end
+    end
+    @(negedge clk);
+    rd_valid = 1'b0;
+    idle_inputs();
+
+    waited = 0;
+    while ((expected.size() != 0 || !empty) && waited < PassTimeout) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (4) @(negedge clk);
+    if (expected.size() != 0) begin
+      fail($sformatf("%0d words never written", expected.size()));
+    end
+    if (pass_errors == 0) begin
+      passes_ok++;
+    end else begin
+      passes_failed++;
+      $display("swr: closed-loop pass failed, op %s radix %0d field %0d bits %0d adversary %0d",
+               m.op.name(), m.radix, m.field, loc_bits, adversary);
+    end
+  endtask
+
   // Every mode, radix and field position
   initial begin
     swr_mode_t m;
@@ -381,6 +492,8 @@ module tb_mk_swr;
     passes_failed = 0;
     words_checked = 0;
     max_latency = 0;
+    max_backlog = 0;
+    room_low_cycles = 0;
     rst_n = 1'b0;
     flush = 1'b0;
     rd_valid = 1'b0;
@@ -423,6 +536,43 @@ module tb_mk_swr;
     for (int k = 0; k < 6; k++) begin
       m = '{op: swr_op_e'(k % 4), radix: (k % 4 == 1) ? Radix16 : Radix4, field: 4'(k)};
       run_pass(m, 8, GapsLight, 50, int'($urandom_range(20, 200)));
+    end
+
+    $display("swr: largest backlog %0d words with open-loop reads", max_backlog);
+
+    // Closed loop with long stalls, every mode at the largest location field
+    max_backlog = 0;
+    room_low_cycles = 0;
+    for (int rep = 0; rep < 2; rep++) begin
+      for (int op = 0; op < 4; op++) begin
+        for (int radix = 0; radix < 4; radix++) begin
+          if ((op < 2) ? (radix != 3) : (radix == 3)) begin
+            continue;
+          end
+          for (int field = 0; field <= 8; field += 4) begin
+            if ((op == 0) && (field != 0)) begin
+              continue;
+            end
+            m = '{op: swr_op_e'(op), radix: radix_e'(radix), field: 4'(field)};
+            s = field_width(m.op, m.radix);
+            loc_bits = (field + s > 10) ? field + s : 10;
+            if (loc_bits > LocWidth) begin
+              loc_bits = LocWidth;
+            end
+            run_closed(m, loc_bits, rep == 1);
+          end
+        end
+      end
+    end
+    $display("swr: closed loop, largest backlog %0d of %0d words, room withheld %0d cycles",
+             max_backlog, dut.FifoDepth, room_low_cycles);
+    if (max_backlog > int'(dut.FifoDepth)) begin
+      passes_failed++;
+      $display("swr: backlog above the FIFO depth");
+    end
+    if (room_low_cycles == 0) begin
+      passes_failed++;
+      $display("swr: the adversary never used up the write-back room");
     end
 
     $display("swr: %0d words checked, first write %0d cycles after a group's last word",
