@@ -22,6 +22,8 @@ LOAD_TO_SWR = 8 + 7
 SWR_LATENCY = 1
 
 KINDS = ("mul", "mulneg", "nttf", "ntti")
+# One datapath: operand A's stages, operand B's stages, the fused stage, the inverse
+SOLO_KINDS = ("mulsolo", "mulnegsolo")
 
 
 def root(order):
@@ -551,27 +553,37 @@ def req_hex(req):
 
 def mode_fields(ps):
     bu_ops = {"fwd": 1, "inv": 2}
-    mm = {"factor": 0, "one": 1, "partner": 2}
+    mm = {"factor": 0, "one": 1, "partner": 2, "delayed": 3}
     swr_ops = {"bypass": 0, "transpose": 1, "xfwd": 2, "xinv": 3}
     op, radix_bits, field = ps.swr
     swr_radix = 3 if op in ("bypass", "transpose") else radix_bits - 1
     return (bu_ops[ps.bu_op], ps.radix_bits - 1, mm[ps.mm], swr_ops[op], swr_radix, field)
 
 
+def vector_passes(geo, kind):
+    if kind in SOLO_KINDS:
+        base = kind[:-len("solo")]
+        fwd = forward_passes(geo, base)
+        last_a, fused = solo_passes(geo, base)
+        return fwd[:-1] + [last_a] + fwd[:-1] + [fused] + inverse_passes(geo, base == "mulneg")
+    return job_passes(geo, kind)
+
+
 def write_vectors(geo, kind, path):
+    base = kind[:-len("solo")] if kind in SOLO_KINDS else kind
     with open(path, "w") as f:
-        if kind == "mulneg":
+        if base == "mulneg":
             f.write("L %x\n" % geo.words)
             for j in range(geo.words):
                 f.write("T %s\n" % req_hex(twist_request(geo, j)))
-        for ps in job_passes(geo, kind):
+        for ps in vector_passes(geo, kind):
             order = read_order(geo, ps)
             f.write("P %x %x %x %x %x %x %x\n" % ((ps.tw is not None,) + mode_fields(ps)))
             for loc in order:
                 req = tw_request(ps, loc)
                 f.write("R %x %s\n" % (loc, req_hex(req) if req else "0"))
         f.write("S %x\n" % geo.words)
-        amap = store_map(geo, kind)
+        amap = store_map(geo, base)
         for w in range(geo.words):
             f.write("W %x\n" % apply_map(w, amap))
 
@@ -580,9 +592,9 @@ def write_data(geo, kind, path, rng):
     """Input points and the expected result, one hex value a line."""
     a = [rng.randrange(P) for _ in range(geo.n)]
     b = [rng.randrange(P) for _ in range(geo.n)]
-    if kind == "mul":
+    if kind in ("mul", "mulsolo"):
         c = cyclic_ref(a, b)
-    elif kind == "mulneg":
+    elif kind in ("mulneg", "mulnegsolo"):
         c = negacyclic_ref(a, b)
     elif kind == "nttf":
         c = ntt_ref(a)
@@ -671,7 +683,7 @@ def main():
 
         if args.vectors:
             os.makedirs(args.vectors, exist_ok=True)
-            for kind in KINDS:
+            for kind in KINDS + SOLO_KINDS:
                 write_vectors(geo, kind, os.path.join(args.vectors, "seq_%d_%s.txt" % (m, kind)))
                 if m <= 11:
                     write_data(geo, kind, os.path.join(args.vectors, "data_%d_%s.txt" % (m, kind)),

@@ -126,6 +126,7 @@ module tb_mk_agu;
   mm_sel_e [Agus-1:0] mm_sel;
   swr_mode_t [Agus-1:0] swr_mode;
   logic [Agus-1:0] swr_valid, wr_done;
+  logic wb_room;
   word_tag_t [Agus-1:0] swr_tag;
   logic [Agus-1:0] tw_req_valid, tw_claim, tw_pop;
   tw_req_t [Agus-1:0] tw_req;
@@ -141,52 +142,121 @@ module tb_mk_agu;
   logic [Agus-1:0] st_ready, st_valid;
   spm_loc_t [Agus-1:0] st_loc;
 
-  for (genvar d = 0; d < Agus; d++) begin : g_agu
-    mk_agu #(
-        .MaxLogN(16),
-        .Index  (d),
-        .MinLogN(4)
-    ) u_agu (
-        .clk_i            (clk),
-        .rst_ni           (rst_n),
-        .cmd_valid_i      (cmd_valid[d]),
-        .cmd_ready_o      (cmd_ready[d]),
-        .cmd_i            (cmd[d]),
-        .done_o           (done[d]),
-        .abort_i          (abort[d]),
-        .rd_valid_o       (rd_valid[d]),
-        .rd_loc_o         (rd_loc[d]),
-        .bu_mode_o        (bu_mode[d]),
-        .mm_sel_o         (mm_sel[d]),
-        .swr_mode_o       (swr_mode[d]),
-        .swr_valid_o      (swr_valid[d]),
-        .swr_tag_o        (swr_tag[d]),
-        .wr_done_i        (wr_done[d]),
-        .tw_req_valid_o   (tw_req_valid[d]),
-        .tw_req_ready_i   (tw_req_ready),
-        .tw_req_o         (tw_req[d]),
-        .tw_avail_i       (tw_avail),
-        .tw_claim_o       (tw_claim[d]),
-        .tw_pop_o         (tw_pop[d]),
-        .ld_valid_i       (ld_valid[d]),
-        .ld_ready_o       (ld_ready[d]),
-        .ld_index_i       (ld_index[d]),
-        .ld_data_i        (ld_data[d]),
-        .ld_wr_valid_o    (ld_wr_valid[d]),
-        .ld_wr_addr_o     (ld_wr_addr[d]),
-        .ld_wr_data_o     (ld_wr_data[d]),
-        .tl_valid_o       (tl_valid[d]),
-        .tl_data_o        (tl_data[d]),
-        .tw_ld_req_valid_o(tw_ld_req_valid[d]),
-        .tw_ld_req_ready_i(tw_ld_req_ready[d]),
-        .tw_ld_req_o      (tw_ld_req[d]),
-        .tw_ld_avail_i    (tw_ld_avail[d]),
-        .tw_ld_claim_o    (tw_ld_claim[d]),
-        .tw_ld_pop_o      (tw_ld_pop[d]),
-        .st_ready_i       (st_ready[d]),
-        .st_valid_o       (st_valid[d]),
-        .st_loc_o         (st_loc[d])
-    );
+  // Both builds' generator pairs, one_dp selects the one that runs
+  typedef struct packed {
+    logic            cmd_ready;
+    logic            done;
+    logic            rd_valid;
+    spm_loc_t        rd_loc;
+    bu_mode_t        bu_mode;
+    mm_sel_e         mm_sel;
+    swr_mode_t       swr_mode;
+    logic            swr_valid;
+    word_tag_t       swr_tag;
+    logic            tw_req_valid;
+    tw_req_t         tw_req;
+    logic            tw_claim;
+    logic            tw_pop;
+    logic            ld_ready;
+    logic [1:0]      ld_wr_valid;
+    spm_addr_t [1:0] ld_wr_addr;
+    word_t [1:0]     ld_wr_data;
+    logic            tl_valid;
+    word_t           tl_data;
+    logic            tw_ld_req_valid;
+    tw_req_t         tw_ld_req;
+    logic            tw_ld_claim;
+    logic            tw_ld_pop;
+    logic            st_valid;
+    spm_loc_t        st_loc;
+  } agu_out_t;
+
+  logic one_dp;
+  agu_out_t [1:0][Agus-1:0] build_out;
+
+  for (genvar b = 0; b < 2; b++) begin : g_build
+    for (genvar d = 0; d < Agus; d++) begin : g_agu
+      logic on;
+      assign on = (one_dp == 1'(b));
+
+      mk_agu #(
+          .MaxLogN     (16),
+          .Index       (d),
+          .NumDatapaths(2 - b),
+          .MinLogN     (4)
+      ) u_agu (
+          .clk_i            (clk),
+          .rst_ni           (rst_n),
+          .cmd_valid_i      (cmd_valid[d] && on),
+          .cmd_ready_o      (build_out[b][d].cmd_ready),
+          .cmd_i            (cmd[d]),
+          .done_o           (build_out[b][d].done),
+          .abort_i          (abort[d] && on),
+          .rd_valid_o       (build_out[b][d].rd_valid),
+          .rd_loc_o         (build_out[b][d].rd_loc),
+          .bu_mode_o        (build_out[b][d].bu_mode),
+          .mm_sel_o         (build_out[b][d].mm_sel),
+          .swr_mode_o       (build_out[b][d].swr_mode),
+          .swr_valid_o      (build_out[b][d].swr_valid),
+          .swr_tag_o        (build_out[b][d].swr_tag),
+          .wr_done_i        (wr_done[d] && on),
+          .wb_room_i        (wb_room),
+          .tw_req_valid_o   (build_out[b][d].tw_req_valid),
+          .tw_req_ready_i   (tw_req_ready && on),
+          .tw_req_o         (build_out[b][d].tw_req),
+          .tw_avail_i       (tw_avail && on),
+          .tw_claim_o       (build_out[b][d].tw_claim),
+          .tw_pop_o         (build_out[b][d].tw_pop),
+          .ld_valid_i       (on ? ld_valid[d] : 2'b00),
+          .ld_ready_o       (build_out[b][d].ld_ready),
+          .ld_index_i       (ld_index[d]),
+          .ld_data_i        (ld_data[d]),
+          .ld_wr_valid_o    (build_out[b][d].ld_wr_valid),
+          .ld_wr_addr_o     (build_out[b][d].ld_wr_addr),
+          .ld_wr_data_o     (build_out[b][d].ld_wr_data),
+          .tl_valid_o       (build_out[b][d].tl_valid),
+          .tl_data_o        (build_out[b][d].tl_data),
+          .tw_ld_req_valid_o(build_out[b][d].tw_ld_req_valid),
+          .tw_ld_req_ready_i(tw_ld_req_ready[d] && on),
+          .tw_ld_req_o      (build_out[b][d].tw_ld_req),
+          .tw_ld_avail_i    (tw_ld_avail[d] && on),
+          .tw_ld_claim_o    (build_out[b][d].tw_ld_claim),
+          .tw_ld_pop_o      (build_out[b][d].tw_ld_pop),
+          .st_ready_i       (st_ready[d] && on),
+          .st_valid_o       (build_out[b][d].st_valid),
+          .st_loc_o         (build_out[b][d].st_loc)
+      );
+    end
+  end
+
+  for (genvar d = 0; d < Agus; d++) begin : g_out
+    agu_out_t out;
+    assign out                = build_out[one_dp][d];
+    assign cmd_ready[d]       = out.cmd_ready;
+    assign done[d]            = out.done;
+    assign rd_valid[d]        = out.rd_valid;
+    assign rd_loc[d]          = out.rd_loc;
+    assign bu_mode[d]         = out.bu_mode;
+    assign mm_sel[d]          = out.mm_sel;
+    assign swr_mode[d]        = out.swr_mode;
+    assign swr_valid[d]       = out.swr_valid;
+    assign swr_tag[d]         = out.swr_tag;
+    assign tw_req_valid[d]    = out.tw_req_valid;
+    assign tw_req[d]          = out.tw_req;
+    assign tw_claim[d]        = out.tw_claim;
+    assign tw_pop[d]          = out.tw_pop;
+    assign ld_ready[d]        = out.ld_ready;
+    assign ld_wr_valid[d]     = out.ld_wr_valid;
+    assign ld_wr_addr[d]      = out.ld_wr_addr;
+    assign ld_wr_data[d]      = out.ld_wr_data;
+    assign tl_valid[d]        = out.tl_valid;
+    assign tl_data[d]         = out.tl_data;
+    assign tw_ld_req_valid[d] = out.tw_ld_req_valid;
+    assign tw_ld_req[d]       = out.tw_ld_req;
+    assign tw_ld_claim[d]     = out.tw_ld_claim;
+    assign tw_ld_pop[d]       = out.tw_ld_pop;
+    assign st_valid[d]        = out.st_valid;
+    assign st_loc[d]          = out.st_loc;
   end
 
   initial begin
@@ -210,11 +280,11 @@ module tb_mk_agu;
   int        job_words;
   int        job_stages;
   logic      job_data;
-  pass_hdr_t hdr        [$];
-  loc_t      exp_loc    [8] [$];
-  tw_req_t   exp_req    [8] [$];
-  tw_req_t   exp_twist  [$];
-  loc_t      exp_store  [$];
+  pass_hdr_t hdr        [ $];
+  loc_t      exp_loc    [16] [$];
+  tw_req_t   exp_req    [16] [$];
+  tw_req_t   exp_twist  [ $];
+  loc_t      exp_store  [ $];
   logic [63:0] in_a[$], in_b[$], expect_c[$];
 
   int passed;
@@ -247,7 +317,7 @@ module tb_mk_agu;
     logic [63:0] value;
     logic [63:0] second;
     hdr.delete();
-    for (int p = 0; p < 8; p++) begin
+    for (int p = 0; p < 16; p++) begin
       exp_loc[p].delete();
       exp_req[p].delete();
     end
@@ -346,9 +416,13 @@ module tb_mk_agu;
   int      ld_next     [Agus];
   logic    ld_pending  [Agus];
   logic    lockstep;
+  int      tw_leader;
   int      max_reorder;
   logic    aborting;
   int      abort_cycle;
+  int      tw_hold;
+  int      room_hold;
+  int      room_low;
 
   function automatic int available(ref twe_t q[$], input int claimed, input int now);
     int ready;
@@ -421,7 +495,15 @@ module tb_mk_agu;
     if (rst_n) begin
       int ready;
       ready = available(tw_q, tw_claimed, cycle);
-      tw_avail = ready > 0;
+
+      // Long random twiddle stalls and write-back holds, shared by both generators
+      if (tw_hold > 0) tw_hold--;
+      else if ($urandom % 128 == 0) tw_hold = $urandom_range(1, 80);
+      if (room_hold > 0) room_hold--;
+      else if ($urandom % 128 == 0) room_hold = $urandom_range(1, 60);
+      tw_avail = (ready > 0) && (tw_hold == 0);
+      wb_room  = (room_hold == 0) && (reorder[0].size() <= 29) && (reorder[1].size() <= 29);
+      if (!wb_room) room_low++;
       tw_req_ready = (tw_q.size() < TwDepth) && ($urandom % 8 != 0);
       for (int d = 0; d < Agus; d++) begin
         int read_bank;
@@ -476,24 +558,26 @@ module tb_mk_agu;
       cycle++;
 
       // Stage twiddles
-      if (tw_req_valid[0] && tw_req_ready) begin
+      if (tw_req_valid[tw_leader] && tw_req_ready) begin
         check(req_idx < exp_req[req_pass].size(), "twiddle request beyond the pass");
         if (req_idx < exp_req[req_pass].size()) begin
-          check(tw_req[0] == exp_req[req_pass][req_idx], $sformatf(
+          check(tw_req[tw_leader] == exp_req[req_pass][req_idx], $sformatf(
                 "m=%0d %s pass %0d request %0d: %h expected %h",
                 job_m,
                 job_kind,
                 req_pass,
                 req_idx,
-                tw_req[0],
+                tw_req[tw_leader],
                 exp_req[req_pass][req_idx]
                 ));
         end
-        tw_q.push_back('{req: tw_req[0], ready_at: cycle + TwLatency});
+        tw_q.push_back('{req: tw_req[tw_leader], ready_at: cycle + TwLatency});
         req_idx++;
       end
-      if (tw_claim[0]) tw_claimed++;
-      if (tw_pop[0]) begin
+      check(!tw_req_valid[1-tw_leader] && !tw_claim[1-tw_leader] && !tw_pop[1-tw_leader],
+            "twiddles from the generator that does not lead");
+      if (tw_claim[tw_leader]) tw_claimed++;
+      if (tw_pop[tw_leader]) begin
         word_t f;
         check(tw_claimed > 0 && tw_q.size() > 0, "pop without a claimed factor");
         check(pop_due.size() > 0 && pop_due[0] == cycle, "pop not aligned with the butterfly");
@@ -501,7 +585,7 @@ module tb_mk_agu;
         f = job_data ? factors(tw_q[0].req) : '0;
         void'(tw_q.pop_front());
         tw_claimed--;
-        factor_q[0].push_back(f);
+        factor_q[tw_leader].push_back(f);
         if (lockstep) factor_q[1].push_back(f);
       end
 
@@ -529,8 +613,8 @@ module tb_mk_agu;
           int   pass;
           loc  = loc_of(rd_loc[d]);
           pass = pass_q[d].size() ? pass_q[d][0] : -2;
-          check(pass >= 0 && pass < 8, "read outside a stage pass");
-          if (pass >= 0 && pass < 8) begin
+          check(pass >= 0 && pass < 16, "read outside a stage pass");
+          if (pass >= 0 && pass < 16) begin
             check(rd_idx[d] < exp_loc[pass].size() && loc == exp_loc[pass][rd_idx[d]], $sformatf(
                   "m=%0d %s agu %0d pass %0d read %0d: loc %h",
                   job_m,
@@ -544,7 +628,7 @@ module tb_mk_agu;
                 bu_mode[d] == hdr[pass].bu_mode && mm_sel[d] == hdr[pass].mm_sel
                   && swr_mode[d] == hdr[pass].swr_mode,
                 "datapath controls");
-            if (d == 0 && hdr[pass].factor) pop_due.push_back(cycle + ReadToPop);
+            if (d == tw_leader && hdr[pass].factor) pop_due.push_back(cycle + ReadToPop);
           end
           check(!aborting || cycle <= abort_cycle + 1, "read after an abort");
           rd_idx[d]++;
@@ -616,6 +700,14 @@ module tb_mk_agu;
                 check(partner.loc == f.loc && partner.cycle == f.cycle, "partner in lockstep");
                 if (job_data) e.data = lane_mul(e.data, butterfly(partner.data, bu_mode[1]));
               end
+              // One datapath: B's word through the butterfly, A's word on the side path
+              MmDelayed: begin
+                flight_t partner;
+                check(d == 0 && inflight[1].size() > 0, "operand B word");
+                partner = inflight[1].pop_front();
+                check(partner.loc == f.loc && partner.cycle == f.cycle, "operand B in lockstep");
+                if (job_data) e.data = lane_mul(butterfly(partner.data, bu_mode[0]), f.data);
+              end
               default: begin
               end
             endcase
@@ -671,9 +763,9 @@ module tb_mk_agu;
               check(wr_count[d][w] == 1, $sformatf(
                     "m=%0d %s load loc %0d written %0d times", job_m, job_kind, w, wr_count[d][w]));
             end
-          end else if (pass >= 0 && pass < 8) begin
+          end else if (pass >= 0 && pass < 16) begin
             logic writes;
-            writes = !(d == 1 && hdr[pass].mm_sel == MmPartner);
+            writes = !(d == 1 && hdr[pass].mm_sel inside {MmPartner, MmDelayed});
             check(rd_idx[d] == job_words, "reads per pass");
             for (int w = 0; w < job_words; w++) begin
               check(rd_count[d][w] == 1 && wr_count[d][w] == int'(writes), $sformatf(
@@ -688,7 +780,9 @@ module tb_mk_agu;
                     ));
             end
             check(reorder[d].size() == 0 && group[d].size() == 0, "switcher empty at pass end");
-            if (d == 0 && hdr[pass].factor) check(factor_q[0].size() == 0, "factors all used");
+            if (d == tw_leader && hdr[pass].factor) begin
+              check(factor_q[d].size() == 0, "factors all used");
+            end
           end else if (pass == PassStore) begin
             check(st_idx == job_words, "store reads");
           end
@@ -724,7 +818,7 @@ module tb_mk_agu;
     for (int d = 0; d < Agus; d++) begin
       if (agus[d]) pass_q[d].push_back(pass);
     end
-    if (c.op == AguStage && agus[0]) begin
+    if (c.op == AguStage && agus[tw_leader]) begin
       req_pass = pass;
       req_idx  = 0;
     end
@@ -790,6 +884,74 @@ module tb_mk_agu;
   endtask
 
 
+  // One-datapath build: A's stages on generator 0 (its last one multiplies by
+  // one), B's stages on generator 1, which then leads the twiddle requests,
+  // the fused stage on both, and the inverse and store on generator 0
+  task automatic run_solo_job(input string dir, input int m, input string kind, input logic data);
+    pass_cmd_t c;
+    logic      neg;
+    int        p;
+    job_m = m;
+    job_kind = kind;
+    job_words = 1 << (m - 4);
+    job_stages = (m + 3) / 4;
+    job_data = data;
+    read_job(dir, m, kind);
+    neg = (kind == "mulnegsolo");
+    for (int d = 0; d < Agus; d++) begin
+      twist_idx[d] = 0;
+      tl_next[d]   = 0;
+      ld_next[d]   = 0;
+    end
+    st_idx = 0;
+    tw_leader = 0;
+
+    c = '0;
+    c.log_n = log_n_t'(m);
+    c.negacyclic = neg;
+    c.solo = 1'b1;
+    c.xform = XformMulForward;
+    c.op = AguLoad;
+    c.twist = neg;
+    send(2'b01, c, PassLoad);
+    wait_idle();
+    send(2'b10, c, PassLoad);
+    wait_idle();
+    c.twist = 1'b0;
+    c.op = AguStage;
+    p = 0;
+    for (int v = 0; v < job_stages; v++) begin
+      c.stage = 3'(v);
+      send(2'b01, c, p);
+      p++;
+    end
+    wait_idle();
+    tw_leader   = 1;
+    c.operand_b = 1'b1;
+    for (int v = 0; v + 1 < job_stages; v++) begin
+      c.stage = 3'(v);
+      send(2'b10, c, p);
+      p++;
+    end
+    wait_idle();
+    tw_leader = 0;
+    c.stage   = 3'(job_stages - 1);
+    send(2'b11, c, p);
+    p++;
+    wait_idle();
+    c.operand_b = 1'b0;
+    c.xform = XformMulInverse;
+    for (int v = 0; p < hdr.size(); v++) begin
+      c.stage = 3'(v);
+      send(2'b01, c, p);
+      p++;
+    end
+    c.op = AguStore;
+    c.stage = '0;
+    send(2'b01, c, PassStore);
+    wait_idle();
+  endtask
+
   // Abort in the middle of a load or of a stage pass, then flush the models
   task automatic abort_test(input string dir, input logic in_stage);
     pass_cmd_t c;
@@ -852,6 +1014,7 @@ module tb_mk_agu;
     string dir;
     static int sizes[7] = '{4, 6, 8, 9, 11, 12, 16};
     static string kinds[4] = '{"mul", "mulneg", "nttf", "ntti"};
+    static string solo_kinds[2] = '{"mulsolo", "mulnegsolo"};
     if (!$value$plusargs("vectors=%s", dir)) $fatal(1, "+vectors=DIR is required");
     passed = 0;
     failed = 0;
@@ -865,8 +1028,14 @@ module tb_mk_agu;
     abort = '0;
     tw_req_ready = 1'b0;
     tw_avail = 1'b0;
+    wb_room = 1'b0;
+    tw_hold = 0;
+    room_hold = 0;
+    room_low = 0;
     tw_claimed = 0;
     lockstep = 1'b0;
+    tw_leader = 0;
+    one_dp = 1'b0;
     req_pass = 0;
     req_idx = 0;
     for (int d = 0; d < Agus; d++) begin
@@ -899,7 +1068,15 @@ module tb_mk_agu;
     abort_test(dir, 1'b1);
     run_job(dir, 8, "mul", 1'b1);
     $display("abort tests done at cycle %0d", cycle);
+    one_dp = 1'b1;
+    foreach (sizes[i]) begin
+      foreach (solo_kinds[k]) begin
+        run_solo_job(dir, sizes[i], solo_kinds[k], sizes[i] <= 11);
+        $display("m=%0d %s on one datapath done at cycle %0d", sizes[i], solo_kinds[k], cycle);
+      end
+    end
     $display("largest write-back backlog in the testbench model: %0d words", max_reorder);
+    $display("write-back room withheld in %0d cycles", room_low);
     $display("agu: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "agu: failures");
     $finish;
