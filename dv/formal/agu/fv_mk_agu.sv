@@ -251,6 +251,7 @@ module fv_mk_agu
       .swr_valid_o      (swr_valid),
       .swr_tag_o        (swr_tag),
       .wr_done_i        (wr_valid),
+      .wb_room_i        (1'b1),
       .tw_req_valid_o   (tw_req_valid),
       .tw_req_ready_i   (tw_req_ready_i),
       .tw_req_o         (),
