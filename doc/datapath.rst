@@ -285,7 +285,7 @@ the fused pass in lockstep. Twisted loads and store reads are not held,
 because no stage read of the same switcher runs beside them.
 
 Normal passes keep the backlog far below the limit (the schedule model above,
-and at most 9 words in the switcher's unit testbench with extra reads), so
+and at most 10 words in the switcher's unit testbench with extra reads), so
 ``room_o`` stays set and the rule costs no cycles. The bound is proved by
 k-induction on one address generator closed through one switcher at
 N = 512 and 4,096 with free twiddle stalls (``dv/formal/backlog``).

@@ -38,22 +38,58 @@ module tb_mk_swr;
   logic room;
   logic flush;
 
+  // The shallow copy serves the closed-loop test, where an adversary can
+  // fill it; shallow selects the copy in use
+  localparam int unsigned ShallowDepth = 8;
+
+  logic shallow;
+  logic [1:0] part_wr_valid;
+  logic [1:0] part_empty;
+  logic [1:0] part_room;
+  spm_loc_t part_wr_loc[2];
+  word_t part_wr_data[2];
+
   mk_swr dut (
       .clk_i     (clk),
       .rst_ni    (rst_n),
       .mode_i    (mode),
-      .in_valid_i(in_valid),
+      .in_valid_i(in_valid && !shallow),
       .in_data_i (in_data),
       .in_tag_i  (in_tag),
-      .rd_valid_i(rd_valid),
+      .rd_valid_i(rd_valid && !shallow),
       .rd_bank_i (rd_bank),
-      .wr_valid_o(wr_valid),
-      .wr_loc_o  (wr_loc),
-      .wr_data_o (wr_data),
-      .empty_o   (empty),
-      .room_o    (room),
+      .wr_valid_o(part_wr_valid[0]),
+      .wr_loc_o  (part_wr_loc[0]),
+      .wr_data_o (part_wr_data[0]),
+      .empty_o   (part_empty[0]),
+      .room_o    (part_room[0]),
       .flush_i   (flush)
   );
+
+  mk_swr #(
+      .FifoDepth(ShallowDepth)
+  ) dut_shallow (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .mode_i    (mode),
+      .in_valid_i(in_valid && shallow),
+      .in_data_i (in_data),
+      .in_tag_i  (in_tag),
+      .rd_valid_i(rd_valid && shallow),
+      .rd_bank_i (rd_bank),
+      .wr_valid_o(part_wr_valid[1]),
+      .wr_loc_o  (part_wr_loc[1]),
+      .wr_data_o (part_wr_data[1]),
+      .empty_o   (part_empty[1]),
+      .room_o    (part_room[1]),
+      .flush_i   (flush)
+  );
+
+  assign wr_valid = part_wr_valid[shallow];
+  assign wr_loc   = part_wr_loc[shallow];
+  assign wr_data  = part_wr_data[shallow];
+  assign empty    = part_empty[shallow];
+  assign room     = part_room[shallow];
 
   initial begin
     clk = 1'b0;
@@ -157,6 +193,7 @@ module tb_mk_swr;
 
   // Write monitor
   initial begin
+    int backlog;
     forever begin
       @(posedge clk);
       if (!rst_n) begin
@@ -165,8 +202,10 @@ module tb_mk_swr;
       if (in_valid) begin
         group_last_in[group_of[int'(in_tag.loc)]] = cycle;
       end
-      if (int'(dut.fifo_level[0]) + int'(dut.fifo_level[1]) > max_backlog) begin
-        max_backlog = int'(dut.fifo_level[0]) + int'(dut.fifo_level[1]);
+      backlog = shallow ? int'(dut_shallow.fifo_level[0]) + int'(dut_shallow.fifo_level[1])
+                      : int'(dut.fifo_level[0]) + int'(dut.fifo_level[1]);
+      if (backlog > max_backlog) begin
+        max_backlog = backlog;
       end
       if (!room) begin
         room_low_cycles++;
@@ -381,9 +420,10 @@ module tb_mk_swr;
   // Closed loop as the address generator runs it: a read is issued only in a
   // cycle with room, is seen by the switcher a cycle later and its word
   // arrives after the pipeline latency. Reads stall in long random runs as
-  // when the twiddle factors run dry. The adversary also reads the bank with
-  // more waiting words in every cycle without a word read, room permitting,
-  // so the backlog climbs until room_o holds the reads.
+  // when the twiddle factors run dry. The adversary also holds half of the
+  // word reads of the emptier bank and reads the bank with more waiting
+  // words in every cycle without a word read, room permitting, so the
+  // backlog climbs until room_o holds the reads.
   task automatic run_closed(input swr_mode_t m, input int unsigned loc_bits, input logic adversary);
     int unsigned latency;
     int next;
@@ -397,7 +437,7 @@ module tb_mk_swr;
 
     pass_errors = 0;
     build_pass(m, loc_bits);
-    latency = $urandom_range(2, 30);
+    latency = adversary ? 30 : $urandom_range(2, 30);
     mode = m;
     next = 0;
     arrived = 0;
@@ -429,21 +469,30 @@ module tb_mk_swr;
       @(posedge clk);
       issue = 1'b0;
       bank  = 1'b0;
+      if (shallow) begin
+        level0 = int'(dut_shallow.fifo_level[0]) + int'(dut_shallow.fifo_push[0])
+               - int'(dut_shallow.fifo_pop[0]);
+        level1 = int'(dut_shallow.fifo_level[1]) + int'(dut_shallow.fifo_push[1])
+               - int'(dut_shallow.fifo_pop[1]);
+      end else begin
+        level0 = int'(dut.fifo_level[0]) + int'(dut.fifo_push[0]) - int'(dut.fifo_pop[0]);
+        level1 = int'(dut.fifo_level[1]) + int'(dut.fifo_push[1]) - int'(dut.fifo_pop[1]);
+      end
       if (next < items.size()) begin
         bank = ^items[next].loc;
         if (stall_left > 0) begin
           stall_left--;
         end else if ($urandom_range(0, 99) < 4) begin
           stall_left = $urandom_range(8, 80);
+        end else if (adversary && (bank != (level1 > level0)) && ($urandom_range(0, 1) == 0)) begin
+          // Held so the fuller bank can be read instead
         end else begin
           issue = room;
         end
       end
       extra = adversary && !issue && room;
       if (extra) begin
-        level0 = int'(dut.fifo_level[0]) + int'(dut.fifo_push[0]) - int'(dut.fifo_pop[0]);
-        level1 = int'(dut.fifo_level[1]) + int'(dut.fifo_push[1]) - int'(dut.fifo_pop[1]);
-        bank   = (level1 > level0);
+        bank = (level1 > level0);
       end
       if (issue) begin
         arrive_at[t+1+int'(latency)] = next;
@@ -486,6 +535,7 @@ module tb_mk_swr;
     int unsigned loc_bits;
     gaps_e gaps;
     int extra_pct;
+    int depth;
 
     cycle = 0;
     passes_ok = 0;
@@ -496,6 +546,7 @@ module tb_mk_swr;
     room_low_cycles = 0;
     rst_n = 1'b0;
     flush = 1'b0;
+    shallow = 1'b0;
     rd_valid = 1'b0;
     rd_bank = 1'b0;
     mode = '{op: SwrBypass, radix: Radix16, field: '0};
@@ -540,40 +591,46 @@ module tb_mk_swr;
 
     $display("swr: largest backlog %0d words with open-loop reads", max_backlog);
 
-    // Closed loop with long stalls, every mode at the largest location field
-    max_backlog = 0;
-    room_low_cycles = 0;
-    for (int rep = 0; rep < 2; rep++) begin
-      for (int op = 0; op < 4; op++) begin
-        for (int radix = 0; radix < 4; radix++) begin
-          if ((op < 2) ? (radix != 3) : (radix == 3)) begin
-            continue;
-          end
-          for (int field = 0; field <= 8; field += 4) begin
-            if ((op == 0) && (field != 0)) begin
+    // Closed loop with long stalls, every mode at the largest location
+    // field, on the full depth and then on the shallow copy
+    for (int depth_sel = 0; depth_sel < 2; depth_sel++) begin
+      shallow = 1'(depth_sel);
+      max_backlog = 0;
+      room_low_cycles = 0;
+      for (int rep = 0; rep < 2; rep++) begin
+        for (int op = 0; op < 4; op++) begin
+          for (int radix = 0; radix < 4; radix++) begin
+            if ((op < 2) ? (radix != 3) : (radix == 3)) begin
               continue;
             end
-            m = '{op: swr_op_e'(op), radix: radix_e'(radix), field: 4'(field)};
-            s = field_width(m.op, m.radix);
-            loc_bits = (field + s > 10) ? field + s : 10;
-            if (loc_bits > LocWidth) begin
-              loc_bits = LocWidth;
+            for (int field = 0; field <= 8; field += 4) begin
+              if ((op == 0) && (field != 0)) begin
+                continue;
+              end
+              m = '{op: swr_op_e'(op), radix: radix_e'(radix), field: 4'(field)};
+              s = field_width(m.op, m.radix);
+              loc_bits = (field + s > 10) ? field + s : 10;
+              if (loc_bits > LocWidth) begin
+                loc_bits = LocWidth;
+              end
+              run_closed(m, loc_bits, rep == 1);
             end
-            run_closed(m, loc_bits, rep == 1);
           end
         end
       end
+      depth = shallow ? int'(ShallowDepth) : int'(dut.FifoDepth);
+      $display("swr: closed loop, largest backlog %0d of %0d words, room withheld %0d cycles",
+               max_backlog, depth, room_low_cycles);
+      if (max_backlog > depth) begin
+        passes_failed++;
+        $display("swr: backlog above the FIFO depth");
+      end
+      if (shallow && room_low_cycles == 0) begin
+        passes_failed++;
+        $display("swr: the adversary never used up the write-back room");
+      end
     end
-    $display("swr: closed loop, largest backlog %0d of %0d words, room withheld %0d cycles",
-             max_backlog, dut.FifoDepth, room_low_cycles);
-    if (max_backlog > int'(dut.FifoDepth)) begin
-      passes_failed++;
-      $display("swr: backlog above the FIFO depth");
-    end
-    if (room_low_cycles == 0) begin
-      passes_failed++;
-      $display("swr: the adversary never used up the write-back room");
-    end
+    shallow = 1'b0;
 
     $display("swr: %0d words checked, first write %0d cycles after a group's last word",
              words_checked, max_latency);
