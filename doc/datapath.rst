@@ -268,17 +268,19 @@ Every switcher output word waits in a 32-entry FIFO of its destination bank
 is written. A word that arrives while nothing can be written adds to the
 backlog of the two FIFOs, and that happens only when a stage read blocks the
 one bank with words waiting (or, for a cycle after a refill from the FIFO's
-RAM, while each FIFO holds at most three words). The backlog therefore grows
-by at most one word per cycle, and only in cycles with a stage read.
+RAM, while each FIFO holds at most two words). The backlog therefore grows
+by at most one word per cycle, and beyond four words only in a cycle with a
+stage read.
 
 The switcher turns this into a rule for the address generator. Its
 ``room_o`` is a register that is set while at most 29 words (the depth
 minus three) wait in the two FIFOs together, and a stage read is issued
 only in a cycle in which ``room_o`` is set (``wb_room_i`` on ``mk_agu``).
-A read issued on a sample can block writes up to three cycles after it (the
-``room_o`` register, the read register and the blocked write), so the backlog
-never passes 32 words and no FIFO overflows, whatever the twiddle stalls,
-radix, mode or build. In the default build both address generators wait on
+A read issued on one sample of the backlog can only add to it three cycles
+after that sample (the ``room_o`` register, the read register and the blocked
+write), so the backlog never passes 32 words and no FIFO overflows, whatever
+the twiddle stalls, radix, mode or build. The 32-word bound is also what keeps
+a push from finding a bank FIFO's RAM full. In the default build both address generators wait on
 the room of both switchers, because they share the leader's twiddle factors.
 In the one-datapath build both wait on datapath 0's switcher, which keeps
 the fused pass in lockstep. Twisted loads and store reads are not held,
