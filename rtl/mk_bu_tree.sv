@@ -5,8 +5,8 @@
 // into few operands as in "Low-Complexity VLSI Design of Large Integer Multipliers for
 // Fully Homomorphic Encryption", section III-A: Key = 0 sums sixteen 96-bit operands,
 // every other Key six or eight 192-bit operands with end-around carries. The carry-save
-// result is resolved by a segmented adder over two stages, and sum_o is left unregistered
-// so that the reduction can start in the same stage.
+// result is resolved by a segmented adder over stages 3 and 4, and sum_o is left
+// unregistered so that the reduction can start in stage 4.
 module mk_bu_tree
   import mk_pkg::*;
 #(
@@ -19,8 +19,7 @@ module mk_bu_tree
 );
 
   localparam int unsigned WordBits = 12;
-  localparam int unsigned SegmentBits = 32;
-  localparam int unsigned Segments = Width / SegmentBits;
+  localparam int unsigned SegmentBits = 24;
   localparam bit EndAround = (Key != 0);
 
   // Largest power of two dividing Key, 4 for Key = 0
@@ -47,14 +46,6 @@ module mk_bu_tree
   logic [Width-1:0] first[NumFirst];
   logic [Width-1:0] first_q[NumFirst];
   logic [Width-1:0] pair[2];
-  logic [SegmentBits-1:0] segment_d[Segments];
-  logic [SegmentBits-1:0] segment_q[Segments];
-  logic [Segments-1:0] generate_d, generate_q;
-  logic [Segments-1:0] propagate_d, propagate_q;
-  logic [Segments-1:0] carry_in;
-  logic [Segments:0] generate_chain;
-  logic [Segments-1:0] propagate_chain;
-  logic wrap_carry;
 
   // Operand merge
   if (Key == 0) begin : g_zero_ops
@@ -98,7 +89,7 @@ module mk_bu_tree
     first_q <= first;
   end
 
-  // Stage 3: rest of the tree, then 32-bit segment sums with carry-in zero
+  // Stage 3: rest of the tree
   if (NumFirst > 2) begin : g_second
     mk_bu_wallace #(
         .Width    (Width),
@@ -113,43 +104,17 @@ module mk_bu_tree
     assign pair = first_q;
   end
 
-  always_comb begin
-    logic [SegmentBits:0] total;
-    for (int unsigned seg = 0; seg < Segments; seg++) begin
-      total = {1'b0, pair[0][seg*SegmentBits+:SegmentBits]}
-            + {1'b0, pair[1][seg*SegmentBits+:SegmentBits]};
-      segment_d[seg] = total[SegmentBits-1:0];
-      generate_d[seg] = total[SegmentBits];
-      // x + y is all ones exactly when y = ~x, so the flag skips the adder
-      propagate_d[seg] = &(pair[0][seg*SegmentBits+:SegmentBits]
-                         ^ pair[1][seg*SegmentBits+:SegmentBits]);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    segment_q   <= segment_d;
-    generate_q  <= generate_d;
-    propagate_q <= propagate_d;
-  end
-
-  // Stage 4: segment carries, with the end-around carry for the 192-bit trees
-  assign generate_chain[0]  = 1'b0;
-  assign propagate_chain[0] = 1'b1;
-  for (genvar seg = 0; seg < Segments; seg++) begin : g_chain
-    assign generate_chain[seg+1] = generate_q[seg] | (propagate_q[seg] & generate_chain[seg]);
-    if (seg > 0) begin : g_propagate
-      assign propagate_chain[seg] = propagate_q[seg-1] & propagate_chain[seg-1];
-    end
-  end
-
-  // The wrapped carry cannot ripple around twice, because a carry out means the
-  // segments hold at most 2^192 - 2 and adding one does not overflow again.
-  assign wrap_carry = EndAround ? generate_chain[Segments] : 1'b0;
-
-  for (genvar seg = 0; seg < Segments; seg++) begin : g_segment
-    assign carry_in[seg] = generate_chain[seg] | (propagate_chain[seg] & wrap_carry);
-    assign sum_o[seg*SegmentBits+:SegmentBits] = segment_q[seg] + SegmentBits'(carry_in[seg]);
-  end
+  // Stages 3 and 4: segmented carry-propagate add
+  mk_bu_adder #(
+      .Width      (Width),
+      .SegmentBits(SegmentBits),
+      .EndAround  (EndAround)
+  ) u_adder (
+      .clk_i(clk_i),
+      .a_i  (pair[0]),
+      .b_i  (pair[1]),
+      .sum_o(sum_o)
+  );
 
   `MK_ASSERT_INIT(KeyCheck_A, Key < Lanes)
   `MK_ASSERT_INIT(OpsCheck_A, (Key == 0) || (NumOps == 6) || (NumOps == 8))

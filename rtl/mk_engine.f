@@ -11,6 +11,7 @@ rtl/mk_spm.sv
 rtl/mk_mulmod.sv
 rtl/mk_bu_csa.sv
 rtl/mk_bu_wallace.sv
+rtl/mk_bu_adder.sv
 rtl/mk_bu_tree.sv
 rtl/mk_bu_reduce.sv
 rtl/mk_bu.sv

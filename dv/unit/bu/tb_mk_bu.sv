@@ -5,6 +5,9 @@ module tb_mk_bu;
   import bu_model_pkg::*;
 
   localparam int unsigned RandomWords = 3000;
+  localparam int unsigned ReduceValues = 20000;
+  localparam int unsigned ReduceLatency = 4;
+  localparam int unsigned ReduceSignBit = 66;
 
   typedef struct {
     int unsigned stamp;
@@ -43,6 +46,35 @@ module tb_mk_bu;
       .valid_o   (valid_out),
       .y_o       (y_out),
       .side_o    (side_out)
+  );
+
+  // Bare reductions, checked apart from the trees
+  logic        [191:0] wide_value = '0;
+  logic        [ 95:0] narrow_value = '0;
+  point_t              wide_result;
+  point_t              narrow_result;
+  point_t              wide_expect        [$];
+  point_t              narrow_expect      [$];
+  int unsigned         reduce_passed;
+  int unsigned         reduce_failed;
+  int unsigned         wide_above_p;
+  int unsigned         narrow_above_p;
+  bit                  reduce_done = 1'b0;
+
+  mk_bu_reduce #(
+      .Wide(1'b1)
+  ) u_reduce_wide (
+      .clk_i   (clk),
+      .value_i (wide_value),
+      .result_o(wide_result)
+  );
+
+  mk_bu_reduce #(
+      .Wide(1'b0)
+  ) u_reduce_narrow (
+      .clk_i   (clk),
+      .value_i (narrow_value),
+      .result_o(narrow_result)
   );
 
   initial begin
@@ -137,6 +169,57 @@ module tb_mk_bu;
     end
   endtask
 
+  // 32-bit words that put the folded sums next to 0, p and 2p
+  function automatic logic [31:0] random_limb();
+    unique case ($urandom_range(
+        0, 9
+    ))
+      0: return 32'($urandom_range(0, 5));
+      1: return 32'hFFFF_FFFF - 32'($urandom_range(0, 5));
+      2: return 32'h8000_0000 - 32'($urandom_range(0, 1));
+      3: return 32'hFFFF_0000;
+      4: return 32'h0000_FFFF;
+      5: return 32'hBFFF_FFFF;
+      6: return 32'hC000_0000;
+      default: return $urandom;
+    endcase
+  endfunction
+
+  // Values go in after the falling edge and come out ReduceLatency rising edges later
+  task automatic check_reductions();
+    logic [191:0] value;
+    for (int count = 0; count < ReduceValues + ReduceLatency; count++) begin
+      @(negedge clk);
+      if (count >= ReduceLatency) begin
+        if (wide_result !== wide_expect[0] || narrow_result !== narrow_expect[0]) begin
+          reduce_failed++;
+          $display("MISMATCH: reduction %0d: wide %h, expected %h, narrow %h, expected %h",
+                   count - ReduceLatency, wide_result, wide_expect[0], narrow_result,
+                   narrow_expect[0]);
+        end else begin
+          reduce_passed++;
+        end
+        void'(wide_expect.pop_front());
+        void'(narrow_expect.pop_front());
+      end
+      for (int limb = 0; limb < 6; limb++) value[limb*32+:32] = random_limb();
+      // The largest folded sum that a search over the wide build found, 2p - 1
+      if (count == 7) value = 192'hC000_0000_0000_0000_0000_0000_BFFF_FFFF_FFFF_FFFF_FFFF_FFFF;
+      if (count == 8) value = '1;
+      if (count == 9) value = '0;
+      wide_value   = value;
+      narrow_value = value[95:0];
+      wide_expect.push_back(point_t'(value % {128'd0, P}));
+      narrow_expect.push_back(point_t'(value[95:0] % {32'd0, P}));
+    end
+    reduce_done = 1'b1;
+  endtask
+
+  always @(posedge clk) begin
+    if (u_reduce_wide.difference[1][ReduceSignBit]) wide_above_p++;
+    if (u_reduce_narrow.difference[1][ReduceSignBit]) narrow_above_p++;
+  end
+
   task automatic drive_all_modes(word_t word);
     foreach (all_modes[index]) drive(1, all_modes[index], word);
     drive(2, '{op: BuBypass, radix: Radix16}, word);
@@ -155,6 +238,14 @@ module tb_mk_bu;
       all_modes.push_back('{op: BuForward, radix: radix_e'(radix)});
       all_modes.push_back('{op: BuInverse, radix: radix_e'(radix)});
     end
+
+    reduce_passed  = 0;
+    reduce_failed  = 0;
+    wide_above_p   = 0;
+    narrow_above_p = 0;
+    fork
+      check_reductions();
+    join_none
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -252,8 +343,17 @@ module tb_mk_bu;
       failed += pending.size();
       $display("MISMATCH: %0d words never came out", pending.size());
     end
-    $display("bu: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "bu: test failed");
+    wait (reduce_done);
+    // Each build must have taken both sides of the subtraction of p
+    if (wide_above_p == 0 || narrow_above_p == 0 || wide_above_p >= ReduceValues ||
+        narrow_above_p >= ReduceValues) begin
+      reduce_failed++;
+      $display("MISMATCH: reductions at or above p: wide %0d, narrow %0d of %0d", wide_above_p,
+               narrow_above_p, ReduceValues);
+    end
+    $display("bu: %0d passed, %0d failed; reductions: %0d passed, %0d failed", passed, failed,
+             reduce_passed, reduce_failed);
+    if (failed != 0 || reduce_failed != 0) $fatal(1, "bu: test failed");
     $finish;
   end
 
