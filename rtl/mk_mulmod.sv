@@ -6,9 +6,9 @@
 // sixteen partial-product rows of every tile to a sum and a carry row and
 // stops there, because a carry-propagate add per tile would not fit the cycle.
 // Stage 2 lays the tile rows out as fourteen non-overlapping rows and
-// compresses them to two. Two more cycles resolve the carries, and the last
-// three reduce the 128-bit product with 2^64 = 2^32 - 1 and 2^96 = -1 (mod p)
-// and make it canonical.
+// compresses them to two. Stages 3 and 4 resolve the carries in 16-bit
+// segments, and stages 4 to 7 reduce the 128-bit product with the butterfly's
+// reduction, taken as a 192-bit value whose top 64 bits are zero.
 module mk_mulmod
   import mk_pkg::*;
 (
@@ -31,13 +31,10 @@ module mk_mulmod
   localparam int unsigned PlaceRows = 7;
   localparam int unsigned EvenRows = 3;
   localparam int unsigned Rows = 2 * PlaceRows;
-  localparam int unsigned LimbWidth = PointWidth / 2;
-  localparam int unsigned WideWidth = PointWidth + 3;
-  localparam point_t Epsilon = 64'h0000_0000_FFFF_FFFF;
+  localparam int unsigned SegmentBits = 16;
 
   typedef logic [ProductWidth-1:0] product_t;
   typedef logic [TileProductWidth-1:0] tile_row_t;
-  typedef logic [WideWidth-1:0] wide_t;
 
   logic [MulModStages-1:0] valid_q;
 
@@ -133,87 +130,28 @@ module mk_mulmod
     end
   end
 
-  // Stage 3: half-width additions
-  logic [PointWidth:0] low_sum_q;
-  point_t high_sum_q;
+  // Stages 3 and 4: segmented carry-propagate add of the product
+  product_t product;
 
-  always_ff @(posedge clk_i) begin
-    if (valid_q[1]) begin
-      low_sum_q  <= {1'b0, sum_q[PointWidth-1:0]} + {1'b0, carry_q[PointWidth-1:0]};
-      high_sum_q <= sum_q[ProductWidth-1:PointWidth] + carry_q[ProductWidth-1:PointWidth];
-    end
-  end
+  mk_bu_adder #(
+      .Width      (ProductWidth),
+      .SegmentBits(SegmentBits),
+      .EndAround  (1'b0)
+  ) u_adder (
+      .clk_i(clk_i),
+      .a_i  (sum_q),
+      .b_i  (carry_q),
+      .sum_o(product)
+  );
 
-  // Stage 4: carry into the high half
-  product_t product_q;
-
-  always_ff @(posedge clk_i) begin
-    if (valid_q[2]) begin
-      product_q <= {high_sum_q + point_t'(low_sum_q[PointWidth]), low_sum_q[PointWidth-1:0]};
-    end
-  end
-
-  // Stage 5: low half minus x3, and x2 * (2^32 - 1)
-  logic [LimbWidth-1:0] limb2, limb3;
-  logic [PointWidth:0] low_diff_q;
-  point_t fold_q;
-
-  assign limb2 = product_q[2*PointWidth-LimbWidth-1:PointWidth];
-  assign limb3 = product_q[ProductWidth-1:ProductWidth-LimbWidth];
-
-  always_ff @(posedge clk_i) begin
-    if (valid_q[3]) begin
-      low_diff_q <= {1'b0, product_q[PointWidth-1:0]} - (PointWidth + 1)'(limb3);
-      fold_q <= {limb2, LimbWidth'(0)} - point_t'(limb2);
-    end
-  end
-
-  // Stage 6: signed sum in (-2^32, 2^65 - 2^33]
-  wide_t reduced_q;
-
-  // Carry-select add: both upper sums are formed beside the lower one
-  localparam int unsigned HighWidth = WideWidth - LimbWidth;
-
-  logic [LimbWidth:0] reduced_low_sum;
-  logic [HighWidth-1:0] diff_high, fold_high, reduced_high, reduced_high_carry;
-
-  assign reduced_low_sum = {1'b0, low_diff_q[LimbWidth-1:0]} + {1'b0, fold_q[LimbWidth-1:0]};
-  assign diff_high = {{2{low_diff_q[PointWidth]}}, low_diff_q[PointWidth:LimbWidth]};
-  assign fold_high = HighWidth'(fold_q[PointWidth-1:LimbWidth]);
-  assign reduced_high = diff_high + fold_high;
-  assign reduced_high_carry = diff_high + fold_high + 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    if (valid_q[4]) begin
-      reduced_q <= {
-        reduced_low_sum[LimbWidth] ? reduced_high_carry : reduced_high,
-        reduced_low_sum[LimbWidth-1:0]
-      };
-    end
-  end
-
-  // Stage 7: canonical result
-  point_t reduced_low, plus_epsilon, minus_epsilon, result, p_q;
-
-  assign reduced_low   = reduced_q[PointWidth-1:0];
-  assign plus_epsilon  = reduced_low + Epsilon;
-  assign minus_epsilon = reduced_low - Epsilon;
-
-  always_comb begin
-    if (reduced_q[WideWidth-1]) begin
-      result = minus_epsilon;
-    end else if (reduced_q[WideWidth-2:PointWidth] != '0 || reduced_low >= Modulus) begin
-      result = plus_epsilon;
-    end else begin
-      result = reduced_low;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (valid_q[5]) begin
-      p_q <= result;
-    end
-  end
+  // Stages 4 to 7: the butterfly's reduction, whose two top words are zero here
+  mk_bu_reduce #(
+      .Wide(1'b1)
+  ) u_reduce (
+      .clk_i   (clk_i),
+      .value_i ({PointWidth'(0), product}),
+      .result_o(p_o)
+  );
 
   // Valid pipeline
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -225,7 +163,6 @@ module mk_mulmod
   end
 
   assign valid_o = valid_q[MulModStages-1];
-  assign p_o     = p_q;
 
   `MK_ASSERT_KNOWN(ValidKnown, valid_i, clk_i, rst_ni)
   `MK_ASSERT(SelKnown, valid_i |-> !$isunknown(sel_i), clk_i, rst_ni)
@@ -234,7 +171,5 @@ module mk_mulmod
   `MK_ASSERT(SelectOneHot, valid_i |-> $onehot({select_factor, select_one, select_partner,
                                                 select_delayed}), clk_i, rst_ni)
   `MK_ASSERT(OutputCanonical, valid_o |-> canonical(p_o), clk_i, rst_ni)
-  `MK_ASSERT(ReducedInRange, valid_q[5] |-> !reduced_q[WideWidth-1] || reduced_low > ~Epsilon,
-             clk_i, rst_ni)
 
 endmodule

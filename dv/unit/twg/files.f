@@ -4,6 +4,8 @@ rtl/mk_fifo.sv
 rtl/mk_ram_2p.sv
 rtl/mk_bu_csa.sv
 rtl/mk_bu_wallace.sv
+rtl/mk_bu_adder.sv
+rtl/mk_bu_reduce.sv
 rtl/mk_mulmod.sv
 rtl/mk_twg_rom.sv
 rtl/mk_twg_base.sv
