@@ -282,3 +282,76 @@ job and the first read of a pass never waits for it. Each scratchpad has a
 separate load-twist channel of its own, with one multiplier for the base and
 shift units for the lanes, so a negacyclic load overlaps the previous job's
 inverse phase.
+
+Butterfly and lane multiplier
+-----------------------------
+
+``mk_bu`` has ``BuStages`` = 8 stages and ``mk_mulmod`` has
+``MulModStages`` = 7, both at the limit of the specification. In no stage
+does a carry run through more than one segment of at most 24 bits, apart from
+a short chain of segment carries. The synthesis tool builds an add as a ripple
+chain wherever its own estimate shows spare time, and that estimate is more
+hopeful than the netlist report. A 67-bit add in one stage missed the clock on
+the netlist report whether it was written as a plain sum, as a carry-select
+add or as a prefix tree of gates, because the tool rebuilt each of them as a
+ripple chain. Wide adds are therefore segmented across a register
+(``mk_bu_adder``). The first stage adds the segments with carry-in zero and
+registers a generate and a propagate flag per segment, and the next stage
+resolves the segment carries and increments each segment.
+
+.. list-table:: Butterfly stages
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - input word (read or load)
+   * - 2
+     - slot selection, carry-save rows of the trees (only the first rows
+       of tree 0)
+   * - 3
+     - last carry-save rows of tree 0, segment sums of every tree (24 bits)
+   * - 4
+     - segment carries, reduction terms and their carry-save sum
+   * - 5
+     - fold above 2^64, V, V − p and V − 2p in carry-save form, segment sums (17 bits)
+   * - 6
+     - segment carries, choice of the canonical candidate
+   * - 7
+     - result register
+   * - 8
+     - output lane order
+
+The reduction (``mk_bu_reduce``) adds the terms of the congruence with the
+negative ones complemented, which leaves a 67-bit sum T = A + B in carry-save
+form below 5 · 2^64. With k = ⌊A/2^64⌋ + ⌊B/2^64⌋ ≤ 4, the folded sum
+V = (A mod 2^64) + (B mod 2^64) + k · (2^32 − 1) is congruent to T and below
+2^65 + 2^34 < 3p. V, V + 2^66 − p and V + 2^66 − 2p are formed side by side,
+and bit 66 of the last two tells whether V ≥ p and V ≥ 2p, so stage 6 only
+picks the one that lies in [0, p). For example, A = 2^64 − 1 and
+B = 2^64 + 2^32 give k = 1 and V = 2^64 + 2^33 − 2, which lies between p and
+2p, so the result is V − p = 3 · 2^32 − 3. A random search over a model of the
+carry-save rows found no input with V ≥ 2p (the largest V it found, 2p − 1,
+is driven by the unit testbench), but the third candidate is kept so that
+the result does not depend on how the rows split T.
+
+.. list-table:: Lane multiplier stages
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - operand select, sixteen 16 × 16 tiles to carry-save form
+   * - 2
+     - tile rows placed in fourteen rows and compressed to two
+   * - 3
+     - segment sums of the 128-bit product (16 bits)
+   * - 4
+     - segment carries, reduction terms of the product as a 192-bit value
+       whose top 64 bits are zero
+   * - 5 to 7
+     - as stages 5 to 7 of the butterfly
+
+With these stages ``make synth-unit-bu`` gives a worst setup slack of
++500 ps (stage 4) and ``make synth-unit-mulmod`` +293 ps (stage 1, from the
+select input) on the netlist report.
