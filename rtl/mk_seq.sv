@@ -71,6 +71,7 @@ module mk_seq
 
   localparam int unsigned SlotCountWidth = JobIdxWidth + 1;
   localparam int unsigned EccJobWidth = EccCountWidth;
+  localparam int unsigned EndWidth = 66;
   localparam bit Solo = (NumDatapaths == 1);
   // Job table
   typedef struct packed {
@@ -87,6 +88,9 @@ module mk_seq
     logic [31:0]              b_len;
     logic [63:0]              r_addr;
     logic [32:0]              r_len;
+    logic [EndWidth-1:0]      a_end;
+    logic [EndWidth-1:0]      b_end;
+    logic [EndWidth-1:0]      r_end;
   } slot_t;
 
   typedef logic [JobIdxWidth-1:0] slot_idx_t;
@@ -104,6 +108,7 @@ module mk_seq
   logic    chk_valid;
   job_t    chk_job;
   status_e chk_status;
+  logic [EndWidth-1:0] chk_a_end, chk_b_end, chk_r_end;
 
   mk_seq_check #(
       .CarrySupport(CarrySupport),
@@ -116,14 +121,19 @@ module mk_seq
       .job_i      (job_i),
       .job_valid_o(chk_valid),
       .job_o      (chk_job),
-      .status_o   (chk_status)
+      .status_o   (chk_status),
+      .a_end_o    (chk_a_end),
+      .b_end_o    (chk_b_end),
+      .r_end_o    (chk_r_end)
   );
 
   function automatic logic is_two_operand(input opcode_e opcode);
     return (opcode == OpIntMul) || (opcode == OpPolyCyclic) || (opcode == OpPolyNegacyclic);
   endfunction
 
-  function automatic slot_t make_slot(input job_t job);
+  function automatic slot_t make_slot(input job_t job, input logic [EndWidth-1:0] a_end,
+                                      input logic [EndWidth-1:0] b_end,
+                                      input logic [EndWidth-1:0] r_end);
     slot_t slot;
     logic  no_desc;
     no_desc = job.desc_error || job.fetch_aborted;
@@ -141,6 +151,9 @@ module mk_seq
     slot.r_addr = job.desc.r_addr;
     slot.r_len = (job.desc.opcode == OpIntMul) ? (33'(job.desc.a_len) + 33'(job.desc.b_len)) :
         (33'(1) << (job.desc.log_n[4:0] + 5'd3));
+    slot.a_end = a_end;
+    slot.b_end = b_end;
+    slot.r_end = r_end;
     return slot;
   endfunction
 
@@ -149,12 +162,11 @@ module mk_seq
     return idx - head;
   endfunction
 
-  function automatic logic overlaps(input logic [63:0] lo_a, input logic [32:0] len_a,
-                                    input logic [63:0] lo_b, input logic [32:0] len_b);
-    logic [65:0] hi_a, hi_b;
-    hi_a = 66'(lo_a) + 66'(len_a);
-    hi_b = 66'(lo_b) + 66'(len_b);
-    return (66'(lo_a) < hi_b) && (66'(lo_b) < hi_a) && (len_a != '0) && (len_b != '0);
+  // Range ends come from the checks, so the hazard compares and never adds
+  function automatic logic overlaps(input logic [63:0] lo_a, input logic [EndWidth-1:0] hi_a,
+                                    input logic [32:0] len_a, input logic [63:0] lo_b,
+                                    input logic [EndWidth-1:0] hi_b, input logic [32:0] len_b);
+    return (EndWidth'(lo_a) < hi_b) && (EndWidth'(lo_b) < hi_a) && (len_a != '0) && (len_b != '0);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -176,12 +188,22 @@ module mk_seq
                   slot_idx_t'(e), head_q
               ))) begin
             if (overlaps(
-                    slot_q[e].a_addr, 33'(slot_q[e].a_len), slot_q[k].r_addr, slot_q[k].r_len
+                    slot_q[e].a_addr,
+                    slot_q[e].a_end,
+                    33'(slot_q[e].a_len),
+                    slot_q[k].r_addr,
+                    slot_q[k].r_end,
+                    slot_q[k].r_len
                 )) begin
               hazard_a_q[e] <= 1'b1;
             end
             if (overlaps(
-                    slot_q[e].b_addr, 33'(slot_q[e].b_len), slot_q[k].r_addr, slot_q[k].r_len
+                    slot_q[e].b_addr,
+                    slot_q[e].b_end,
+                    33'(slot_q[e].b_len),
+                    slot_q[k].r_addr,
+                    slot_q[k].r_end,
+                    slot_q[k].r_len
                 )) begin
               hazard_b_q[e] <= 1'b1;
             end
@@ -299,7 +321,7 @@ module mk_seq
 
   always_ff @(posedge clk_i) begin
     if (alloc) begin
-      slot_q[tail_q] <= make_slot(chk_job);
+      slot_q[tail_q] <= make_slot(chk_job, chk_a_end, chk_b_end, chk_r_end);
     end
   end
 

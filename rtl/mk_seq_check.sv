@@ -7,18 +7,20 @@ module mk_seq_check
 #(
     parameter bit CarrySupport = 1'b1,
     parameter int unsigned MaxLogN = 16,
-    parameter int unsigned AxiAddrWidth = 48
+    parameter int unsigned AxiAddrWidth = 48,
+    localparam int unsigned RangeWidth = 66
 ) (
-    input  logic    clk_i,
-    input  logic    rst_ni,
-    input  logic    job_valid_i,
-    input  job_t    job_i,
-    output logic    job_valid_o,
-    output job_t    job_o,
-    output status_e status_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     job_valid_i,
+    input  job_t                     job_i,
+    output logic                     job_valid_o,
+    output job_t                     job_o,
+    output status_e                  status_o,
+    output logic    [RangeWidth-1:0] a_end_o,
+    output logic    [RangeWidth-1:0] b_end_o,
+    output logic    [RangeWidth-1:0] r_end_o
 );
-
-  localparam int unsigned RangeWidth = 66;
 
   // Stage 1: register the job as it arrives
   logic job_valid_in_q;
@@ -172,6 +174,9 @@ module mk_seq_check
   assign job_valid_o = job_valid_q;
   assign job_o = job_q;
   assign status_o = status;
+  assign a_end_o = a_end;
+  assign b_end_o = b_end;
+  assign r_end_o = r_end;
 
   `MK_ASSERT_KNOWN(JobValidKnown, job_valid_i, clk_i, rst_ni)
   `MK_ASSERT(StatusKnown, job_valid_o |-> !$isunknown(status_o), clk_i, rst_ni)
