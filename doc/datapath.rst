@@ -279,6 +279,6 @@ The factor words wait in a 64-word FIFO built on a two-port register-file
 macro. Requests are accepted only while the FIFO has room for every request
 in flight, so the generator runs ahead of the datapath from the start of a
 job and the first read of a pass never waits for it. Each scratchpad has a
-separate load-twist channel of its own, with one multiplier for the base and
-shift units for the lanes, so a negacyclic load overlaps the previous job's
-inverse phase.
+separate load-twist channel of its own, with one multiplier for the base,
+shift units for the lanes and an 8-word FIFO on the same kind of macro, so a
+negacyclic load overlaps the previous job's inverse phase.

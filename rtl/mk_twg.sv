@@ -189,8 +189,7 @@ module mk_twg
   // Stage FIFO
   mk_twg_queue #(
       .Depth  (FifoDepth),
-      .Latency(Latency),
-      .UseRam (1'b1)
+      .Latency(Latency)
   ) u_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

@@ -122,8 +122,7 @@ module mk_twg_load
   // Queue
   mk_twg_queue #(
       .Depth  (FifoDepth),
-      .Latency(Latency),
-      .UseRam (1'b0)
+      .Latency(Latency)
   ) u_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

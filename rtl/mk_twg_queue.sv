@@ -11,9 +11,8 @@
 module mk_twg_queue
   import mk_pkg::*;
 #(
-    parameter int unsigned Depth = 64,
-    parameter int unsigned Latency = 15,
-    parameter bit UseRam = 1'b1
+    parameter int unsigned Depth   = 64,
+    parameter int unsigned Latency = 15
 ) (
     input  logic  clk_i,
     input  logic  rst_ni,
@@ -30,7 +29,7 @@ module mk_twg_queue
 );
 
   localparam int unsigned CreditWidth = $clog2(Depth + 1);
-  localparam int unsigned FifoCountWidth = UseRam ? $clog2(Depth + 4) : $clog2(Depth + 1);
+  localparam int unsigned FifoCountWidth = $clog2(Depth + 4);
 
   logic [Latency-1:0] live_q;
   logic [CreditWidth-1:0] outstanding_q, claimed_q;
@@ -70,40 +69,21 @@ module mk_twg_queue
   assign avail_o = 32'(fifo_count) > 32'(claimed_q);
 
   // Storage
-  if (UseRam) begin : g_ram
-    mk_twg_fifo #(
-        .Width(WordWidth),
-        .Depth(Depth)
-    ) u_fifo (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .flush_i(flush_i),
-        .push_i (push),
-        .data_i (gen_word_i),
-        .full_o (fifo_full),
-        .pop_i  (pop),
-        .data_o (factor_o),
-        .empty_o(fifo_empty),
-        .count_o(fifo_count)
-    );
-  end else begin : g_flops
-    mk_fifo #(
-        .Width   (WordWidth),
-        .Depth   (Depth),
-        .FlopHead(1'b1)
-    ) u_fifo (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .flush_i(flush_i),
-        .push_i (push),
-        .data_i (gen_word_i),
-        .full_o (fifo_full),
-        .pop_i  (pop),
-        .data_o (factor_o),
-        .empty_o(fifo_empty),
-        .count_o(fifo_count)
-    );
-  end
+  mk_twg_fifo #(
+      .Width(WordWidth),
+      .Depth(Depth)
+  ) u_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .push_i (push),
+      .data_i (gen_word_i),
+      .full_o (fifo_full),
+      .pop_i  (pop),
+      .data_o (factor_o),
+      .empty_o(fifo_empty),
+      .count_o(fifo_count)
+  );
 
   `MK_ASSERT_KNOWN(ReqValidKnown, req_valid_i, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(ClaimKnown, claim_i, clk_i, rst_ni)
