@@ -275,6 +275,19 @@ request kind, and brings the latency down to 15 cycles. The price is sixteen
 copies of two 64 × 64-bit constant tables (``rtl/mk_twg_rom.sv``, generated
 by ``rtl/gen/mk_twg_rom.py``).
 
+The request stage only works out the exponents. The rotation amount of each
+lane is summed in the next cycle, beside the table lookup, and waits for the
+multiplier in a delay line, so the latency stays at 15 cycles. The shift unit
+takes five stages. Because 2^192 = 1 (mod p), the shift is a rotation of the
+product inside a 192-bit field. The field's six 32-bit limbs a to f (a on top)
+are reduced as (f + a − c − d) + 2^32·(e + d − b − a), with each half summed
+on its own. The next stage carries the low half's top bits into the high half,
+which leaves {U, L} + T·2^64 with T between −2 and 1, and the fourth stage adds
+T·(2^32 − 1) for T·2^64. The upper half of that sum is formed for each of the
+three possible carries out of the lower half and picked by it, and the last
+stage adds or takes off 2^32 − 1 one half at a time to make the result
+canonical. No stage has a carry chain longer than 34 bits.
+
 The factor words wait in a 64-word FIFO built on a two-port register-file
 macro. Requests are accepted only while the FIFO has room for every request
 in flight, so the generator runs ahead of the datapath from the start of a

@@ -4,10 +4,11 @@
 
 // Each request becomes one word of sixteen lane factors, and every lane factor
 // is a psi power times a power of two. The request stage works out each lane's
-// psi exponent x and rotation amount. A lane then looks up psi^x[11:0] in two
-// 64-entry tables, multiplies the two entries, and applies 2^(78 x[16:12])
-// together with the TwShift amount in its shifter. All ops take the same path,
-// so words leave in request order, one per cycle, into the stage FIFO.
+// psi exponent x. A lane then looks up psi^x[11:0] in two 64-entry tables and
+// multiplies the two entries, while its rotation amount, 78 x[16:12] plus the
+// TwShift amount, is summed beside the lookup and applied by its shifter. All
+// ops take the same path, so words leave in request order, one per cycle, into
+// the stage FIFO.
 module mk_twg
   import mk_pkg::*;
 #(
@@ -96,12 +97,10 @@ module mk_twg
     end
   end
 
-  // Lane exponents and rotation amounts
+  // Lane exponents
   logic is_shift;
-  logic [ShiftWidth-1:0] shift, step;
-  logic [Lanes-1:0][ PsiExpWidth-1:0] lane_exp;
-  logic [Lanes-1:0][BaseExpWidth-1:0] base_exp_q;
-  amounts_t amount_d, amount_q;
+  logic [ShiftWidth-1:0] shift, step, shift_q, step_q;
+  logic [Lanes-1:0][PsiExpWidth-1:0] lane_exp, lane_exp_q;
   logic base_valid_q;
 
   assign is_shift = req_q.op == TwShift;
@@ -120,23 +119,13 @@ module mk_twg
         default: lane_exp[lane] = req_q.exp;
       endcase
     end
-
-    mk_twg_amount #(
-        .Lane(lane)
-    ) u_amount (
-        .turns_i (lane_exp[lane][PsiExpWidth-1:BaseExpWidth]),
-        .shift_i (shift),
-        .step_i  (step),
-        .amount_o(amount_d[lane])
-    );
   end
 
   always_ff @(posedge clk_i) begin
     if (req_valid_q) begin
-      amount_q <= amount_d;
-      for (int lane = 0; lane < Lanes; lane++) begin
-        base_exp_q[lane] <= lane_exp[lane][BaseExpWidth-1:0];
-      end
+      lane_exp_q <= lane_exp;
+      shift_q <= shift;
+      step_q <= step;
     end
   end
 
@@ -148,11 +137,23 @@ module mk_twg
     end
   end
 
-  // Amounts wait for the table multipliers
+  // Rotation amounts, a cycle behind the exponents, then waiting for the table multipliers
+  amounts_t amount_d;
   amounts_t amount_delay_q[BaseStages];
 
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_amount
+    mk_twg_amount #(
+        .Lane(lane)
+    ) u_amount (
+        .turns_i (lane_exp_q[lane][PsiExpWidth-1:BaseExpWidth]),
+        .shift_i (shift_q),
+        .step_i  (step_q),
+        .amount_o(amount_d[lane])
+    );
+  end
+
   always_ff @(posedge clk_i) begin
-    amount_delay_q[0] <= amount_q;
+    amount_delay_q[0] <= amount_d;
     for (int stage = 1; stage < BaseStages; stage++) begin
       amount_delay_q[stage] <= amount_delay_q[stage-1];
     end
@@ -170,7 +171,7 @@ module mk_twg
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .valid_i(base_valid_q),
-        .exp_i  (base_exp_q[lane]),
+        .exp_i  (lane_exp_q[lane][BaseExpWidth-1:0]),
         .valid_o(base_valid),
         .value_o(base)
     );

@@ -5,7 +5,10 @@
 // Because 2^192 = 1 (mod p), x * 2^s is a rotation of x inside a 192-bit
 // field. The field is split into 32-bit limbs a..f and reduced with eq. (4) of
 // "Low-Complexity VLSI Design of Large Integer Multipliers for Fully
-// Homomorphic Encryption", section II-A, then folded and made canonical.
+// Homomorphic Encryption", section II-A, then folded and made canonical. We
+// do all of it on 16-bit digits with carries of -1, 0 or 1 between them, so no
+// carry chain is longer than 18 bits: the four digit sums of eq. (4), their
+// carries passed one digit up, one carry resolution, and the final +-(2^32 - 1).
 module mk_twg_shift
   import mk_pkg::*;
 (
@@ -21,15 +24,27 @@ module mk_twg_shift
   localparam int unsigned Stages = 5;
   localparam int unsigned FieldWidth = 3 * PointWidth;
   localparam int unsigned LimbWidth = PointWidth / 2;
-  localparam int unsigned SumWidth = PointWidth + 1;
-  localparam int unsigned DiffWidth = PointWidth + 2;
-  localparam int unsigned WideWidth = PointWidth + 3;
+  localparam int unsigned DigitWidth = 16;
+  localparam int unsigned Digits = PointWidth / DigitWidth;
+  localparam int unsigned SumWidth = DigitWidth + 2;
+  localparam int unsigned CarryWidth = 2;
   localparam int unsigned FieldPeriod = 192;
-  localparam point_t Epsilon = 64'h0000_0000_FFFF_FFFF;
 
   typedef logic [FieldWidth-1:0] field_t;
-  typedef logic [LimbWidth-1:0] limb_t;
-  typedef logic [WideWidth-1:0] wide_t;
+  typedef logic [DigitWidth-1:0] digit_t;
+  typedef logic signed [SumWidth-1:0] sum_t;
+  typedef logic signed [CarryWidth-1:0] carry_t;
+
+  // Digit and carry of a sum, the carry sign-extended back to a sum
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic digit_t low_digit(input sum_t value);
+    return value[DigitWidth-1:0];
+  endfunction
+
+  function automatic sum_t carry_of(input sum_t value);
+    return sum_t'(carry_t'(value[SumWidth-1:DigitWidth]));
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   logic [Stages-1:0] valid_q;
 
@@ -51,58 +66,127 @@ module mk_twg_shift
     end
   end
 
-  // Stage 2: eq. (4) partial sums
-  limb_t limb_a, limb_b, limb_c, limb_d, limb_e, limb_f;
-  logic [SumWidth-1:0] positive_q, negative_q;
+  // Stage 2: eq. (4) is (f + a - c - d) + 2^32 (e + d - b - a), summed per digit
+  digit_t [FieldWidth/LimbWidth-1:0][1:0] limb;
+  sum_t [Digits-1:0] sum_q;
 
-  assign {limb_a, limb_b, limb_c, limb_d, limb_e, limb_f} = field_q;
+  assign limb = field_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[0]) begin
-      positive_q <= SumWidth'({limb_e, limb_f}) + SumWidth'({limb_d, limb_a});
-      negative_q <= SumWidth'({limb_b, limb_c}) + SumWidth'({limb_a, limb_d});
+      for (int half = 0; half < 2; half++) begin
+        // limb[0] is f, limb[5] is a
+        sum_q[half] <= sum_t'(limb[0][half]) + sum_t'(limb[5][half]) - sum_t'(limb[3][half]) -
+            sum_t'(limb[2][half]);
+        sum_q[2+half] <= sum_t'(limb[1][half]) + sum_t'(limb[2][half]) -
+            sum_t'(limb[4][half]) - sum_t'(limb[5][half]);
+      end
     end
   end
 
-  // Stage 3: signed difference in (-2^65, 2^65)
-  logic [DiffWidth-1:0] difference_q;
+  // Stage 3: every digit takes the carry of the one below, and the top carry
+  // comes back as 2^64 = 2^32 - 1, into digits 2 and 0
+  sum_t [Digits-1:0] spread_d, spread_q;
+
+  assign spread_d[0] = sum_t'(low_digit(sum_q[0])) - carry_of(sum_q[3]);
+  assign spread_d[1] = sum_t'(low_digit(sum_q[1])) + carry_of(sum_q[0]);
+  assign spread_d[2] = sum_t'(low_digit(sum_q[2])) + carry_of(sum_q[1]) + carry_of(sum_q[3]);
+  assign spread_d[3] = sum_t'(low_digit(sum_q[3])) + carry_of(sum_q[2]);
 
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
-      difference_q <= DiffWidth'(positive_q) - DiffWidth'(negative_q);
+      spread_q <= spread_d;
     end
   end
 
-  // Stage 4: fold the top two bits with 2^64 = 2^32 - 1
-  wide_t carry_fold;
-  wide_t folded_q;
+  // Stage 4: carry resolution. Each digit's carry out is found for an
+  // incoming carry of -1, 0 and 1 from its own bits, and the carries then pick
+  // their way up through these tables. The digits are adjusted by their
+  // incoming carry. The result lies in (-2^50, 2^64 + 2^49).
+  carry_t [Digits-1:0][2:0] carry_table;
+  carry_t [Digits:0] carry;
+  digit_t [Digits-1:0] resolved;
+  logic [CarryWidth+PointWidth-1:0] folded_q;
+
+  for (genvar digit = 0; digit < Digits; digit++) begin : g_carry
+    sum_t value;
+    logic negative, zero, minus_one, wrapped, low_zero, low_ones;
+
+    assign value = spread_q[digit];
+    assign negative = value[SumWidth-1];
+    assign zero = value == '0;
+    assign minus_one = value == '1;
+    assign wrapped = !negative && value[DigitWidth];
+    assign low_zero = low_digit(value) == '0;
+    assign low_ones = low_digit(value) == '1;
+
+    // Index 0 for a carry in of -1, 1 for none, 2 for +1
+    assign carry_table[digit][0] = (negative || zero) ? -carry_t'(1) :
+        (wrapped && !low_zero) ? carry_t'(1) : carry_t'(0);
+    assign carry_table[digit][1] = negative ? -carry_t'(1) : wrapped ? carry_t'(1) : carry_t'(0);
+    assign carry_table[digit][2] = (negative && !minus_one) ? -carry_t'(1) :
+        (!negative && (value[DigitWidth] || low_ones)) ? carry_t'(1) : carry_t'(0);
+
+    always_comb begin
+      unique case (carry[digit])
+        2'b11:   resolved[digit] = low_digit(value) - 1'b1;
+        2'b01:   resolved[digit] = low_digit(value) + 1'b1;
+        default: resolved[digit] = low_digit(value);
+      endcase
+    end
+  end
 
   always_comb begin
-    case (difference_q[DiffWidth-1:PointWidth])
-      2'b00:   carry_fold = '0;
-      2'b01:   carry_fold = wide_t'(Epsilon);
-      2'b10:   carry_fold = -(wide_t'(Epsilon) << 1);
-      default: carry_fold = -wide_t'(Epsilon);
-    endcase
+    carry_t next;
+    next = '0;
+    carry[0] = next;
+    for (int digit = 0; digit < Digits; digit++) begin
+      unique case (next)
+        2'b11:   next = carry_table[digit][0];
+        2'b01:   next = carry_table[digit][2];
+        default: next = carry_table[digit][1];
+      endcase
+      carry[digit+1] = next;
+    end
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_q[2]) begin
-      folded_q <= wide_t'(difference_q[PointWidth-1:0]) + carry_fold;
+      folded_q <= {carry[Digits], resolved};
     end
   end
 
-  // Stage 5: canonical result
+  // Stage 5: canonical result. Adding or taking off 2^32 - 1 moves the two
+  // lower digits by one against the two upper ones, each digit picked by the
+  // borrow or carry of the digits below.
+  digit_t [Digits-1:0] folded_digit, plus_digit, minus_digit;
   point_t folded_low, plus_epsilon, minus_epsilon, result, value_q;
+  logic low_all_zero, low_all_ones;
 
-  assign folded_low    = folded_q[PointWidth-1:0];
-  assign plus_epsilon  = folded_low + Epsilon;
-  assign minus_epsilon = folded_low - Epsilon;
+  assign folded_low = folded_q[PointWidth-1:0];
+  assign folded_digit = folded_low;
+  assign low_all_zero = folded_low[LimbWidth-1:0] == '0;
+  assign low_all_ones = folded_low[LimbWidth-1:0] == '1;
+
+  assign plus_digit[0] = folded_digit[0] - 1'b1;
+  assign plus_digit[1] = (folded_digit[0] == '0) ? folded_digit[1] - 1'b1 : folded_digit[1];
+  assign plus_digit[2] = low_all_zero ? folded_digit[2] : folded_digit[2] + 1'b1;
+  assign plus_digit[3] = (low_all_zero || folded_digit[2] != '1) ? folded_digit[3] :
+      folded_digit[3] + 1'b1;
+
+  assign minus_digit[0] = folded_digit[0] + 1'b1;
+  assign minus_digit[1] = (folded_digit[0] == '1) ? folded_digit[1] + 1'b1 : folded_digit[1];
+  assign minus_digit[2] = low_all_ones ? folded_digit[2] : folded_digit[2] - 1'b1;
+  assign minus_digit[3] = (low_all_ones || folded_digit[2] != '0) ? folded_digit[3] :
+      folded_digit[3] - 1'b1;
+
+  assign plus_epsilon = plus_digit;
+  assign minus_epsilon = minus_digit;
 
   always_comb begin
-    if (folded_q[WideWidth-1]) begin
+    if (folded_q[PointWidth+1]) begin
       result = minus_epsilon;
-    end else if (folded_q[WideWidth-2:PointWidth] != '0 || folded_low >= Modulus) begin
+    end else if (folded_q[PointWidth] || (folded_low[PointWidth-1:LimbWidth] == '1 && !low_all_zero)) begin
       result = plus_epsilon;
     end else begin
       result = folded_low;

@@ -21,6 +21,8 @@ module tb_mk_twg;
   localparam int unsigned TimeoutCycles = 400000;
   localparam int unsigned PsiOrder = 1 << PsiExpWidth;
   localparam point_t PsiExpected = 64'hABD0_A6E8_AA3D_8A0E;
+  localparam int unsigned ShiftPeriod = 192;
+  localparam int unsigned RandomShifts = 20000;
 
   logic clk;
   logic rst_n;
@@ -105,6 +107,26 @@ module tb_mk_twg;
       factor[channel+1]     = ld_factor[channel];
     end
   end
+
+  // One shifter on its own, for operands that psi powers seldom give
+  logic shift_valid;
+  point_t shift_value;
+  logic [ShiftWidth-1:0] shift_amount;
+  logic shift_valid_out;
+  point_t shift_result;
+  point_t shift_operands[$];
+  int unsigned shift_amounts[$];
+  point_t shift_expected_q[$];
+
+  mk_twg_shift shifter (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .valid_i (shift_valid),
+      .value_i (shift_value),
+      .amount_i(shift_amount),
+      .valid_o (shift_valid_out),
+      .value_o (shift_result)
+  );
 
   // Reference arithmetic
   function automatic point_t ref_mul(input point_t x, input point_t y);
@@ -259,6 +281,81 @@ module tb_mk_twg;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Shifter operands: limb patterns at the carry and fold limits with every amount, then random
+  task automatic build_shifts();
+    point_t edges[$];
+    edges = '{
+        64'd0,
+        64'd1,
+        64'd2,
+        Modulus - 64'd1,
+        Modulus - 64'd2,
+        64'h0000_0000_FFFF_FFFF,
+        64'h0000_0001_0000_0000,
+        64'h0000_0001_FFFF_FFFE,
+        64'hFFFF_FFFE_FFFF_FFFF,
+        64'hFFFF_FFFE_0000_0000,
+        64'h8000_0000_0000_0000,
+        64'h7FFF_FFFF_FFFF_FFFF,
+        64'hFFFF_FFFE_0000_0001,
+        64'h0000_0000_8000_0000,
+        64'h5555_5555_5555_5555,
+        64'hAAAA_AAAA_AAAA_AAAA
+    };
+    foreach (edges[index]) begin
+      for (int unsigned amount = 0; amount < ShiftPeriod; amount++) begin
+        shift_operands.push_back(edges[index]);
+        shift_amounts.push_back(amount);
+      end
+    end
+    for (int unsigned index = 0; index < RandomShifts; index++) begin
+      point_t operand;
+      operand = {$urandom(), $urandom()};
+      // Limbs of all ones or zeros half of the time
+      if ($urandom_range(1) == 0) begin
+        for (int limb = 0; limb < 4; limb++) begin
+          int unsigned pattern;
+          pattern = $urandom_range(2);
+          unique case (pattern)
+            0: operand[limb*16+:16] = '0;
+            1: operand[limb*16+:16] = '1;
+            default: ;
+          endcase
+        end
+      end
+      if (operand >= Modulus) operand = operand - Modulus;
+      shift_operands.push_back(operand);
+      shift_amounts.push_back($urandom_range(ShiftPeriod - 1));
+    end
+  endtask
+
+  always @(negedge clk) begin
+    shift_valid = 1'b0;
+    if (rst_n) begin
+      if (shift_valid_out) begin
+        if (shift_expected_q.size() == 0) begin
+          $error("shifter: word without an operand");
+          failed++;
+        end else begin
+          point_t expected;
+          expected = shift_expected_q.pop_front();
+          if (shift_result !== expected) begin
+            $error("shifter: %h, expected %h", shift_result, expected);
+            failed++;
+          end else begin
+            passed++;
+          end
+        end
+      end
+      if (shift_operands.size() != 0 && $urandom_range(7) != 0) begin
+        shift_valid  = 1'b1;
+        shift_value  = shift_operands.pop_front();
+        shift_amount = ShiftWidth'(shift_amounts.pop_front());
+        shift_expected_q.push_back(ref_mul(shift_value, ref_pow(64'd2, 64'(shift_amount))));
+      end
+    end
+  end
+
   // Stimulus and checks, evaluated between edges
   always @(negedge clk) begin
     if (rst_n) begin
@@ -371,6 +468,10 @@ module tb_mk_twg;
       failed++;
     end
     build_lists();
+    build_shifts();
+    shift_valid  = 1'b0;
+    shift_value  = '0;
+    shift_amount = '0;
     for (int channel = 0; channel < Channels; channel++) begin
       req_valid[channel] = 1'b0;
       req[channel] = '0;
@@ -397,6 +498,7 @@ module tb_mk_twg;
       for (int channel = 0; channel < Channels; channel++) begin
         if (request_list[channel].size() != 0 || expected_q[channel].size() != 0) done = 1'b0;
       end
+      if (shift_operands.size() != 0 || shift_expected_q.size() != 0) done = 1'b0;
       if (done) break;
     end
     for (int channel = 0; channel < Channels; channel++) begin
@@ -407,6 +509,11 @@ module tb_mk_twg;
       end
       $display("channel %0d: %0d flushes, %0d cycles without credit", channel, flushes[channel],
                stalls[channel]);
+    end
+    if (shift_operands.size() != 0 || shift_expected_q.size() != 0) begin
+      $error("shifter: %0d operands and %0d words left", shift_operands.size(),
+             shift_expected_q.size());
+      failed++;
     end
     repeat (40) @(posedge clk);
     $display("twg: %0d passed, %0d failed", passed, failed);
