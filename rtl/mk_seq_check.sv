@@ -40,20 +40,27 @@ module mk_seq_check
     end
   end
 
-  // Stage 2: the range ends
+  // Stage 2: the range ends. Each end is an address plus one or two 32-bit
+  // lengths. The low halves are summed here with their carries, and the high
+  // half of the address is formed for every carry beside them, so that stage 3
+  // only picks one and no carry runs through 66 bits in one cycle.
+  localparam int unsigned LowWidth = 32;
+  localparam int unsigned HighWidth = RangeWidth - LowWidth;
+
+  typedef logic [LowWidth:0] low_sum_t;
+  typedef logic [LowWidth+1:0] low_sum2_t;
+  typedef logic [HighWidth-1:0] high_t;
+
   logic job_valid_q;
   job_t job_q;
-  logic [RangeWidth-1:0] a_end_d, b_end_d, r_int_end_d, r_point_end_d;
-  logic [RangeWidth-1:0] a_end_q, b_end_q, r_int_end_q, r_point_end_q;
   logic [4:0] log_n_in;
+  logic [LowWidth-1:0] point_len;
+  low_sum_t a_low_q, b_low_q, r_point_low_q;
+  low_sum2_t r_int_low_q;
+  high_t a_high_next_q, b_high_next_q, r_high_next_q, r_high_next2_q;
 
   assign log_n_in = (job_in_q.desc.log_n > 8'(MaxLogNLimit)) ? 5'(MaxLogNLimit) : job_in_q.desc.log_n[4:0];
-  assign r_point_end_d = RangeWidth'(job_in_q.desc.r_addr) + (RangeWidth'(1) << (log_n_in + 5'd3));
-
-  assign a_end_d = RangeWidth'(job_in_q.desc.a_addr) + RangeWidth'(job_in_q.desc.a_len);
-  assign b_end_d = RangeWidth'(job_in_q.desc.b_addr) + RangeWidth'(job_in_q.desc.b_len);
-  assign r_int_end_d = RangeWidth'(job_in_q.desc.r_addr) + RangeWidth'(job_in_q.desc.a_len) +
-      RangeWidth'(job_in_q.desc.b_len);
+  assign point_len = LowWidth'(1) << (log_n_in + 5'd3);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -66,11 +73,39 @@ module mk_seq_check
   always_ff @(posedge clk_i) begin
     if (job_valid_in_q) begin
       job_q <= job_in_q;
-      a_end_q <= a_end_d;
-      b_end_q <= b_end_d;
-      r_int_end_q <= r_int_end_d;
-      r_point_end_q <= r_point_end_d;
+      a_low_q <= low_sum_t'(job_in_q.desc.a_addr[LowWidth-1:0]) + low_sum_t'(job_in_q.desc.a_len);
+      b_low_q <= low_sum_t'(job_in_q.desc.b_addr[LowWidth-1:0]) + low_sum_t'(job_in_q.desc.b_len);
+      r_int_low_q <= low_sum2_t'(job_in_q.desc.r_addr[LowWidth-1:0]) +
+          low_sum2_t'(job_in_q.desc.a_len) + low_sum2_t'(job_in_q.desc.b_len);
+      r_point_low_q <= low_sum_t'(job_in_q.desc.r_addr[LowWidth-1:0]) + low_sum_t'(point_len);
+      a_high_next_q <= high_t'(job_in_q.desc.a_addr[63:LowWidth]) + high_t'(1);
+      b_high_next_q <= high_t'(job_in_q.desc.b_addr[63:LowWidth]) + high_t'(1);
+      r_high_next_q <= high_t'(job_in_q.desc.r_addr[63:LowWidth]) + high_t'(1);
+      r_high_next2_q <= high_t'(job_in_q.desc.r_addr[63:LowWidth]) + high_t'(2);
     end
+  end
+
+  // End from the low sum's carry
+  logic [RangeWidth-1:0] a_end, b_end, r_int_end, r_point_end;
+
+  always_comb begin
+    a_end = {
+      a_low_q[LowWidth] ? a_high_next_q : high_t'(job_q.desc.a_addr[63:LowWidth]),
+      a_low_q[LowWidth-1:0]
+    };
+    b_end = {
+      b_low_q[LowWidth] ? b_high_next_q : high_t'(job_q.desc.b_addr[63:LowWidth]),
+      b_low_q[LowWidth-1:0]
+    };
+    r_point_end = {
+      r_point_low_q[LowWidth] ? r_high_next_q : high_t'(job_q.desc.r_addr[63:LowWidth]),
+      r_point_low_q[LowWidth-1:0]
+    };
+    unique case (r_int_low_q[LowWidth+1:LowWidth])
+      2'd1: r_int_end = {r_high_next_q, r_int_low_q[LowWidth-1:0]};
+      2'd2: r_int_end = {r_high_next2_q, r_int_low_q[LowWidth-1:0]};
+      default: r_int_end = {high_t'(job_q.desc.r_addr[63:LowWidth]), r_int_low_q[LowWidth-1:0]};
+    endcase
   end
 
   // Stage 3: checks in the specification's order
@@ -83,7 +118,7 @@ module mk_seq_check
   logic [7:0] log_n;
   digit_bits_t digit_bits;
   logic [RangeWidth-1:0] addr_limit;
-  logic [RangeWidth-1:0] a_end, b_end, r_end;
+  logic [RangeWidth-1:0] r_end;
   logic [RangeWidth-1:0] digit_capacity;
   logic [RangeWidth-1:0] point_capacity;
   logic [RangeWidth-1:0] a_bits, b_bits;
@@ -121,9 +156,7 @@ module mk_seq_check
   assign b_bits = RangeWidth'(desc.b_len) << 3;
 
   assign addr_limit = RangeWidth'(1) << AxiAddrWidth;
-  assign a_end = a_end_q;
-  assign b_end = b_end_q;
-  assign r_end = is_int ? r_int_end_q : r_point_end_q;
+  assign r_end = is_int ? r_int_end : r_point_end;
 
   always_comb begin
     bad_length = 1'b0;
