@@ -210,6 +210,12 @@ module mk_seq
           end
         end
       end
+      // The flags of a slot being filled were formed from its last job, so
+      // the new job's loads wait a cycle for flags of its own
+      if (chk_valid) begin
+        hazard_a_q[tail_q] <= 1'b1;
+        hazard_b_q[tail_q] <= 1'b1;
+      end
     end
   end
 
