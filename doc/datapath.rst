@@ -280,13 +280,19 @@ lane is summed in the next cycle, beside the table lookup, and waits for the
 multiplier in a delay line, so the latency stays at 15 cycles. The shift unit
 takes five stages. Because 2^192 = 1 (mod p), the shift is a rotation of the
 product inside a 192-bit field. The field's six 32-bit limbs a to f (a on top)
-are reduced as (f + a − c − d) + 2^32·(e + d − b − a), with each half summed
-on its own. The next stage carries the low half's top bits into the high half,
-which leaves {U, L} + T·2^64 with T between −2 and 1, and the fourth stage adds
-T·(2^32 − 1) for T·2^64. The upper half of that sum is formed for each of the
-three possible carries out of the lower half and picked by it, and the last
-stage adds or takes off 2^32 − 1 one half at a time to make the result
-canonical. No stage has a carry chain longer than 34 bits.
+are reduced as (f + a − c − d) + 2^32·(e + d − b − a), and we sum it on
+16-bit digits, four sums of four digits each. The third stage passes each
+digit's carry, between −2 and 1, one digit up, and the carry out of the top
+digit comes back into digits 2 and 0 because 2^64 = 2^32 − 1 (mod p). The
+digits then carry only −1, 0 or 1. The fourth stage resolves these carries:
+every digit works out from its own bits what it passes up for each incoming
+carry, the carries pick their way up through these small tables, and each
+digit is adjusted by its incoming carry. That leaves a value in
+(−2^50, 2^64 + 2^49), and the last stage adds or takes off 2^32 − 1 on
+16-bit digits to make it canonical. No carry chain in the unit is longer than
+18 bits. We keep the carry resolution in tables on purpose, because the
+synthesis tool turns a choice between digit sums by the carry of the digit
+below back into one 66-bit adder.
 
 The factor words wait in a 64-word FIFO built on a two-port register-file
 macro. Requests are accepted only while the FIFO has room for every request

@@ -6,7 +6,7 @@
 // field. The field is split into 32-bit limbs a..f and reduced with eq. (4) of
 // "Low-Complexity VLSI Design of Large Integer Multipliers for Fully
 // Homomorphic Encryption", section II-A, then folded and made canonical. We
-// do all of it on 16-bit digits with carries of -1, 0 or 1 between them, so no
+// do all of it on 16-bit digits with carries of -2 to 1 between them, so no
 // carry chain is longer than 18 bits: the four digit sums of eq. (4), their
 // carries passed one digit up, one carry resolution, and the final +-(2^32 - 1).
 module mk_twg_shift
@@ -102,7 +102,9 @@ module mk_twg_shift
   // Stage 4: carry resolution. Each digit's carry out is found for an
   // incoming carry of -1, 0 and 1 from its own bits, and the carries then pick
   // their way up through these tables. The digits are adjusted by their
-  // incoming carry. The result lies in (-2^50, 2^64 + 2^49).
+  // incoming carry. The result lies in (-2^50, 2^64 + 2^49). A choice among
+  // digit sums by the carry of the digit below is rebuilt by synthesis as one
+  // slow 66-bit adder, which the tables avoid.
   carry_t [Digits-1:0][2:0] carry_table;
   carry_t [Digits:0] carry;
   digit_t [Digits-1:0] resolved;
