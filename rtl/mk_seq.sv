@@ -172,6 +172,7 @@ module mk_seq
   // ---------------------------------------------------------------------------
   // Memory ordering: operand reads wait for older jobs' result writes
   logic [JobSlots-1:0] hazard_a_q, hazard_b_q;
+  logic [JobSlots-1:0] writes_open;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -182,7 +183,7 @@ module mk_seq
         hazard_a_q[e] <= 1'b0;
         hazard_b_q[e] <= 1'b0;
         for (int k = 0; k < JobSlots; k++) begin
-          if (valid_q[k] && !store_done_q[k] && (status_q[k] == StOk) && (age(
+          if (valid_q[k] && !store_done_q[k] && (writes_open[k] || (status_q[k] == StOk)) && (age(
                   slot_idx_t'(k), head_q
               ) < age(
                   slot_idx_t'(e), head_q
@@ -650,6 +651,13 @@ module mk_seq
         default: store_state_q <= StoreIdle;
       endcase
     end
+  end
+
+  // A job that fails or is aborted during its store keeps its range closed
+  // until the store has drained, because its issued writes still land.
+  always_comb begin
+    writes_open = '0;
+    writes_open[store_ptr_q] = (store_state_q != StoreIdle);
   end
 
   always_comb begin
