@@ -269,13 +269,15 @@ is written. A word that arrives while nothing can be written adds to the
 backlog of the two FIFOs, and that happens only when a stage read blocks the
 one bank with words waiting (or, for a cycle after a refill from the FIFO's
 RAM, while each FIFO holds at most two words). The backlog therefore grows
-by at most one word per cycle, and beyond four words only in a cycle with a
+by at most one word per cycle, and beyond five words only in a cycle with a
 stage read.
 
 The switcher turns this into a rule for the address generator. Its
 ``room_o`` is a register that is set while at most 29 words (the depth
 minus three) wait in the two FIFOs together, and a stage read is issued
 only in a cycle in which ``room_o`` is set (``wb_room_i`` on ``mk_agu``).
+The room is sampled in the cycle in which the read claims its twiddle
+factor, so a read that has claimed its factor is never held back.
 A read issued on one sample of the backlog can only add to it three cycles
 after that sample (the ``room_o`` register, the read register and the blocked
 write), so the backlog never passes 32 words and no FIFO overflows, whatever

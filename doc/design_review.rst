@@ -3,8 +3,12 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and kept only the faults they could
-show. This table keeps every serious finding, with the case that fails, the
-fix, and the test or run that covers it. An empty last column means no test
+show. A second round reviewed the write-back room rule and the ordering of
+memory between jobs after they were added (R16 to R19), with the same method
+and only the requirements and the documents to hand. This table keeps every
+serious finding and every finding that changed the design or the
+specification, with the case that fails, the fix, and the test or run that
+covers it. An empty last column means no test
 covers the case yet. The known-issues list in the README names what is still
 open.
 
@@ -145,3 +149,39 @@ open.
        e_l (request ``TwRho``), and every lane of ``mk_twg`` forms its own
        power of ψ from its own tables.
      - ``poly_512``; ``make unit-twg`` (TwRho at every radix)
+   * - R16
+     - Job 1 is aborted while 16 of its result writes are in flight, and
+       job 2 of another queue reads job 1's result range. Its loads were
+       released when job 1's status changed, so they raced job 1's writes.
+     - minor
+     - An older job counts as writing until its store has drained, whatever
+       its status. A job that fails before its store releases the wait at
+       once. The specification states both.
+     - ``chained`` (release without abort); no test yet aborts in the store
+       with a dependent job waiting
+   * - R17
+     - The specification gave no outcome for a younger result range over an
+       older job's operands or result, nor whether one operand may load while
+       the other waits.
+     - minor
+     - Stated: reads never overtaken by younger writes, the younger result
+       wins, and the wait is per operand.
+     - ``chained``
+   * - R18
+     - The write-back rule did not say in which cycle the room is sampled,
+       which left open a read whose factor was claimed just before the room
+       cleared.
+     - minor
+     - The room is sampled with the factor claim, and a claimed read goes.
+       The datapath notes state it.
+     - ``dv/formal/backlog`` (assertion ``ReadsHonourRoom``)
+   * - R19
+     - The backlog proof closes one address generator through one switcher,
+       so the default build's wait on both switchers and the one-datapath
+       route are shown only in simulation, where the backlog stays near
+       10 words.
+     - minor
+     - None in the design. The margin of three words covers up to three more
+       register stages on the room signal.
+     - ``make unit-agu`` (one-datapath pair with write-back holds),
+       assertion ``ReadOnlyWithRoom`` in every top-level test

@@ -660,6 +660,17 @@ with disjoint buffers overlap freely, so a job's load runs during the previous
 job's inverse transform. A result range that overlaps the job's own operands
 is allowed, because every operand read ends before the first result write.
 
+The wait applies to each operand on its own, so operand A can load while
+operand B waits. An older job that is aborted or fails while its result is
+being written still counts as writing until every write it issued has its
+B response, and the waiting load then reads memory as those writes left it.
+A job that fails or is aborted before its store starts writes nothing and
+releases the wait when its status is set. Two further cases need no wait.
+A younger job's result writes never overtake an older job's operand reads,
+because loads, transforms and stores each run in job order. Where two result
+ranges overlap, the younger job's bytes are in memory at the end, because a
+store starts only after the previous store has all its B responses.
+
 
 Requests that meet
 ------------------
