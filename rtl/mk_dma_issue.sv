@@ -71,57 +71,70 @@ module mk_dma_issue
     LoadDrain
   } load_state_e;
 
-  localparam int unsigned PosWidth = AxiAddrWidth + 1;
+  // Lane positions are kept relative to the operand's first beat. They stay below 2^(MaxLogN+4)
+  // bytes, so the plan needs no address-wide sums. A carry into the upper address bits is
+  // selected from a precomputed increment.
+  localparam int unsigned RelWidth = MaxLogN + 4;
+  localparam int unsigned RelBeatWidth = RelWidth - AxiBeatBytesLog2;
+  localparam int unsigned BaseHighWidth = BeatAddrWidth - RelBeatWidth;
+  localparam int unsigned PageBeatWidth = 6;
   localparam int unsigned TotalWidth = BeatCountWidth + LaneIdxWidth;
 
   load_state_e state_q, state_d;
   status_e status_q, status_d;
-  // verilator lint_off UNUSEDSIGNAL  // addr and len are taken apart when the command is accepted
+  // verilator lint_off UNUSEDSIGNAL  // the address above AxiAddrWidth and the twist flag
   load_cmd_t cmd_q;
   // verilator lint_on UNUSEDSIGNAL
 
   // Plan walk
   logic [LaneIdxWidth:0] plan_lane_q;
-  logic [PosWidth-1:0] lane_start_q, lane_end_q, op_end_q, lane_bytes_q;
+  logic [RelWidth-1:0] rel_start_q, rel_end_q, op_end_q, lane_bytes_q;
+  logic [BaseHighWidth-1:0] base_high_inc_q;
   logic plan_b_valid_q;
   logic [LaneIdxWidth-1:0] plan_b_lane_q;
   logic plan_b_empty_q;
-  logic [BeatAddrWidth-1:0] plan_b_first_q;
-  logic [PosWidth-1:0] plan_b_end_q;
+  logic [RelBeatWidth-1:0] plan_b_first_q;
+  logic [RelWidth-1:0] plan_b_end_q;
 
   // Lane tables
   logic [Lanes-1:0][BeatAddrWidth-1:0] next_beat_q;
-  logic [Lanes-1:0][BeatCountWidth-1:0] fetch_q, issued_q;
+  logic [Lanes-1:0][BeatCountWidth-1:0] fetch_q, left_q;
+  logic [Lanes-1:0][4:0] issued_q;
   logic [Lanes-1:0][5:0] offset_q, end_offset_q;
   logic [BeatCountWidth-1:0] max_fetch_q;
   logic [TotalWidth-1:0] remaining_q;
 
-  // Round walk
-  logic [LaneIdxWidth-1:0] issue_lane_q;
   logic plan_done;
   logic stop;
-  logic last_lane;
+  logic accept;
 
-  assign stop = (status_q != StOk);
-  assign last_lane = cmd_q.is_int ? (issue_lane_q == LaneIdxWidth'(Lanes / 2 - 1))
-                                  : (issue_lane_q == LaneIdxWidth'(Lanes - 1));
+  assign stop   = (status_q != StOk);
+  assign accept = (state_q == LoadIdle) && load_valid_i;
 
   // Lane geometry
   // verilator lint_off UNUSEDSIGNAL  // only the size fields matter here
-  function automatic logic [PosWidth-1:0] lane_bytes(input load_cmd_t cmd);
-    logic [PosWidth-1:0] bytes;
+  function automatic logic [RelWidth-1:0] lane_bytes(input load_cmd_t cmd);
+    logic [RelWidth-1:0] bytes;
     if (cmd.is_int) begin
-      bytes = PosWidth'(cmd.digit_bits) << (cmd.log_n - log_n_t'(7));
+      bytes = RelWidth'(cmd.digit_bits) << (cmd.log_n - log_n_t'(7));
     end else begin
-      bytes = PosWidth'(1) << (cmd.log_n - log_n_t'(1));
+      bytes = RelWidth'(1) << (cmd.log_n - log_n_t'(1));
     end
     return bytes;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // First stage of the plan: clip the lane to the operand. The cycle after a
-  // command is taken only forms the first lane's end, so no sum runs from the
-  // command port into a register.
+  // Operand end relative to its first beat, held at all ones when it lies past every lane
+  logic [RelWidth:0] op_end_sum;
+  logic op_end_far;
+
+  assign op_end_sum = (RelWidth + 1)'(cmd_q.len[RelWidth-1:0]) +
+      (RelWidth + 1)'(cmd_q.addr[AxiBeatBytesLog2-1:0]);
+  assign op_end_far = op_end_sum[RelWidth] || (cmd_q.len[31:RelWidth] != '0);
+
+  // First stage of the plan: clip the lane to the operand. The cycle after a command is taken
+  // only forms the first lane's end and the operand's end, so no sum runs from the command port
+  // into a register.
   logic setup_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -131,8 +144,8 @@ module mk_dma_issue
       setup_q <= 1'b0;
     end else begin
       plan_b_valid_q <= 1'b0;
-      setup_q <= state_q == LoadIdle && load_valid_i;
-      if (state_q == LoadIdle && load_valid_i) begin
+      setup_q <= accept;
+      if (accept) begin
         plan_lane_q <= '0;
       end else if (state_q == LoadPlan && !setup_q && !plan_lane_q[LaneIdxWidth]) begin
         plan_lane_q <= plan_lane_q + 1'b1;
@@ -142,83 +155,85 @@ module mk_dma_issue
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == LoadIdle && load_valid_i) begin
+    if (accept) begin
       cmd_q <= load_cmd_i;
-      lane_start_q <= PosWidth'(load_cmd_i.addr[AxiAddrWidth-1:0]);
-    end else if (setup_q) begin
-      lane_bytes_q <= lane_bytes(cmd_q);
-      lane_end_q <= lane_start_q + lane_bytes(cmd_q);
-      op_end_q <= lane_start_q + PosWidth'(cmd_q.len);
-    end else if (state_q == LoadPlan && !plan_lane_q[LaneIdxWidth]) begin
-      lane_start_q <= lane_end_q;
-      lane_end_q <= lane_end_q + lane_bytes_q;
-      plan_b_lane_q <= plan_lane_q[LaneIdxWidth-1:0];
-      plan_b_first_q <= lane_start_q[AxiAddrWidth-1:AxiBeatBytesLog2];
-      plan_b_end_q <= (lane_end_q < op_end_q) ? lane_end_q : op_end_q;
-      plan_b_empty_q <= (lane_start_q >= op_end_q) || (cmd_q.is_int && plan_lane_q[LaneIdxWidth-1]);
-      offset_q[plan_lane_q[LaneIdxWidth-1:0]] <= lane_start_q[AxiBeatBytesLog2-1:0];
     end
-  end
-
-  // Second stage: beat counts
-  logic [BeatAddrWidth:0] plan_b_end_beat;
-  logic [BeatCountWidth-1:0] plan_b_fetch;
-
-  assign plan_b_end_beat = plan_b_end_q[PosWidth-1:AxiBeatBytesLog2] +
-      (BeatAddrWidth + 1)'(plan_b_end_q[AxiBeatBytesLog2-1:0] != '0);
-  assign plan_b_fetch = plan_b_empty_q ? '0
-                      : BeatCountWidth'(plan_b_end_beat - (BeatAddrWidth + 1)'(plan_b_first_q));
-  assign plan_done = plan_lane_q[LaneIdxWidth] && !plan_b_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      max_fetch_q <= '0;
-      remaining_q <= '0;
-      issued_q <= '0;
-    end else begin
-      if (state_q == LoadIdle && load_valid_i) begin
-        max_fetch_q <= '0;
-        remaining_q <= '0;
-        issued_q <= '0;
-      end else if (plan_b_valid_q) begin
-        if (plan_b_fetch > max_fetch_q) begin
-          max_fetch_q <= plan_b_fetch;
-        end
-        remaining_q <= remaining_q + TotalWidth'(plan_b_fetch);
-      end else if (burst_valid_o && burst_ready_i) begin
-        remaining_q <= remaining_q - TotalWidth'(burst_len_o);
-        issued_q[issue_lane_q] <= issued_q[issue_lane_q] + BeatCountWidth'(burst_len_o);
-      end
+    if (setup_q) begin
+      lane_bytes_q <= lane_bytes(cmd_q);
+      op_end_q <= op_end_far ? '1 : op_end_sum[RelWidth-1:0];
+      base_high_inc_q <= cmd_q.addr[AxiAddrWidth-1-:BaseHighWidth] + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (plan_b_valid_q) begin
-      fetch_q[plan_b_lane_q] <= plan_b_fetch;
-      next_beat_q[plan_b_lane_q] <= plan_b_first_q;
-      end_offset_q[plan_b_lane_q] <= plan_b_end_q[AxiBeatBytesLog2-1:0];
-    end else if (burst_valid_o && burst_ready_i) begin
-      next_beat_q[issue_lane_q] <= next_beat_q[issue_lane_q] + BeatAddrWidth'(burst_len_o);
+    if (setup_q) begin
+      rel_start_q <= RelWidth'(cmd_q.addr[AxiBeatBytesLog2-1:0]);
+      rel_end_q   <= RelWidth'(cmd_q.addr[AxiBeatBytesLog2-1:0]) + lane_bytes(cmd_q);
+    end else if (state_q == LoadPlan && !plan_lane_q[LaneIdxWidth]) begin
+      rel_start_q <= rel_end_q;
+      rel_end_q <= rel_end_q + lane_bytes_q;
+      plan_b_lane_q <= plan_lane_q[LaneIdxWidth-1:0];
+      plan_b_first_q <= rel_start_q[RelWidth-1:AxiBeatBytesLog2];
+      plan_b_end_q <= (rel_end_q < op_end_q) ? rel_end_q : op_end_q;
+      plan_b_empty_q <= (rel_start_q >= op_end_q) || (cmd_q.is_int && plan_lane_q[LaneIdxWidth-1]);
+      offset_q[plan_lane_q[LaneIdxWidth-1:0]] <= rel_start_q[AxiBeatBytesLog2-1:0];
     end
   end
 
-  // Next burst of the current lane, cut at 16 beats, the round's end and 4 KiB
-  logic [BeatCountWidth-1:0] lane_issued, lane_left;
-  logic [5:0] round_pos;
-  logic [5:0] round_beats;
-  logic [5:0] to_round_end;
+  // Second stage: beat counts and the lane's first beat
+  logic [RelBeatWidth:0] plan_b_end_beat;
+  logic [BeatCountWidth-1:0] plan_b_fetch;
+  logic [RelBeatWidth:0] plan_b_low_sum;
+  logic [BeatAddrWidth-1:0] plan_b_first_beat;
+
+  assign plan_b_end_beat = (RelBeatWidth + 1)'(plan_b_end_q[RelWidth-1:AxiBeatBytesLog2]) +
+      (RelBeatWidth + 1)'(plan_b_end_q[AxiBeatBytesLog2-1:0] != '0);
+  assign plan_b_fetch = plan_b_empty_q ? '0
+                      : BeatCountWidth'(plan_b_end_beat - (RelBeatWidth + 1)'(plan_b_first_q));
+  assign plan_b_low_sum = (RelBeatWidth + 1)'(cmd_q.addr[AxiBeatBytesLog2+:RelBeatWidth]) +
+      (RelBeatWidth + 1)'(plan_b_first_q);
+  assign plan_b_first_beat = {
+    plan_b_low_sum[RelBeatWidth] ? base_high_inc_q : cmd_q.addr[AxiAddrWidth-1-:BaseHighWidth],
+    plan_b_low_sum[RelBeatWidth-1:0]
+  };
+  assign plan_done = plan_lane_q[LaneIdxWidth] && !plan_b_valid_q;
+
+  // Burst pipeline. The select stage reads one lane's table entry and sizes its next burst. The
+  // output stage holds that burst on the read engine's port, and its handshake updates the lane.
+  // A lane whose round needs a second burst waits one cycle for that update.
+  logic [LaneIdxWidth-1:0] issue_lane_q;
+  logic walk_done_q;
+  logic out_valid_q;
+  logic [BeatAddrWidth-1:0] out_beat_q;
+  logic [4:0] out_len_q;
+  logic [LaneIdxWidth-1:0] out_lane_q;
+  logic [4:0] out_issued_q;
+  logic [BeatCountWidth-1:0] out_left_q;
+  logic out_lane_end_q, out_round_end_q, out_page_end_q;
+  logic burst_fire;
+  logic round_reset;
+  logic round_end;
+
+  // Select stage
+  logic [BeatCountWidth-1:0] lane_left;
+  logic [4:0] lane_issued;
+  logic [PageBeatWidth-1:0] lane_page_beat;
+  logic [5:0] round_pos, round_beats, to_round_end;
   logic [6:0] to_page_end;
   logic [4:0] len;
-  logic lane_has_beats;
-  logic lane_round_done;
+  logic lane_has_beats, lane_end, last_lane;
+  logic select;
 
+  assign lane_left = left_q[issue_lane_q];
   assign lane_issued = issued_q[issue_lane_q];
-  assign lane_left = fetch_q[issue_lane_q] - lane_issued;
+  assign lane_page_beat = next_beat_q[issue_lane_q][PageBeatWidth-1:0];
   assign lane_has_beats = (lane_left != '0);
   assign round_beats = cmd_q.is_int ? 6'd32 : 6'd16;
   assign round_pos = cmd_q.is_int ? 6'(lane_issued[4:0]) : 6'(lane_issued[3:0]);
   assign to_round_end = round_beats - round_pos;
-  assign to_page_end = 7'd64 - 7'(next_beat_q[issue_lane_q][5:0]);
+  assign to_page_end = 7'd64 - 7'(lane_page_beat);
+  assign last_lane = cmd_q.is_int ? (issue_lane_q == LaneIdxWidth'(Lanes / 2 - 1))
+                                  : (issue_lane_q == LaneIdxWidth'(Lanes - 1));
 
   always_comb begin
     len = 5'(MaxBurstBeats);
@@ -233,15 +248,106 @@ module mk_dma_issue
     end
   end
 
-  assign lane_round_done = !lane_has_beats ||
-      (burst_ready_i && (6'(len) == to_round_end || BeatCountWidth'(len) == lane_left));
+  assign lane_end = !lane_has_beats || (6'(len) == to_round_end) ||
+      (BeatCountWidth'(len) == lane_left);
 
-  assign burst_valid_o = (state_q == LoadIssue) && !stop && lane_has_beats;
-  assign burst_beat_o = next_beat_q[issue_lane_q];
-  assign burst_len_o = len;
-  assign burst_lane_o = issue_lane_q;
-  assign burst_addr_o = cmd_q.is_int ? {issue_lane_q[LaneIdxWidth-2:0], lane_issued[4:0]}
-                                     : {issue_lane_q, lane_issued[3:0]};
+  // The walk runs ahead while the load waits for its round slot
+  assign select = (state_q == LoadRound || state_q == LoadIssue) && !walk_done_q &&
+      (!out_valid_q || (out_lane_end_q && burst_fire));
+  assign burst_fire = burst_valid_o && burst_ready_i;
+
+  // Round end: the last burst leaves, or the walk passes the last lane with nothing to send
+  assign round_end = (state_q == LoadIssue) && ((burst_fire && out_round_end_q) ||
+      (select && last_lane && !lane_has_beats) || (walk_done_q && !out_valid_q));
+  assign round_reset = (state_q == LoadPlan) || round_end;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_lane_q <= '0;
+      walk_done_q  <= 1'b0;
+      out_valid_q  <= 1'b0;
+    end else if (round_reset || stop) begin
+      issue_lane_q <= '0;
+      walk_done_q  <= 1'b0;
+      out_valid_q  <= 1'b0;
+    end else begin
+      if (select && lane_end) begin
+        if (last_lane) begin
+          walk_done_q <= 1'b1;
+        end else begin
+          issue_lane_q <= issue_lane_q + 1'b1;
+        end
+      end
+      if (select && lane_has_beats) begin
+        out_valid_q <= 1'b1;
+      end else if (burst_fire) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (select && lane_has_beats) begin
+      out_beat_q <= next_beat_q[issue_lane_q];
+      out_len_q <= len;
+      out_lane_q <= issue_lane_q;
+      out_issued_q <= lane_issued;
+      out_left_q <= lane_left;
+      out_lane_end_q <= lane_end;
+      out_round_end_q <= lane_end && last_lane;
+      out_page_end_q <= (7'(len) == to_page_end);
+    end
+  end
+
+  // Output stage
+  assign burst_valid_o = (state_q == LoadIssue) && out_valid_q && !stop;
+  assign burst_beat_o = out_beat_q;
+  assign burst_len_o = out_len_q;
+  assign burst_lane_o = out_lane_q;
+  assign burst_addr_o = cmd_q.is_int ? {out_lane_q[LaneIdxWidth-2:0], out_issued_q[4:0]}
+                                     : {out_lane_q, out_issued_q[3:0]};
+
+  // Lane updates: bursts never cross 4 KiB, so the page number only steps at a page's end
+  logic [BeatAddrWidth-1:0] out_next_beat;
+
+  assign out_next_beat = out_page_end_q ?
+      {out_beat_q[BeatAddrWidth-1:PageBeatWidth] + 1'b1, PageBeatWidth'(0)} :
+      {out_beat_q[BeatAddrWidth-1:PageBeatWidth],
+       out_beat_q[PageBeatWidth-1:0] + PageBeatWidth'(out_len_q)};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      max_fetch_q <= '0;
+      remaining_q <= '0;
+      issued_q <= '0;
+    end else begin
+      if (accept) begin
+        max_fetch_q <= '0;
+        remaining_q <= '0;
+        issued_q <= '0;
+      end else if (plan_b_valid_q) begin
+        if (plan_b_fetch > max_fetch_q) begin
+          max_fetch_q <= plan_b_fetch;
+        end
+        remaining_q <= remaining_q + TotalWidth'(plan_b_fetch);
+      end else if (burst_fire) begin
+        remaining_q <= remaining_q - TotalWidth'(out_len_q);
+        issued_q[out_lane_q] <= out_issued_q + out_len_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (plan_b_valid_q) begin
+      fetch_q[plan_b_lane_q] <= plan_b_fetch;
+      left_q[plan_b_lane_q] <= plan_b_fetch;
+      next_beat_q[plan_b_lane_q] <= plan_b_first_beat;
+      end_offset_q[plan_b_lane_q] <= plan_b_end_q[AxiBeatBytesLog2-1:0];
+    end else if (burst_fire) begin
+      left_q[out_lane_q] <= out_left_q - BeatCountWidth'(out_len_q);
+      next_beat_q[out_lane_q] <= out_next_beat;
+    end
+  end
 
   // Load sequence
   always_comb begin
@@ -267,7 +373,7 @@ module mk_dma_issue
         end
       end
       LoadIssue: begin
-        if (lane_round_done && last_lane) begin
+        if (round_end) begin
           state_d = LoadRound;
         end
       end
@@ -301,17 +407,11 @@ module mk_dma_issue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= LoadIdle;
+      state_q  <= LoadIdle;
       status_q <= StOk;
-      issue_lane_q <= '0;
     end else begin
       state_q  <= state_d;
       status_q <= status_d;
-      if (state_q == LoadRound) begin
-        issue_lane_q <= '0;
-      end else if (state_q == LoadIssue && lane_round_done) begin
-        issue_lane_q <= issue_lane_q + 1'b1;
-      end
     end
   end
 
@@ -323,7 +423,7 @@ module mk_dma_issue
   assign halt_o = stop;
 
   // Plan outputs
-  assign plan_clear_o = (state_q == LoadIdle) && load_valid_i;
+  assign plan_clear_o = accept;
   assign plan_start_o = (state_q == LoadPlan) && plan_done;
   assign plan_is_int_o = cmd_q.is_int;
   assign plan_digit_bits_o = cmd_q.digit_bits;
@@ -341,13 +441,20 @@ module mk_dma_issue
              rst_ni)
   `MK_ASSERT(BurstInPage, burst_valid_o |-> 7'(burst_beat_o[5:0]) + 7'(burst_len_o) <= 7'd64,
              clk_i, rst_ni)
-  `MK_ASSERT(BurstInRound, burst_valid_o |-> 6'(round_pos) + 6'(burst_len_o) <= round_beats, clk_i,
+  `MK_ASSERT(BurstInLane, burst_valid_o |-> BeatCountWidth'(burst_len_o) <= out_left_q, clk_i,
              rst_ni)
   `MK_ASSERT(IntLanesOnly, burst_valid_o && cmd_q.is_int |-> 32'(burst_lane_o) < Lanes / 2, clk_i,
              rst_ni)
-  `MK_ASSERT(IssuedWithinFetch, state_q == LoadIssue |-> lane_issued <= fetch_q[issue_lane_q],
-             clk_i, rst_ni)
+  `MK_ASSERT(LeftWithinFetch, state_q == LoadIssue |-> lane_left <= fetch_q[issue_lane_q], clk_i,
+             rst_ni)
+  `MK_ASSERT(SelectAfterUpdate, select |-> !(out_valid_q && out_lane_q == issue_lane_q), clk_i,
+             rst_ni)
   `MK_ASSERT(GrantOnlyOnRequest, round_gnt_i |-> round_req_o, clk_i, rst_ni)
+  // The relative plan holds every lane of a load within 2^(MaxLogN+4) bytes
+  `MK_ASSERT(
+      LoadSizeRange,
+      load_valid_i |-> load_cmd_i.log_n >= log_n_t'(MinLogN) && 32'(load_cmd_i.log_n) <= MaxLogN && (!load_cmd_i.is_int || 32'(load_cmd_i.digit_bits) <= MaxDigitBits),
+      clk_i, rst_ni)
   `MK_ASSERT_KNOWN(LoadValidKnown, load_valid_i, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(AbortKnown, load_abort_i, clk_i, rst_ni)
 

@@ -68,9 +68,10 @@ module mk_dma_pack
   logic point_pop;
   logic [PointFifoCountWidth-1:0] point_count;
 
-  mk_fifo #(
-      .Width($bits(word_t)),
-      .Depth(PointFifoDepth)
+  mk_dma_fifo #(
+      .Width    ($bits(word_t)),
+      .Depth    (PointFifoDepth),
+      .HeadDepth(2)
   ) u_points (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -106,6 +107,13 @@ module mk_dma_pack
     end
     chunk_last = (remaining_q == 33'(chunk_bytes));
   end
+
+  // The count steps by at most 64 bytes, so only its low bits wait for the chunk size
+  logic [ 7:0] remaining_low;
+  logic [32:7] remaining_high_less;
+
+  assign remaining_low = {1'b0, remaining_q[6:0]} - {1'b0, chunk_bytes};
+  assign remaining_high_less = remaining_q[32:7] - 1'b1;
 
   assign take = run_q && !discard_i && !flush_q && !packed_q && chunk_valid && beat_ready_i;
   assign point_pop = take && !is_int_q && half_q;
@@ -205,7 +213,9 @@ module mk_dma_pack
       beat_addr_q <= cmd_i.addr[AxiAddrWidth-1:AxiBeatBytesLog2];
     end else if (!discard_i) begin
       if (take) begin
-        remaining_q <= remaining_q - 33'(chunk_bytes);
+        remaining_q <= {
+          remaining_low[7] ? remaining_high_less : remaining_q[32:7], remaining_low[6:0]
+        };
         lo_q <= chunk_emit ? rotated : merged;
       end
       if (emit) begin

@@ -28,6 +28,7 @@ rtl/mk_agu_twreq.sv
 rtl/mk_agu_load.sv
 rtl/mk_agu.sv
 rtl/mk_dp_route.sv
+rtl/mk_dma_fifo.sv
 rtl/mk_dma_issue.sv
 rtl/mk_dma_rd.sv
 rtl/mk_dma_unpack.sv
