@@ -62,7 +62,7 @@ module mk_dma_unpack
   logic run_q;
   logic finished_q;
 
-  // Lane windows
+  // Lane windows, in flops because every step reads all sixteen lanes at their own offsets
   beat_t [Lanes-1:0][1:0] window_q;
   logic [Lanes-1:0][1:0] fill_q;
   logic [Lanes-1:0] head_q, tail_q;

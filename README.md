@@ -99,8 +99,11 @@ figure says so.
   The worst paths are the reduction adders of the butterfly and the request
   stage of the twiddle generator. Layout (`make pnr`), equivalence of the
   routed netlist and the gate-level test have not been built or run.
-- The synthesis raises its memory limit to 65,536 bits because one result
-  FIFO of the DMA (8,192 bits) is built from registers.
+- Synthesis keeps the flow's memory limit of 4,096 bits, and the switcher's
+  transposition buffer (`rows_q` in `mk_swr`, 32,768 bits) is written as an
+  unpacked array, so it is taken for a memory and `make synth-unit-swr` and
+  `make synth` stop there. It needs to be written as packed registers, as its
+  access pattern (all sixteen rows read every cycle) fits no RAM macro.
 - The whole-engine bounded proof of the address generator at N = 4,096 was
   not decided within its time (it reached step 62 of 300), and the switcher's
   per-location proof reaches only 10 cycles (`make formal`). The proof that
