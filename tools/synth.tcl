@@ -38,8 +38,8 @@ foreach param $params {
   lappend options -parameter $param
 }
 
-# Flop FIFOs such as mk_fifo are built from registers; only the RAM wrappers become macros
-set_memory_limit [expr {[info exists env(SYN_MEMORY_MAX_BITS)] ? $env(SYN_MEMORY_MAX_BITS) : 65536}]
+# The flow's limit: an inferred memory over 4,096 bits stops the run, because it belongs behind a RAM wrapper
+set_memory_limit [expr {[info exists env(SYN_MEMORY_MAX_BITS)] ? $env(SYN_MEMORY_MAX_BITS) : 4096}]
 set_thread_count [expr {[info exists env(SYN_THREADS)] ? $env(SYN_THREADS) : 8}]
 foreach lib $env(SYN_LIBS) {
   read_liberty $lib
