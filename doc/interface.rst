@@ -649,6 +649,26 @@ reading ``CQ_TAIL``. A record is written as one 64-byte-aligned beat with the
 strobes of its 16 bytes.
 
 
+Scratchpad ECC
+--------------
+
+Every point held in a scratchpad carries its own SECDED code. A scratchpad
+read that finds a single-bit error in a point corrects it, passes the
+corrected value on and adds one to the job's ``ecc_count`` and to
+``ECC_COUNT``. A double-bit error ends the job with ``ECC_ERROR``.
+
+Corrected errors are scrubbed on write-back. Every stage writes each word it
+read back with a fresh code word, computed from the corrected data. The store
+pass is the last read of a job's words and writes nothing back, and so is the
+last forward stage of a product's second operand, whose words are not read
+again. A single-bit error in a point that the job has yet to read is therefore
+corrected and counted exactly once, and no later stage or job sees it again.
+For example, one flipped bit in each of 128 words of a scratchpad, made after
+the load and before the first forward stage reads those words, gives
+``ecc_count`` = 128 and a correct result. Words that a job does not use are
+not read, so an error in them is neither corrected nor counted.
+
+
 Memory ordering between jobs
 ----------------------------
 

@@ -55,7 +55,10 @@ module tb_top
     CmdFlipAll = 8'd24,
     CmdPerf = 8'd25,
     CmdNoStore = 8'd26,
-    CmdByteIn = 8'd27
+    CmdByteIn = 8'd27,
+    CmdWaitCompute = 8'd28,
+    CmdInCompute = 8'd29,
+    CmdWordIn = 8'd30
   } cmd_e;
 
   // Measurements that CmdPerf prints
@@ -650,6 +653,26 @@ module tb_top
         end
         CmdNoStore:
         report(result_bursts == 0, $sformatf("%0d result bursts before this point", result_bursts));
+        CmdWaitCompute: begin
+          longint unsigned waited = 0;
+          while (phase_count < a && waited < b) begin
+            @(posedge clk);
+            waited++;
+          end
+          report(waited < b, $sformatf("%0d of %0d compute cycles reached", phase_count, a));
+        end
+        CmdInCompute:
+        report(dut.u_seq.comp_active && phase_count >= a, $sformatf(
+               "compute state %0b after %0d compute cycles, expected high after at least %0d",
+               dut.u_seq.comp_active,
+               phase_count,
+               a
+               ));
+        CmdWordIn: begin
+          data = memory_word(a);
+          report(data == b[31:0] || data == c[31:0], $sformatf(
+                 "memory %h holds %h, expected %h or %h", a, data, b[31:0], c[31:0]));
+        end
         default: begin
           report(1'b0, $sformatf("unknown command %0d", op));
           return;
