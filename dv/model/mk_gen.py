@@ -24,6 +24,7 @@ END, WR32, RD32, POLL, POLL_GE, LOAD, CHECK, ALLOW, ALLOW_CLEAR = range(9)
 ERR_RANGE, WAIT, CFG, RESET, IRQ_EXPECT, WAIT_TRAFFIC, RESET_ACCESS = range(9, 16)
 FLIP, ERR_CLEAR, BUDGET = 16, 17, 18
 RD32_GE, MEM_GE, SKIP_UNLESS, ARM, WAIT_BEATS, FLIP_ALL, PERF, NO_STORE, BYTE_IN = range(19, 28)
+WAIT_COMPUTE, IN_COMPUTE, WORD_IN = range(28, 31)
 
 # Measurements
 PERF_DOORBELL, PERF_PHASES, PERF_READ, PERF_STORE = range(4)
@@ -693,7 +694,8 @@ def ecc_test(bits):
 
 
 # Abort of queue 0 while its N = 4096 INT_MUL transforms and queue 1 has a job
-# waiting behind it
+# waiting behind it. The abort lands while the compute phase runs and before
+# any result write, so the job must end ABORTED.
 def test_abort_running(s, case):
     s.cfg(rd_latency=100, lite_delay=0)
     s.setup_queue(0, irq_enable=2)
@@ -702,9 +704,11 @@ def test_abort_running(s, case):
     s.cmd(ARM)
     s.submit(0, [job])
     s.submit(1, [s.random_int_mul(10, 24, 0xAB01, flags=1)])
-    s.expect_status(0, [m.ABORTED, m.OK])
+    s.expect_status(0, [m.ABORTED])
     s.cmd(WAIT_BEATS, s.operand_beats(job), 100_000, int(case.get("abort_delay", ["300"])[0]))
+    s.cmd(IN_COMPUTE, 1)
     s.wr32(qreg(0, ABORT), 1)
+    s.cmd(NO_STORE)
     s.poll(qreg(0, STATUS), 2, 0x703)
     s.rd32(qreg(0, CONTROL), 0, 1)
     s.rd32(qreg(0, IRQ_STATUS), 2, 2)
@@ -722,6 +726,45 @@ def test_abort_running(s, case):
     s.wr32(qreg(0, CONTROL), 1)
     s.rd32(qreg(0, STATUS), 1, 0x3)
     s.submit(0, [s.product(12, 26, 0xAB02)])
+    s.wait_done(0)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
+
+
+# Abort of queue 0 in the first inverse pass of its N = 4096 product, with
+# queue 1's job accepted behind it. The abort is written once the compute
+# state has run for the forward phase's cycle target and half an inverse
+# pass, and before any result write, so exactly ABORTED is allowed. With one
+# datapath the forward phase runs both operands, twice the passes.
+def test_abort_inverse(s, case):
+    s.cfg(rd_latency=60, lite_delay=0)
+    s.setup_queue(0, irq_enable=2)
+    s.setup_queue(1, irq_enable=1)
+    log_n = 12
+    job = s.product(log_n, 26, 0xAC00)
+    s.cmd(ARM)
+    s.submit(0, [job])
+    s.submit(1, [s.product(10, 24, 0xAC01, flags=1, full_size=False)])
+    s.expect_status(0, [m.ABORTED])
+    per_pass = (1 << log_n) // 16 + 48
+    forward = -(-log_n // 4) * per_pass * (2 if s.build.num_datapaths == 1 else 1)
+    s.cmd(WAIT_COMPUTE, forward + per_pass // 2, 200_000)
+    s.cmd(IN_COMPUTE, forward + per_pass // 2)
+    s.wr32(qreg(0, ABORT), 1)
+    s.cmd(NO_STORE)
+    s.poll(qreg(0, STATUS), 2, 0x703)
+    s.rd32(qreg(0, CONTROL), 0, 1)
+    s.rd32(qreg(0, IRQ_STATUS), 2)
+    s.rd32(qreg(0, CQ_TAIL), s.cq_tail_value(0))
+    s.check_deferred(0)
+    s.wait_done(1)
+    s.rd32(qreg(1, IRQ_STATUS), 1)
+    s.cmd(IRQ_EXPECT, 0b0011)
+    s.wr32(qreg(0, IRQ_STATUS), 7)
+    s.wr32(qreg(1, IRQ_STATUS), 7)
+    s.cmd(IRQ_EXPECT, 0)
+    s.rd32(qreg(0, SQ_HEAD), 1, 0xFFFF)
+    s.wr32(qreg(0, CONTROL), 1)
+    s.submit(0, [s.product(12, 26, 0xAC02), s.point_job(m.NTT_INV, 11, s.points(2048), b"", 0xAC03)])
     s.wait_done(0)
     s.rd32(qreg(0, STATUS), 1, 0x703)
 
@@ -774,6 +817,514 @@ def mixed_test(log_n):
     return run
 
 
+# All-ones INT_MUL of N/2 digits each at b_max, the worst case of the digit
+# bound, then a full all-ones A against a one-byte B at odd addresses
+def ones_test(log_n):
+    def run(s, case):
+        bits = m.b_max(log_n)
+        full = (1 << (log_n - 1)) * bits // 8
+        s.cfg(rd_latency=80, r_gap=5, w_stall=5, interleave=1)
+        s.cmd(BUDGET, 4_000_000)
+        s.setup_queue(0, irq_enable=1)
+        jobs = [s.int_mul(log_n, bits, b"\xff" * full, b"\xff" * full, 0x1000 + log_n, flags=1)]
+        if log_n <= 12:
+            jobs.append(s.int_mul(log_n, bits, b"\xff" * full, b"\xff", 0x1100 + log_n, offsets=(3, 61, 17)))
+        s.submit(0, jobs)
+        s.wait_done(0)
+        s.rd32(qreg(0, IRQ_STATUS), 1)
+    return run
+
+
+# Full negacyclic product and inverse transform at the largest N
+def test_poly_65536(s, case):
+    n = 1 << 16
+    s.cfg(rd_latency=100, r_gap=5, w_stall=5, interleave=1)
+    s.cmd(BUDGET, 4_000_000)
+    s.setup_queue(0)
+    s.submit(0, [s.point_job(m.POLY_NEGACYCLIC, 16, s.points(n), s.points(n), 0x6610),
+                 s.point_job(m.NTT_INV, 16, s.points(n), b"", 0x6611)])
+    s.wait_done(0)
+
+
+def stage0_locations(log_n):
+    """loc of each read of forward stage 0, in read order (Gray counter rotated by f)."""
+    width = log_n - 4
+    stages = -(-log_n // 4)
+    field = 0 if stages == 2 and log_n % 4 else width - 4
+    order = []
+    for i in range(1 << width):
+        gray = i ^ (i >> 1)
+        order.append(sum(1 << ((b + field) % width) for b in range(width) if gray >> b & 1))
+    return order
+
+
+# Scrub on write-back: one bit in one point of every word that forward stage 0
+# reads in its second half is flipped a few cycles into the compute phase,
+# before those reads. Each flip must be corrected and counted exactly once, in
+# the record and in ECC_COUNT, because every stage rewrites what it read.
+# Operand B is flipped only where it transforms beside A.
+def test_ecc_scrub(s, case):
+    log_n = 12
+    n = 1 << log_n
+    s.cfg(rd_latency=40)
+    s.setup_queue(0)
+    s.rd32(ECC_COUNT, 0)
+    desc = s.point_job(m.POLY_CYCLIC, log_n, s.points(n), s.points(n), 0xECC8)
+    s.cmd(ARM)
+    s.submit(0, [desc])
+    s.cmd(WAIT_COMPUTE, 16, 200_000)
+    order = stage0_locations(log_n)
+    flips = 0
+    for spm in range(2 if s.build.num_datapaths == 2 else 1):
+        for i in range(len(order) // 2, len(order)):
+            loc = order[i]
+            s.cmd(FLIP, spm, bin(loc).count("1") & 1, loc >> 1, i % 16, s.rng.randrange(64))
+            flips += 1
+    s.cmd(NO_STORE)
+    slot, record = s.last_record(0)
+    s.mem.write(slot, record[:8] + flips.to_bytes(4, "little") + record[12:])
+    s.wait_done(0)
+    s.rd32(ECC_COUNT, flips)
+    s.wr32(ECC_COUNT, 0)
+    s.submit(0, [s.point_job(m.NTT_INV, log_n, s.points(n), b"", 0xECC9),
+                 s.product(log_n, 26, 0xECCA, full_size=False)])
+    s.wait_done(0)
+    s.rd32(ECC_COUNT, 0)
+
+
+# Constrained-random job mix
+
+SPECIAL_POINTS = [0, 1, 2, m.P - 1, m.P - 2, 1 << 32, (1 << 32) - 1, 1 << 63, m.P - (1 << 32), (1 << 64) - (1 << 32)]
+SIZE_WEIGHTS = {8: 30, 9: 14, 10: 14, 11: 14, 12: 14, 13: 6, 14: 4, 15: 2, 16: 2}
+OPCODE_WEIGHTS = {m.INT_MUL: 30, m.POLY_CYCLIC: 18, m.POLY_NEGACYCLIC: 18, m.NTT_FWD: 17, m.NTT_INV: 17}
+
+
+class RandomJob:
+    def __init__(self, q, sq_index, slot, status, result, tag):
+        self.q, self.sq_index, self.slot = q, sq_index, slot
+        self.status, self.result, self.tag = status, result, tag
+
+
+def submit_tracked(s, q, desc):
+    """Submits one descriptor without a doorbell and returns what its record must hold."""
+    queue = s.queues[q]
+    sq_index = queue.sq_tail
+    cq_slot = queue.cq_base + 16 * queue.cq_tail
+    before = len(queue.unchecked)
+    s.submit(q, [desc], doorbell=False)
+    result = next((entry for entry in queue.unchecked[before:] if entry[0] == "result"), None)
+    record = s.mem.read(cq_slot, 16)
+    job = RandomJob(q, sq_index, cq_slot, record[6], result, int.from_bytes(record[:4], "little"))
+    job.irq = bool(desc.flags & 1) if isinstance(desc, m.Desc) else False
+    job.irq |= job.status == m.DESC_ERROR
+    return job
+
+
+def check_abortable(s, q, jobs):
+    """Records of jobs that an abort may have hit: the job's own status or ABORTED.
+
+    An ABORTED record carries the tag, or zero where the abort came during the
+    fetch. The result is checked where the record says OK.
+    """
+    queue = s.queues[q]
+    for job in jobs:
+        record = s.mem.read(job.slot, 16)
+        queue.unchecked.remove(("record", job.slot, 16))
+        if job.result:
+            queue.unchecked.remove(job.result)
+        s.check_bytes(job.slot + 4, record[4:6])
+        s.check_bytes(job.slot + 7, record[7:16])
+        s.cmd(BYTE_IN, job.slot + 6, job.status, m.ABORTED)
+        s.cmd(SKIP_UNLESS, job.slot + 6, job.status)
+        s.check_bytes(job.slot, record[:4])
+        s.cmd(SKIP_UNLESS, job.slot + 6, m.ABORTED)
+        s.cmd(WORD_IN, job.slot, job.tag, 0)
+        if job.result and job.status == m.OK:
+            _, addr, length = job.result
+            s.cmd(SKIP_UNLESS, job.slot + 6, m.OK)
+            s.check(addr - 64, length + 128)
+
+
+# Aborts of one job at delays spread over its fetch, load, transforms, carry
+# resolution, store and record, each followed by ENABLE and the next job
+def test_abort_phases(s, case):
+    s.cfg(rd_latency=30, lite_delay=0)
+    s.setup_queue(0, sq_log=3, cq_log=3, irq_enable=2)
+    for delay in range(0, 1400, 37):
+        job = submit_tracked(s, 0, s.product(10, 27, 0xAD000 + delay))
+        s.wr32(qreg(0, SQ_TAIL), s.queues[0].sq_tail)
+        s.cmd(WAIT, delay)
+        s.wr32(qreg(0, ABORT), 1)
+        s.poll(qreg(0, STATUS), 2, 0x703)
+        s.rd32(qreg(0, IRQ_STATUS), 2, 2)
+        s.cmd(IRQ_EXPECT, 1)
+        s.rd32(qreg(0, CQ_TAIL), s.cq_tail_value(0))
+        check_abortable(s, 0, [job])
+        s.check_queue(0)
+        s.wr32(qreg(0, CQ_HEAD), s.queues[0].cq_tail)
+        s.wr32(qreg(0, IRQ_STATUS), 7)
+        s.cmd(IRQ_EXPECT, 0)
+        s.wr32(qreg(0, CONTROL), 1)
+    s.submit(0, [s.product(10, 27, 0xAD7FF)])
+    s.wait_done(0)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
+
+
+# Result stores under heavy W backpressure (ready low half of the cycles)
+def test_store_stall(s, case):
+    s.cfg(rd_latency=20, w_stall=50)
+    s.setup_queue(0)
+    jobs = []
+    for log_n in (10, 11):
+        n = 1 << log_n
+        jobs += [s.point_job(m.NTT_FWD, log_n, s.points(n), b"", 0x5700 + log_n),
+                 s.point_job(m.NTT_INV, log_n, s.points(n), b"", 0x5800 + log_n),
+                 s.point_job(m.POLY_CYCLIC, log_n, s.points(n), s.points(n), 0x5900 + log_n)]
+    s.submit(0, jobs)
+    s.wait_done(0)
+
+
+# Point loads that stop early: a non-canonical point near the start, middle or
+# end of A, or DECERR on a line a quarter, half or three quarters into A, each
+# followed by a good job
+def test_load_errors(s, case):
+    s.cfg(rd_latency=16, ar_stall=5, b_gap=5, b_latency=60, interleave=1, lite_delay=3)
+    s.setup_queue(0, sq_log=5, cq_log=5)
+    jobs = []
+    for log_n in (11, 12):
+        n = 1 << log_n
+        for index in (3, n // 3, n - 2):
+            a = bytearray(s.points(n))
+            a[8 * index:8 * index + 8] = (m.P + 5).to_bytes(8, "little")
+            jobs.append(s.point_job(m.POLY_NEGACYCLIC, log_n, bytes(a), s.points(n), 0x5100 + index))
+            jobs.append(s.point_job(m.NTT_FWD, log_n, s.points(n), b"", 0x5200 + index))
+        for quarter in (1, 2, 3):
+            desc = s.point_job(m.NTT_INV, log_n, s.points(n), b"", 0x5300 + quarter)
+            s.error_range(desc.a_addr // 64 * 64 + 64 * (n * 8 // 64 * quarter // 4), 64, RD_DECERR)
+            jobs.append(desc)
+            jobs.append(s.point_job(m.NTT_FWD, log_n, s.points(n), b"", 0x5400 + quarter))
+    s.submit(0, jobs)
+    s.wait_done(0)
+
+
+class RandomMix:
+    """Rounds of jobs on all four queues, each round with at most one event:
+    an abort, a cleared ENABLE, a failed record write or a reset.
+
+    Where an abort makes the outcome depend on timing, a job may end with its
+    own status or ABORTED, and an ABORTED record may carry a zero tag (abort
+    during the fetch). Every job of an aborted queue asks for an interrupt, so
+    IRQ_STATUS.COMPLETION does not depend on the timing either.
+    """
+
+    def __init__(self, s, rounds, max_log_n):
+        self.s = s
+        self.rng = s.rng
+        self.rounds = rounds
+        self.max_log_n = min(max_log_n, s.build.max_log_n)
+        self.large = 0
+
+    def run(self):
+        s = self.s
+        s.cmd(BUDGET, 40_000_000)
+        self.forbid()
+        self.setup_queues()
+        for _ in range(self.rounds):
+            self.round()
+
+    def forbid(self):
+        self.s.error_range(FORBIDDEN_BASE, 1 << 20, RD_FORBIDDEN)
+
+    def setup_queues(self):
+        for q in range(4):
+            sq_log, cq_log = self.rng.randint(2, 5), self.rng.randint(2, 5)
+            weight, irq_enable = self.rng.randint(1, 16), self.rng.randrange(8)
+            self.s.setup_queue(q, sq_log, cq_log, weight, irq_enable)
+            self.s.queues[q].weight = weight
+            self.s.queues[q].irq_enable = irq_enable
+
+    def random_memory(self):
+        rng = self.rng
+        heavy = rng.random() < 0.4
+        stall = (lambda: rng.choice([0, 0, 5, 20, 50])) if heavy else (lambda: rng.choice([0, 0, 2, 5]))
+        self.s.cfg(rd_latency=rng.choice([1, 4, 16, 40, 100, 200, 300]), rd_jitter=rng.choice([0, 0, 8, 40]),
+                   ar_stall=stall(), aw_stall=stall(), w_stall=stall(), r_gap=stall(), b_gap=stall(),
+                   b_latency=rng.choice([0, 0, 10, 60, 200]), commit_at_b=rng.randint(0, 1),
+                   interleave=rng.randint(0, 1), lite_delay=rng.randint(0, 6))
+
+    # Operands
+    def points(self, count):
+        rng = self.rng
+        if rng.random() < 0.3:
+            return b"".join((rng.choice(SPECIAL_POINTS) if rng.random() < 0.5 else rng.randrange(m.P))
+                            .to_bytes(8, "little") for _ in range(count))
+        return self.s.points(count)
+
+    def digits(self, length):
+        rng = self.rng
+        pattern = rng.random()
+        if pattern < 0.15:
+            return b"\xff" * length
+        if pattern < 0.25:
+            data = bytearray(length)
+            for _ in range(rng.randint(1, 4)):
+                data[rng.randrange(length)] = rng.randrange(1, 256)
+            return bytes(data)
+        if pattern < 0.3:
+            return bytes([rng.randrange(256)]) + b"\xff" * (length - 1)
+        return rng.randbytes(length)
+
+    def offset(self, align):
+        rng = self.rng
+        if rng.random() < 0.3:
+            return 4096 - align * rng.randint(1, 8)
+        return align * rng.randrange(4096 // align)
+
+    def log_n(self):
+        sizes = [size for size in SIZE_WEIGHTS if size <= self.max_log_n and (size < 15 or not self.large)]
+        size = self.rng.choices(sizes, [SIZE_WEIGHTS[size] for size in sizes])[0]
+        self.large += size >= 15
+        return size
+
+    def length(self, limit, step):
+        rng = self.rng
+        choice = rng.random()
+        if choice < 0.4:
+            return limit
+        if choice < 0.6:
+            return step * rng.randint(1, min(4, limit // step))
+        return step * rng.randint(1, limit // step)
+
+    def job(self, tag, flags):
+        s, rng = self.s, self.rng
+        opcode = rng.choices(list(OPCODE_WEIGHTS), list(OPCODE_WEIGHTS.values()))[0]
+        log_n = self.log_n()
+        n = 1 << log_n
+        if opcode == m.INT_MUL:
+            bits = rng.choice([8, m.b_max(log_n), rng.randint(8, m.b_max(log_n))])
+            full = (n // 2) * bits // 8
+            a = self.digits(self.length(full, 1))
+            b = self.digits(self.length(full, 1))
+            return s.int_mul(log_n, bits, a, b, tag, flags, (self.offset(1), self.offset(1), self.offset(1)))
+        a = self.points(self.length(n, 1))
+        b = self.points(self.length(n, 1)) if opcode not in m.NTT_JOBS else b""
+        if rng.random() < 0.05:
+            index = rng.randrange(len(a) // 8)
+            a = a[:8 * index] + rng.randrange(m.P, 1 << 64).to_bytes(8, "little") + a[8 * index + 8:]
+        a_addr = s.operand(a, self.offset(8))
+        b_addr = s.operand(b, self.offset(8)) if b else 0
+        r_addr = s.result_buffer(8 * n, self.offset(8) - 64 if rng.random() < 0.5 else 0)
+        return m.Desc(opcode, flags, log_n, 0, tag, a_addr, b_addr, r_addr, len(a), len(b))
+
+    def bad_job(self, tag, flags):
+        """A descriptor that fails one check, with its buffers in the forbidden range."""
+        rng = self.rng
+        while True:
+            base = FORBIDDEN_BASE + 64 * rng.randrange(1 << 12)
+            log_n = rng.randint(8, self.max_log_n)
+            opcode = rng.choice(list(OPCODE_WEIGHTS))
+            fields = dict(opcode=opcode, flags=flags, log_n=log_n, tag=tag, a_addr=base, b_addr=base + 0x1000,
+                          r_addr=base + 0x2000, a_len=64, b_len=64)
+            if opcode == m.INT_MUL:
+                fields["digit_bits"] = 16
+            if opcode in m.NTT_JOBS:
+                fields.update(b_addr=0, b_len=0)
+            fault = rng.randrange(12)
+            if fault == 0:
+                fields["opcode"] = rng.choice([0, 6, 7, 0x81, 0xFF])
+            elif fault == 1:
+                fields["flags"] |= 2 << rng.randrange(7)
+            elif fault == 2:
+                reserved = bytearray(24)
+                reserved[rng.randrange(24)] = 1 << rng.randrange(8)
+                fields["reserved"] = bytes(reserved)
+            elif fault == 3:
+                fields["log_n"] = rng.choice([0, 7, self.s.build.max_log_n + 1, 0xFF])
+            elif fault == 4:
+                fields["digit_bits"] = rng.choice([1, 7, m.b_max(log_n) + 1, 0xFF])
+            elif fault == 5:
+                fields["a_len" if rng.random() < 0.5 else "b_len"] = 0
+            elif fault == 6:
+                fields["a_len"] = (1 << log_n) * 8 + 8 if opcode != m.INT_MUL else (1 << log_n) * 2 + 1
+            elif fault == 7:
+                fields["a_len"] = 8 * rng.randint(1, 8) + rng.randint(1, 7)
+            elif fault == 8:
+                fields[rng.choice(["a_addr", "r_addr"])] += rng.randint(1, 7)
+            elif fault == 9:
+                fields["r_addr"] = TOP - rng.randint(1, 63)
+            elif fault == 10:
+                fields["digit_bits"] = 8
+            else:
+                fields["b_len"] = 8
+                fields["b_addr"] = base + 0x1000
+            desc = m.Desc(**fields)
+            if m.check(desc, self.s.build) != m.OK:
+                return desc
+
+    # One round
+    def round(self):
+        s, rng = self.s, self.rng
+        self.random_memory()
+        active = sorted(rng.sample(range(4), rng.randint(1, 4)))
+        event = rng.choices(["none", "abort", "pause", "record_error", "reset"], [45, 22, 10, 11, 12])[0]
+        target = rng.choice(active)
+        s.log.append(f"round: queues {active}, event {event}" + (f" on queue {target}\n" if event != "reset" else "\n"))
+        jobs = {q: [] for q in active}
+        parts = {}
+        for q in active:
+            queue = s.queues[q]
+            capacity = min(1 << queue.sq_log, 1 << queue.cq_log) - 1
+            count = rng.randint(1, min(capacity, 5))
+            if event == "record_error" and q == target:
+                count = rng.choice([1] + [c for c in range(2, min(capacity, 5) + 1)
+                                          if (queue.cq_tail + c - 1) % 4 == 0])
+            if rng.random() < 0.3:
+                queue.weight = rng.randint(1, 16)
+                s.wr32(qreg(q, CONTROL), 1 | (queue.weight - 1) << 8)
+            for index in range(count):
+                error_slot = event == "record_error" and q == target and index == count - 1
+                jobs[q].append(self.add_job(q, flags=event == "abort" and q == target, record_error=error_slot))
+            parts[q] = rng.randint(1, count) if rng.random() < 0.3 else count
+
+        # Doorbells, some in two steps
+        for q in rng.sample(active, len(active)):
+            s.wr32(qreg(q, SQ_TAIL), (jobs[q][parts[q] - 1].sq_index + 1) % (1 << s.queues[q].sq_log))
+        if any(parts[q] < len(jobs[q]) for q in active):
+            s.cmd(WAIT, rng.randint(0, 400))
+            for q in active:
+                if parts[q] < len(jobs[q]):
+                    s.wr32(qreg(q, SQ_TAIL), s.queues[q].sq_tail)
+
+        if event == "reset":
+            self.reset()
+            return
+        if event == "abort":
+            queue = s.queues[target]
+            s.cmd(WAIT, rng.choice([0, 50, 300, 1000, rng.randint(0, 6000)]))
+            s.wr32(qreg(target, ABORT), 1)
+            s.poll(qreg(target, STATUS), 2, 0x703)
+            s.rd32(qreg(target, CONTROL), 0, 1)
+            s.rd32(qreg(target, IRQ_STATUS), 2, 2)
+            s.wr32(qreg(target, CONTROL), 1 | (queue.weight - 1) << 8)
+        if event == "pause":
+            queue = s.queues[target]
+            s.cmd(WAIT, rng.randint(0, 3000))
+            s.wr32(qreg(target, CONTROL), (queue.weight - 1) << 8)
+            s.poll(qreg(target, STATUS), 0, 0x703)
+            s.wr32(qreg(target, CONTROL), 1 | (queue.weight - 1) << 8)
+
+        # Completion, records, results and interrupts
+        irq = 0
+        for q in rng.sample(active, len(active)):
+            queue = s.queues[q]
+            expected = 1 if any(job.irq for job in jobs[q]) else 0
+            if event == "abort" and q == target:
+                self.finish_aborted(q, jobs[q])
+                expected |= 2
+            elif event == "record_error" and q == target:
+                self.finish_record_error(q, jobs[q])
+                expected = (1 if any(job.irq for job in jobs[q][:-1]) else 0) | 4
+            else:
+                s.wait_done(q)
+            s.rd32(qreg(q, IRQ_STATUS), expected)
+            if expected & queue.irq_enable:
+                irq |= 1 << q
+        s.cmd(IRQ_EXPECT, irq)
+        for q in active:
+            s.wr32(qreg(q, IRQ_STATUS), 7)
+            if not (event == "record_error" and q == target):
+                s.rd32(qreg(q, STATUS), 1, 0x703)
+        s.cmd(IRQ_EXPECT, 0)
+        s.rd32(ECC_COUNT, 0)
+        s.cmd(ERR_CLEAR)
+        s.read_errors, s.write_errors = [], []
+        self.forbid()
+        if event == "record_error":
+            queue = s.queues[target]
+            s.wr32(qreg(target, CONTROL), 1 | (queue.weight - 1) << 8)
+            s.rd32(qreg(target, STATUS), 1, 0x703)
+
+    def add_job(self, q, flags, record_error=False):
+        s, rng = self.s, self.rng
+        queue = s.queues[q]
+        tag = rng.randrange(1 << 32)
+        flags = 1 if flags else rng.randint(0, 1)
+        slot = queue.sq_base + 64 * queue.sq_tail
+        cq_slot = queue.cq_base + 16 * queue.cq_tail
+        kind = rng.random()
+        if kind < 0.06:
+            desc = self.bad_job(tag, flags)
+        else:
+            desc = self.job(tag, flags)
+        if 0.06 <= kind < 0.09:
+            s.error_range(slot, 64, rng.choice([RD_SLVERR, RD_DECERR]))
+        elif 0.09 <= kind < 0.12 and not (desc.opcode == m.INT_MUL and not s.build.carry_support):
+            addr, length = rng.choice(m.operand_ranges(desc))
+            lo, hi = m.lines_of(addr, length)
+            s.error_range(lo + 64 * rng.randrange((hi - lo) // 64), 64, rng.choice([RD_SLVERR, RD_DECERR]))
+        elif 0.12 <= kind < 0.15:
+            lo, hi = m.lines_of(*m.result_range(desc))
+            s.error_range(lo + 64 * rng.randrange((hi - lo) // 64), 64, rng.choice([WR_SLVERR, WR_DECERR]))
+        old_record = s.mem.read(cq_slot, 16)
+        job = submit_tracked(s, q, desc)
+        s.log.append(f"  opcode {desc.opcode} log_n {desc.log_n} b {desc.digit_bits} a {desc.a_addr:#x}+{desc.a_len} "
+                     f"b {desc.b_addr:#x}+{desc.b_len} r {desc.r_addr:#x} flags {desc.flags}\n")
+        if record_error:
+            s.error_range(cq_slot, 16, rng.choice([WR_SLVERR, WR_DECERR]))
+            s.mem.write(cq_slot, old_record)
+        return job
+
+    def finish_aborted(self, q, jobs):
+        """Every job gets one record, in ring order, whether the abort hit it or not."""
+        s = self.s
+        queue = s.queues[q]
+        s.poll(qreg(q, CQ_TAIL), s.cq_tail_value(q), 0x1FFFF)
+        check_abortable(s, q, jobs)
+        s.check_queue(q)
+        s.rd32(qreg(q, SQ_HEAD), queue.sq_tail, 0xFFFF)
+        s.wr32(qreg(q, CQ_HEAD), queue.cq_tail)
+
+    def finish_record_error(self, q, jobs):
+        """The last job's record write fails: ERROR, CPL_ERROR, then the ring is programmed again."""
+        s = self.s
+        queue = s.queues[q]
+        last = jobs[-1]
+        s.poll(qreg(q, STATUS), 3, 0x703)
+        s.rd32(qreg(q, CONTROL), 0, 1)
+        s.rd32(qreg(q, CPL_ERROR), last.sq_index | last.status << 16)
+        s.rd32(qreg(q, CQ_TAIL), (last.slot - queue.cq_base) // 16 | (queue.phase ^ (queue.cq_tail == 0)) << 16)
+        s.check_queue(q)
+        s.rd32(qreg(q, SQ_HEAD), queue.sq_tail, 0xFFFF)
+        s.wr32(qreg(q, CQ_BASE_LO), queue.cq_base & 0xFFFF_FFFF)
+        s.rd32(qreg(q, STATUS), 0, 0x703)
+        s.rd32(qreg(q, CPL_ERROR), 0)
+        s.rd32(qreg(q, CQ_TAIL), 1 << 16)
+        queue.cq_tail, queue.phase = 0, 1
+
+    def reset(self):
+        """Reset under traffic: every job is dropped and the queues are set up afresh."""
+        s, rng = self.s, self.rng
+        s.cmd(WAIT, rng.choice([0, 20, 200, rng.randint(0, 5000)]))
+        s.cmd(RESET, rng.randint(1, 20))
+        s.cmd(ALLOW_CLEAR)
+        s.cmd(ERR_CLEAR)
+        s.read_errors, s.write_errors = [], []
+        s.cmd(IRQ_EXPECT, 0)
+        s.rd32(ECC_COUNT, 0)
+        for q in range(4):
+            s.rd32(qreg(q, STATUS), 0)
+            s.rd32(qreg(q, IRQ_STATUS), 0)
+        self.forbid()
+        self.setup_queues()
+
+
+def random_test(seed, rounds=8, max_log_n=16):
+    def run(s, case):
+        s.rng = random.Random(seed)
+        RandomMix(s, rounds, max_log_n).run()
+    return run
+
+
 TESTS = {
     "regs": lambda s, case: test_regs(s),
     "int_mul_256_ones": test_int_mul_256_ones,
@@ -793,6 +1344,13 @@ TESTS = {
     "ecc_double": ecc_test([3, 40]),
     "abort_running": test_abort_running,
     "reset_inverse": test_reset_inverse,
+    "abort_inverse": test_abort_inverse,
+    "ecc_scrub": test_ecc_scrub,
+    "poly_65536": test_poly_65536,
+    "abort_phases": test_abort_phases,
+    "store_stall": test_store_stall,
+    "load_errors": test_load_errors,
+    **{f"ones_{1 << log_n}": ones_test(log_n) for log_n in (10, 12, 14, 15, 16)},
     "mixed_512": mixed_test(9),
     "mixed_2048": mixed_test(11),
     "mixed_8192": mixed_test(13),
@@ -819,7 +1377,13 @@ def main():
     for name in names or TESTS:
         case = read_case("poly_ntt" if name[:4] in ("poly", "ntt_") else name)
         scenario = Scenario(name, int(case.get("seed", ["1"])[0]), build)
-        TESTS[name](scenario, case)
+        if name.startswith("random_") and name[7:].isdigit():
+            test = random_test(int(name[7:]))
+        elif name in TESTS:
+            test = TESTS[name]
+        else:
+            sys.exit(f"mk_gen: unknown test {name}")
+        test(scenario, case)
         scenario.finish(out_dir)
         print(f"{name}: {len(scenario.cmds)} commands, {len(scenario.stage)} staged bytes")
 
