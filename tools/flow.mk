@@ -4,7 +4,7 @@
 GATESYN ?= gatesyn
 POPPY ?= poppy
 
-.PHONY: elab test-poppy top-event perf-event
+.PHONY: elab test-poppy top-event perf-event random-long
 
 # Elaboration check: the synthesis tool reads each build whole and refuses
 # latches, combinational loops, undriven and multiply driven nets.
@@ -34,6 +34,11 @@ top-event: $(BUILD)/venv/.done
 perf-event: $(BUILD)/venv/.done
 	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --sim '$(EVENT_SIM)' --seed $(SEED) \
 	  --jobs $(TOP_JOBS) --list dv/tests/perf_tests.txt
+
+# Random job mix on the seeds of dv/tests/random_long.txt, outside CI
+random-long: $(BUILD)/venv/.done
+	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --sim '$(EVENT_SIM)' --seed $(SEED) \
+	  --jobs $(TOP_JOBS) --list dv/tests/random_long.txt
 
 # Reduced builds
 top-event-%: $(BUILD)/venv/.done
