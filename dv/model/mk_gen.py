@@ -1026,7 +1026,7 @@ class RandomMix:
 
     def run(self):
         s = self.s
-        s.cmd(BUDGET, 40_000_000)
+        s.cmd(BUDGET, 6_000_000)
         self.forbid()
         self.setup_queues()
         for _ in range(self.rounds):
