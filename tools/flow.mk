@@ -56,15 +56,22 @@ SYN_LIBS ?= $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 SYN_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_SDC ?= syn/mk_engine.sdc
 SYN_UNITS := mulmod bu twg swr agu spm dma crr jobq seq
-SYN_RUN = SYN_LIBS='$(SYN_LIBS)' SYN_DONT_USE='$(SYN_DONT_USE)' SYN_THREADS=$(JOBS) RESET_UNTIMED=1 \
+SYN_THREADS ?= $(JOBS)
+SYN_RUN = env SYN_LIBS='$(SYN_LIBS)' SYN_DONT_USE='$(SYN_DONT_USE)' SYN_THREADS=$(SYN_THREADS) RESET_UNTIMED=1 \
   $(GATESYN) tools/synth.tcl
 
-.PHONY: synth synth-units
+# make synth BUILD_SEL=default|dp1|nocarry|layout; the run's time and peak memory go to time.txt
+BUILD_SEL ?= default
+SYN_TIME := /usr/bin/time -f 'elapsed_s %e peak_kib %M'
+
+.PHONY: synth synth-units synth-builds
 synth: | $(BUILD)
-	mkdir -p $(BUILD)/synth
-	$(SYN_RUN) mk_engine $(BUILD)/synth $(SYN_SDC) rtl/build_default.f >$(BUILD)/synth/synth.log 2>&1 \
-	  || { tail -20 $(BUILD)/synth/synth.log; exit 1; }
-	@bash tools/synth_summary.sh $(BUILD)/synth
+	mkdir -p $(BUILD)/synth/$(BUILD_SEL)
+	$(SYN_TIME) -o $(BUILD)/synth/$(BUILD_SEL)/time.txt \
+	  $(SYN_RUN) mk_engine $(BUILD)/synth/$(BUILD_SEL) $(SYN_SDC) rtl/build_$(BUILD_SEL).f \
+	  >$(BUILD)/synth/$(BUILD_SEL)/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$(BUILD_SEL)/synth.log; exit 1; }
+	@bash tools/synth_summary.sh $(BUILD)/synth/$(BUILD_SEL)
+	@cat $(BUILD)/synth/$(BUILD_SEL)/time.txt
 
 synth-units: $(addprefix synth-unit-,$(SYN_UNITS))
 	@bash tools/synth_summary.sh $(addprefix $(BUILD)/synth/units/mk_,$(SYN_UNITS))
@@ -73,3 +80,91 @@ synth-unit-%: | $(BUILD)
 	mkdir -p $(BUILD)/synth/units/mk_$*
 	$(SYN_RUN) mk_$* $(BUILD)/synth/units/mk_$* $(SYN_SDC) rtl/build_default.f \
 	  >$(BUILD)/synth/units/mk_$*/synth.log 2>&1 || { tail -20 $(BUILD)/synth/units/mk_$*/synth.log; exit 1; }
+
+# ---------------------------------------------------------------------------
+# Layout of single units of the layout build: synthesis with its steps kept for
+# the equivalence checker, then the stock flow on the router with syn/config.mk.
+LAYPNR ?= laypnr
+EQCHECK ?= eqcheck
+PNR_UNITS ?= agu jobq seq mulmod crr
+PNR_JOBS ?= $(JOBS)
+PNR_DIR = $(abspath $(BUILD))/pnr/mk_$*
+# Units with RAMs take their wrappers on the PDK's macros, and these macros
+PNR_MACROS_spm := fakeram7_128x64
+PNR_MACRO_LIBS = $(foreach m,$(PNR_MACROS_$*),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
+# Units without the MaxLogN parameter read the sources without the build's setting
+PNR_PLAIN_UNITS := mulmod bu crr swr
+PNR_FILES = $(if $(PNR_MACROS_$*),rtl/build_layout_macros.f,$(if $(filter $*,$(PNR_PLAIN_UNITS)),rtl/mk_engine.f,rtl/build_layout.f))
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+  WORK_HOME=$(PNR_DIR) OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_JOBS) \
+  PNR_TOP=mk_$* PNR_NETLIST=$(PNR_DIR)/syn/mk_$*.v PNR_MACROS='$(PNR_MACROS_$*)'
+
+.PHONY: pnr pnr-summary
+pnr: $(addprefix pnr-unit-,$(PNR_UNITS))
+	@bash tools/pnr_summary.sh $(addprefix $(abspath $(BUILD))/pnr/mk_,$(PNR_UNITS))
+
+pnr-summary:
+	@bash tools/pnr_summary.sh $(addprefix $(abspath $(BUILD))/pnr/mk_,$(PNR_UNITS))
+
+pnr-unit-%: | $(BUILD)
+	rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)/syn
+	$(SYN_TIME) -o $(PNR_DIR)/syn/time.txt env SYN_STAGES=$(PNR_DIR)/syn/stages SYN_MACRO_LIBS='$(PNR_MACRO_LIBS)' \
+	  $(SYN_RUN) mk_$* $(PNR_DIR)/syn $(SYN_SDC) $(PNR_FILES) \
+	  >$(PNR_DIR)/syn/synth.log 2>&1 || { tail -20 $(PNR_DIR)/syn/synth.log; exit 1; }
+	$(SYN_TIME) -o $(PNR_DIR)/time.txt $(PNR_FLOW) finish >$(PNR_DIR)/flow.log 2>&1 \
+	  || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
+	@bash tools/pnr_summary.sh $(PNR_DIR)
+
+# Equivalence of each routed netlist with its RTL: the reference and the
+# netlist lie one folder below the checker's working folder, as it requires.
+EQ_BUDGET_S ?= 1800
+comma := ,
+empty :=
+space := $(empty) $(empty)
+EQ_DIR = $(abspath $(BUILD))/pnr/mk_$*/eq
+
+.PHONY: eqcheck
+eqcheck: $(addprefix eqcheck-unit-,$(PNR_UNITS))
+
+eqcheck-unit-%: | $(BUILD)
+	rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
+	cp $(PNR_DIR)/results/asap7/mk_$*/base/6_final.v $(EQ_DIR)/in/net.v
+	cp -r $(PNR_DIR)/syn/stages $(EQ_DIR)/in/stages
+	$(GATESYN) ref --top mk_$* $(addprefix --lib ,$(SYN_LIBS) $(PNR_MACRO_LIBS)) \
+	  --ignore-assertions --findings $(EQ_DIR)/in/findings.txt \
+	  -f $(PNR_FILES) -o $(EQ_DIR)/in/ref.v >$(EQ_DIR)/ref.log 2>&1 || { tail -20 $(EQ_DIR)/ref.log; exit 1; }
+	printf '%s\n' "input_paths:" "  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/net.v', 'in/ref.v.boxes']" \
+	  "verilog_design1_top: 'mk_$*'" "verilog_design2_top: 'mk_$*'" \
+	  "liberty_files: [$(subst $(space),$(comma)$(space),$(patsubst %,'%',$(SYN_LIBS) $(PNR_MACRO_LIBS)))]" \
+	  "mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['clk_i']" "hints: ['in/stages']" \
+	  "budget_wall_s: $(EQ_BUDGET_S)" "report_json: report.json" >$(EQ_DIR)/job.yaml
+	cd $(EQ_DIR) && $(EQCHECK) --config job.yaml >eqcheck.log 2>&1; status=$$?; tail -5 eqcheck.log; \
+	  echo "eqcheck mk_$* exit $$status"; test $$status -eq 0
+
+# ---------------------------------------------------------------------------
+# Gate level: the synthesized netlist of the whole engine (layout build, from
+# make synth BUILD_SEL=layout) with the kit's cell models, under the engine's
+# name, in the event simulator from unknown register values.
+GATE_NETLIST ?= $(BUILD)/synth/layout/mk_engine.v
+GATE_TEST ?= int_mul_256_rand
+GATE_THREADS ?= $(JOBS)
+ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_SIM = $(POPPY) sim -nospecify --threads $(GATE_THREADS) -f dv/gate/files.f \
+  $(abspath $(BUILD))/gate/mk_engine_gates.v $(ASAP7_CELL_MODELS)
+
+.PHONY: gate-top gate-reset
+$(BUILD)/gate/mk_engine_gates.v: $(GATE_NETLIST)
+	mkdir -p $(BUILD)/gate
+	test -s $< || { echo "no netlist at $<: run make synth BUILD_SEL=layout"; exit 1; }
+	sed 's/^module mk_engine(/module mk_engine_gates(/' $< >$@
+	grep -q '^module mk_engine_gates(' $@
+
+gate-top: $(BUILD)/venv/.done $(BUILD)/gate/mk_engine_gates.v
+	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --files rtl/build_layout.f --seed $(SEED) \
+	  --sim '$(GATE_SIM) -f dv/gate/top_files.f --top tb_top -GMaxLogN=12 --seed {seed} +test={test} {plusargs}' \
+	  $(GATE_TEST)
+
+gate-reset: $(BUILD)/gate/mk_engine_gates.v
+	$(GATE_SIM) dv/gate/tb_gate_reset.sv --top tb_gate_reset --seed $(SEED) >$(BUILD)/gate/reset.log 2>&1; \
+	  status=$$?; tail -20 $(BUILD)/gate/reset.log; grep -q '^gate reset: every control output known' $(BUILD)/gate/reset.log && test $$status -eq 0

@@ -23,11 +23,18 @@ proc read_list {path} {
   return $words
 }
 
+# SYN_MACRO_LIBS names the RAM macros' Liberty files; without them the RAM wrappers stay black boxes
+set macro_libs [expr {[info exists env(SYN_MACRO_LIBS)] ? $env(SYN_MACRO_LIBS) : ""}]
 set sources {}
-set options [list -top $top -blackbox mk_ram_sp -blackbox mk_ram_2p -ignore_assertions]
+set options [list -top $top -ignore_assertions]
+if {$macro_libs eq ""} {
+  lappend options -blackbox mk_ram_sp -blackbox mk_ram_2p
+}
 foreach word [read_list $flist] {
   if {[regexp {^\+incdir\+(.*)$} $word -> dir]} {
     lappend options -include $dir
+  } elseif {[regexp {^\+define\+(.*)$} $word -> define]} {
+    lappend options -define $define
   } elseif {[regexp {^-G(.*)$} $word -> param]} {
     lappend options -parameter $param
   } else {
@@ -41,14 +48,20 @@ foreach param $params {
 # Flop FIFOs such as mk_fifo are built from registers; only the RAM wrappers become macros
 set_memory_limit [expr {[info exists env(SYN_MEMORY_MAX_BITS)] ? $env(SYN_MEMORY_MAX_BITS) : 65536}]
 set_thread_count [expr {[info exists env(SYN_THREADS)] ? $env(SYN_THREADS) : 8}]
-foreach lib $env(SYN_LIBS) {
+foreach lib [concat $env(SYN_LIBS) $macro_libs] {
   read_liberty $lib
 }
 set_dont_use -quiet $env(SYN_DONT_USE)
 read_rtl {*}$options $sources
 set_design_rules -same_polarity
 read_sdc $sdc
-synthesize
+
+# SYN_STAGES keeps the steps for the equivalence checker's hints
+if {[info exists env(SYN_STAGES)] && $env(SYN_STAGES) ne ""} {
+  synthesize -stages $env(SYN_STAGES)
+} else {
+  synthesize
+}
 
 file mkdir $out
 write_netlist $out/$top.v

@@ -1,0 +1,49 @@
+#!/usr/bin/env bash
+# Prints a line for each layout run from its sign-off report and the router's log;
+# fails on a missing report, an unparsed line or a failed check.
+set -euo pipefail
+keys=(cells macros area_um2 nets unrouted setup_WC hold_WC setup_BC hold_BC drc)
+printf '%-10s %7s %6s %9s %7s %8s %9s %8s %9s %8s %5s %8s\n' unit cells macros area_um2 nets unrouted \
+  setup_WC hold_WC setup_BC hold_BC drc route_drc
+failed=0
+for dir in "$@"; do
+  top=$(basename "$dir")
+  base="$dir/reports/asap7/$top/base"
+  report="$base/signoff.rpt"
+  route_log="$dir/logs/asap7/$top/base/5_2_route.log"
+  for file in "$report" "$route_log"; do
+    [[ -s $file ]] || { echo "$top: missing $file" >&2; exit 1; }
+  done
+  declare -A value=()
+  while read -r key field rest; do
+    if [[ -n ${rest:-} || ! $field =~ ^-?[0-9]+(\.[0-9]+)?$ ]]; then
+      echo "$top: unparsed line in $report: $key $field ${rest:-}" >&2
+      exit 1
+    fi
+    value[$key]=$field
+  done <"$report"
+  for key in "${keys[@]}"; do
+    [[ -n ${value[$key]:-} ]] || { echo "$top: no $key in $report" >&2; exit 1; }
+  done
+
+  # The router's own count after its last iteration (DRT-0199)
+  route_drc=$(awk '/DRT-0199/ {n = $NF; sub(/\.$/, "", n)} END {print n}' "$route_log")
+  [[ $route_drc =~ ^[0-9]+$ ]] || { echo "$top: no violation count in $route_log" >&2; exit 1; }
+  grep -q 'DRT-0198' "$route_log" || { echo "$top: detailed route did not complete" >&2; exit 1; }
+
+  printf '%-10s %7s %6s %9s %7s %8s %9s %8s %9s %8s %5s %8s\n' "$top" "${value[cells]}" "${value[macros]}" \
+    "${value[area_um2]}" "${value[nets]}" "${value[unrouted]}" "${value[setup_WC]}" "${value[hold_WC]}" \
+    "${value[setup_BC]}" "${value[hold_BC]}" "${value[drc]}" "$route_drc"
+  if ((value[unrouted] != 0 || value[drc] != 0 || route_drc != 0)); then
+    echo "$top: unrouted nets or design-rule violations" >&2
+    failed=1
+  fi
+  for key in setup_WC hold_WC setup_BC hold_BC; do
+    if [[ ${value[$key]} == -* ]]; then
+      echo "$top: negative $key slack" >&2
+      failed=1
+    fi
+  done
+  unset value
+done
+exit $failed
