@@ -16,6 +16,21 @@ module mk_ram_2p #(
     output logic [    Width-1:0] rdata_o
 );
 
+`ifdef MK_RAM_MACROS
+  // Layout: the PDK's 1R1W register-file macros
+  mk_ram_2p_macro #(
+      .Depth(Depth),
+      .Width(Width)
+  ) u_macro (
+      .clk_i  (clk_i),
+      .we_i   (we_i),
+      .waddr_i(waddr_i),
+      .wdata_i(wdata_i),
+      .re_i   (re_i),
+      .raddr_i(raddr_i),
+      .rdata_o(rdata_o)
+  );
+`else
   // Behavioural model of a 1R1W register-file macro
   logic [Width-1:0] mem_q[Depth];
 
@@ -30,6 +45,7 @@ module mk_ram_2p #(
       rdata_o <= mem_q[raddr_i];
     end
   end
+`endif
 
   // The macro's read of the word being written is undefined
   `MK_ASSERT(NoReadDuringWrite, we_i && re_i |-> waddr_i != raddr_i, clk_i, 1'b1)

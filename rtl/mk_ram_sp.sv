@@ -15,6 +15,38 @@ module mk_ram_sp #(
     output logic [    Width-1:0] rdata_o
 );
 
+`ifdef MK_RAM_MACROS
+  // Layout: the PDK's one-port macros
+  mk_ram_sp_macro #(
+      .Depth(Depth),
+      .Width(Width)
+  ) u_macro (
+      .clk_i  (clk_i),
+      .req_i  (req_i),
+      .we_i   (we_i),
+      .addr_i (addr_i),
+      .wdata_i(wdata_i),
+      .rdata_o(rdata_o)
+  );
+
+`ifndef SYNTHESIS
+  // The macros' columns take no backdoor, so tests that need one run on the behavioural model
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [Width-1:0] peek(input int unsigned addr);
+    $fatal(1, "no backdoor on the RAM macros");
+    return '0;
+  endfunction
+
+  function automatic void poke(input int unsigned addr, input logic [Width-1:0] value);
+    $fatal(1, "no backdoor on the RAM macros");
+  endfunction
+
+  function automatic void flip(input int unsigned addr, input int unsigned bit_idx);
+    $fatal(1, "no backdoor on the RAM macros");
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+`endif
+`else
   // Behavioural model. The layout flow maps this array to the PDK's macros,
   // which are one-port with no write mask, so the model has none either.
   logic [Width-1:0] mem_q[Depth];
@@ -46,6 +78,7 @@ module mk_ram_sp #(
     mem_q[addr][bit_idx] = ~mem_q[addr][bit_idx];
   endfunction
   // verilator lint_on UNUSEDSIGNAL
+`endif
 `endif
 
   `MK_ASSERT(AddrInRange, req_i |-> (32'(addr_i) < Depth), clk_i, 1'b1)

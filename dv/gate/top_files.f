@@ -1,0 +1,5 @@
+// The top-level testbench without the scratchpad backdoor, which the netlist lacks
+dv/tb/mk_tb_axi_mem.sv
+dv/tb/mk_tb_axil_master.sv
+dv/tb/mk_tb_watchdog.sv
+dv/tb/tb_top.sv

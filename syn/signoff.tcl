@@ -1,0 +1,75 @@
+# Sign-off figures of the routed block, one named line each, for the report script
+
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set fh [open $::env(REPORTS_DIR)/signoff.rpt w]
+
+# Cells and area, without fillers, decaps and taps
+set physical_only [find_physical_only_masters]
+set cells 0
+set macros 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master getType] in {CORE_SPACER CORE_WELLTAP}
+      || [lsearch -exact $physical_only [$master getName]] >= 0} {
+    continue
+  }
+  if {[$master isBlock]} {
+    incr macros
+  } else {
+    incr cells
+  }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+puts $fh [format "cells %d" $cells]
+puts $fh [format "macros %d" $macros]
+puts $fh [format "area_um2 %.1f" $area]
+
+# Signal nets with two or more pins, and those of them without wires
+set nets 0
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  incr nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $fh [format "nets %d" $nets]
+puts $fh [format "unrouted %d" $unrouted]
+
+# Worst setup and hold slack at each corner, in ps
+foreach corner $::env(CORNERS) {
+  foreach {kind delay} {setup max hold min} {
+    set paths [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1]
+    if {[llength $paths] == 0} {
+      puts $fh [format "%s_%s none" $kind $corner]
+    } else {
+      puts $fh [format "%s_%s %.1f" $kind $corner [get_property [lindex $paths 0] slack]]
+    }
+  }
+}
+
+# Design rules of the final layout, fill included, checked again by the router
+set drc_file $::env(REPORTS_DIR)/6_signoff_drc.rpt
+drt::check_drc -output_file $drc_file
+set drc missing
+if {[file exists $drc_file]} {
+  set drc 0
+  set drc_fh [open $drc_file]
+  foreach line [split [read $drc_fh] "\n"] {
+    if {[regexp {^\s*violation type} $line]} {
+      incr drc
+    }
+  }
+  close $drc_fh
+}
+puts $fh "drc $drc"
+close $fh
