@@ -45,14 +45,21 @@ foreach net [$block getNets] {
 puts $fh [format "nets %d" $nets]
 puts $fh [format "unrouted %d" $unrouted]
 
-# Worst setup and hold slack at each corner, in ps
+# Worst setup and hold slack at each corner, in ps, over every path group
+# (clock and asynchronous checks alike)
 foreach corner $::env(CORNERS) {
   foreach {kind delay} {setup max hold min} {
-    set paths [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1]
-    if {[llength $paths] == 0} {
+    set worst none
+    foreach path [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1] {
+      set slack [get_property $path slack]
+      if {$worst eq "none" || $slack < $worst} {
+        set worst $slack
+      }
+    }
+    if {$worst eq "none"} {
       puts $fh [format "%s_%s none" $kind $corner]
     } else {
-      puts $fh [format "%s_%s %.1f" $kind $corner [get_property [lindex $paths 0] slack]]
+      puts $fh [format "%s_%s %.1f" $kind $corner $worst]
     }
   }
 }
