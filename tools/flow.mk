@@ -89,6 +89,8 @@ EQCHECK ?= eqcheck
 PNR_UNITS ?= agu jobq seq mulmod crr
 PNR_JOBS ?= $(JOBS)
 PNR_DIR = $(abspath $(BUILD))/pnr/mk_$*
+# The flow up to its final report; PNR_TARGET=finish also merges the GDS
+PNR_TARGET ?= $(PNR_DIR)/logs/asap7/mk_$*/base/6_report.log
 # Units with RAMs take their wrappers on the PDK's macros, and these macros
 PNR_MACROS_spm := fakeram7_128x64
 PNR_MACRO_LIBS = $(foreach m,$(PNR_MACROS_$*),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
@@ -111,7 +113,7 @@ pnr-unit-%: | $(BUILD)
 	$(SYN_TIME) -o $(PNR_DIR)/syn/time.txt env SYN_STAGES=$(PNR_DIR)/syn/stages SYN_MACRO_LIBS='$(PNR_MACRO_LIBS)' \
 	  $(SYN_RUN) mk_$* $(PNR_DIR)/syn $(SYN_SDC) $(PNR_FILES) \
 	  >$(PNR_DIR)/syn/synth.log 2>&1 || { tail -20 $(PNR_DIR)/syn/synth.log; exit 1; }
-	$(SYN_TIME) -o $(PNR_DIR)/time.txt $(PNR_FLOW) finish >$(PNR_DIR)/flow.log 2>&1 \
+	$(SYN_TIME) -o $(PNR_DIR)/time.txt $(PNR_FLOW) $(PNR_TARGET) >$(PNR_DIR)/flow.log 2>&1 \
 	  || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
 	@bash tools/pnr_summary.sh $(PNR_DIR)
 
@@ -168,3 +170,8 @@ gate-top: $(BUILD)/venv/.done $(BUILD)/gate/mk_engine_gates.v
 gate-reset: $(BUILD)/gate/mk_engine_gates.v
 	$(GATE_SIM) dv/gate/tb_gate_reset.sv --top tb_gate_reset --seed $(SEED) >$(BUILD)/gate/reset.log 2>&1; \
 	  status=$$?; tail -20 $(BUILD)/gate/reset.log; grep -q '^gate reset: every control output known' $(BUILD)/gate/reset.log && test $$status -eq 0
+
+# The flow's final report step again, after a change of syn/signoff.tcl
+pnr-report-%:
+	$(PNR_FLOW) do-6_report >$(PNR_DIR)/report.log 2>&1 || { tail -30 $(PNR_DIR)/report.log; exit 1; }
+	@bash tools/pnr_summary.sh $(PNR_DIR)
