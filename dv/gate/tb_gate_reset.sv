@@ -124,6 +124,8 @@ module tb_gate_reset
         $display("cycle %0d after reset: unknown%s", cycle, unknown_outputs());
       end
     end
+    // The data path has no reset, so unknown write data shows that the run began from X
+    $display("gate reset: write data %s after reset", $isunknown(axi_wdata) ? "unknown" : "known");
     if (failures != 0) begin
       $error("gate reset: %0d cycles with unknown control outputs", failures);
     end else begin
