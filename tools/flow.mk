@@ -93,10 +93,11 @@ PNR_DIR = $(abspath $(BUILD))/pnr/mk_$*
 PNR_TARGET ?= $(PNR_DIR)/logs/asap7/mk_$*/base/6_report.log
 # Units with RAMs take their wrappers on the PDK's macros, and these macros
 PNR_MACROS_spm := fakeram7_128x64
+PNR_MACROS_crr := fakeregfile_32x46
 PNR_MACRO_LIBS = $(foreach m,$(PNR_MACROS_$*),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 # Units without the MaxLogN parameter read the sources without the build's setting
 PNR_PLAIN_UNITS := mulmod bu crr swr
-PNR_FILES = $(if $(PNR_MACROS_$*),rtl/build_layout_macros.f,$(if $(filter $*,$(PNR_PLAIN_UNITS)),rtl/mk_engine.f,rtl/build_layout.f))
+PNR_FILES = $(if $(filter $*,$(PNR_PLAIN_UNITS)),rtl/mk_engine,rtl/build_layout)$(if $(PNR_MACROS_$*),_macros).f
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(PNR_DIR) OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_JOBS) \
   PNR_TOP=mk_$* PNR_NETLIST=$(PNR_DIR)/syn/mk_$*.v PNR_MACROS='$(PNR_MACROS_$*)'
