@@ -63,6 +63,17 @@ unit-%: | $(BUILD)
 	  >$(BUILD)/unit/$*.build.log 2>&1 || { tail -40 $(BUILD)/unit/$*.build.log; exit 1; }
 	cd $(BUILD)/unit/$* && ./sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# The scratchpad's unit test on the RAM macros' models, at the default bank
+# depth (2,048 words) and at the layout build's (128 words)
+unit-spm-macros: | $(BUILD)
+	for logn in 16 12; do \
+	  mkdir -p $(BUILD)/unit/spm-macros-$$logn && \
+	  $(VERILATOR_SIM) -f dv/unit/spm/files.f +define+MK_RAM_MACROS rtl/mk_ram_sp_macro.sv rtl/asap7/fakeram7_*.sv \
+	    -GMaxLogN=$$logn --top-module tb_mk_spm -Mdir $(BUILD)/unit/spm-macros-$$logn -o sim \
+	    >$(BUILD)/unit/spm-macros-$$logn.build.log 2>&1 || { tail -40 $(BUILD)/unit/spm-macros-$$logn.build.log; exit 1; }; \
+	  (cd $(BUILD)/unit/spm-macros-$$logn && ./sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)) || exit 1; \
+	done
+
 top-verilator: $(BUILD)/venv/.done $(BUILD)/top/Vtb_top
 	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --seed $(SEED) $(TOP_TESTS)
 

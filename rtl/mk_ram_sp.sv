@@ -30,7 +30,7 @@ module mk_ram_sp #(
   );
 
 `ifndef SYNTHESIS
-  // The macros' columns take no backdoor, so tests that need one run on the behavioural model
+  // Only flip reaches the macros; tests that peek or poke run on the behavioural model
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic [Width-1:0] peek(input int unsigned addr);
     $fatal(1, "no backdoor on the RAM macros");
@@ -42,7 +42,7 @@ module mk_ram_sp #(
   endfunction
 
   function automatic void flip(input int unsigned addr, input int unsigned bit_idx);
-    $fatal(1, "no backdoor on the RAM macros");
+    u_macro.flip(addr, bit_idx);
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 `endif

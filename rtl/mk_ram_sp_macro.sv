@@ -32,6 +32,23 @@ module mk_ram_sp_macro #(
   assign wdata_padded = PaddedWidth'(wdata_i);
   assign rdata_o      = rdata_padded[Width-1:0];
 
+`ifndef SYNTHESIS
+  // Testbench backdoor. Generate blocks take only constant indices, so each
+  // request is queued for every column, and the column that holds the bit
+  // flips it (the blocks under each column below). Several flips can come in
+  // one time step, so the columns walk the queue rather than read one request.
+  int unsigned flip_addr[$];
+  int unsigned flip_bit[$];
+  event flip_request;
+
+  function automatic void flip(input int unsigned addr, input int unsigned bit_idx);
+    flip_addr.push_back(addr);
+    flip_bit.push_back(bit_idx);
+    ->flip_request;
+  endfunction
+
+`endif
+
   // Columns
   for (genvar c = 0; c < Columns; c++) begin : g_column
     if (MacroDepth == 64) begin : g_64x256
@@ -43,6 +60,18 @@ module mk_ram_sp_macro #(
           .wd_in  (wdata_padded[c*MacroWidth+:MacroWidth]),
           .rd_out (rdata_padded[c*MacroWidth+:MacroWidth])
       );
+`ifndef SYNTHESIS
+      int unsigned flips_done = 0;
+
+      always @(flip_request) begin
+        for (int unsigned i = flips_done; i < flip_bit.size(); i++) begin
+          if (flip_bit[i] / MacroWidth == c) begin
+            u_macro.flip(flip_addr[i], flip_bit[i] % MacroWidth);
+          end
+        end
+        flips_done = flip_bit.size();
+      end
+`endif
     end else if (MacroDepth == 128) begin : g_128x64
       fakeram7_128x64 u_macro (
           .clk    (clk_i),
@@ -52,6 +81,18 @@ module mk_ram_sp_macro #(
           .wd_in  (wdata_padded[c*MacroWidth+:MacroWidth]),
           .rd_out (rdata_padded[c*MacroWidth+:MacroWidth])
       );
+`ifndef SYNTHESIS
+      int unsigned flips_done = 0;
+
+      always @(flip_request) begin
+        for (int unsigned i = flips_done; i < flip_bit.size(); i++) begin
+          if (flip_bit[i] / MacroWidth == c) begin
+            u_macro.flip(flip_addr[i], flip_bit[i] % MacroWidth);
+          end
+        end
+        flips_done = flip_bit.size();
+      end
+`endif
     end else if (MacroDepth == 256) begin : g_256x256
       fakeram7_256x256 u_macro (
           .clk    (clk_i),
@@ -61,6 +102,18 @@ module mk_ram_sp_macro #(
           .wd_in  (wdata_padded[c*MacroWidth+:MacroWidth]),
           .rd_out (rdata_padded[c*MacroWidth+:MacroWidth])
       );
+`ifndef SYNTHESIS
+      int unsigned flips_done = 0;
+
+      always @(flip_request) begin
+        for (int unsigned i = flips_done; i < flip_bit.size(); i++) begin
+          if (flip_bit[i] / MacroWidth == c) begin
+            u_macro.flip(flip_addr[i], flip_bit[i] % MacroWidth);
+          end
+        end
+        flips_done = flip_bit.size();
+      end
+`endif
     end else begin : g_2048x39
       fakeram7_2048x39 u_macro (
           .clk    (clk_i),
@@ -70,8 +123,21 @@ module mk_ram_sp_macro #(
           .wd_in  (wdata_padded[c*MacroWidth+:MacroWidth]),
           .rd_out (rdata_padded[c*MacroWidth+:MacroWidth])
       );
+`ifndef SYNTHESIS
+      int unsigned flips_done = 0;
+
+      always @(flip_request) begin
+        for (int unsigned i = flips_done; i < flip_bit.size(); i++) begin
+          if (flip_bit[i] / MacroWidth == c) begin
+            u_macro.flip(flip_addr[i], flip_bit[i] % MacroWidth);
+          end
+        end
+        flips_done = flip_bit.size();
+      end
+`endif
     end
   end
+
 
   `MK_ASSERT_INIT(DepthFits, Depth <= 2048)
 

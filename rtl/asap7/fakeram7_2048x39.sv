@@ -22,4 +22,11 @@ module fakeram7_2048x39 (
     end
   end
 
+`ifndef SYNTHESIS
+  // Testbench backdoor
+  function automatic void flip(input int unsigned addr, input int unsigned bit_idx);
+    mem_q[addr][bit_idx] = ~mem_q[addr][bit_idx];
+  endfunction
+`endif
+
 endmodule
