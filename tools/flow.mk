@@ -73,6 +73,10 @@ synth: | $(BUILD)
 	@bash tools/synth_summary.sh $(BUILD)/synth/$(BUILD_SEL)
 	@cat $(BUILD)/synth/$(BUILD_SEL)/time.txt
 
+# Every build in turn, one at a time for memory
+synth-builds:
+	for build in $(BUILDS); do $(MAKE) synth BUILD_SEL=$$build || exit 1; done
+
 synth-units: $(addprefix synth-unit-,$(SYN_UNITS))
 	@bash tools/synth_summary.sh $(addprefix $(BUILD)/synth/units/mk_,$(SYN_UNITS))
 
@@ -86,7 +90,7 @@ synth-unit-%: | $(BUILD)
 # the equivalence checker, then the stock flow on the router with syn/config.mk.
 LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
-PNR_UNITS ?= agu jobq seq mulmod crr
+PNR_UNITS ?= agu jobq seq mulmod spm crr
 PNR_JOBS ?= $(JOBS)
 PNR_DIR = $(abspath $(BUILD))/pnr/mk_$*
 # The flow up to its final report; PNR_TARGET=finish also merges the GDS
