@@ -16,7 +16,7 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall +define+MK_LINT dv/lint/waivers
 VERILATOR_SIM := $(VERILATOR) --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O1 --build-jobs $(JOBS)
 
-.PHONY: all lint test elab model unit top-verilator formal mutants clean
+.PHONY: all lint test elab model unit top-verilator formal formal-deep mutants clean
 all: lint test elab
 
 include tools/flow.mk
@@ -86,10 +86,17 @@ $(BUILD):
 
 FORCE:
 
-# Proofs, outside CI because the deep bounded proofs take
-# about an hour; dv/formal/README.rst lists the depths and results
+# Proofs: make formal runs the CI set, make formal-deep the proofs listed in
+# dv/formal/deep.txt, FORMAL_JOBS at a time. Each proof has its own time
+# limit, and an undecided or timed-out proof fails. dv/formal/README.rst
+# lists every proof with its depth and last result.
+FORMAL_JOBS ?= 3
+
 formal: | $(BUILD)
-	bash dv/formal/run.sh $(CURDIR)/$(BUILD)/formal
+	nice bash dv/formal/run.sh $(CURDIR)/$(BUILD)/formal $(FORMAL_JOBS) ci
+
+formal-deep: | $(BUILD)
+	nice bash dv/formal/run.sh $(CURDIR)/$(BUILD)/formal $(FORMAL_JOBS) deep
 
 clean:
 	rm -rf $(BUILD)

@@ -17,12 +17,14 @@ module fv_mk_agu
     // Named as on mk_agu, which it is passed to
     parameter int unsigned MinLogN = 6,
     // verilator lint_on VARHIDDEN
-    // Words the write-back model may hold at once
+    // Words the write-back model may hold at once, zero for no bound
     parameter int unsigned Backlog = 4,
     // Zero ties the stall and abort inputs off, for the deep bounded proofs
     parameter bit Stalls = 1'b1,
     // One probed location in place of the read bitmap
-    parameter bit Probe = 1'b0
+    parameter bit Probe = 1'b0,
+    // Zero leaves out the write-back check WriteApart
+    parameter bit WriteChecks = 1'b1
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
@@ -55,7 +57,8 @@ module fv_mk_agu
   localparam int unsigned Stages = (LogN + 3) / 4;
   localparam int unsigned CountWidth = Width + 2;
   localparam int unsigned IndexWidth = (Width > 0) ? Width : 1;
-  localparam int unsigned LevelWidth = 6;
+  // Wide enough for a whole pass, so the count never wraps
+  localparam int unsigned LevelWidth = CountWidth + 1;
 
   typedef logic [CountWidth-1:0] count_t;
   typedef logic [LevelWidth-1:0] level_t;
@@ -120,6 +123,22 @@ module fv_mk_agu
 
   function automatic count_t spm_index(input spm_loc_t spm_loc);
     return count_t'({spm_loc.addr, spm_loc.bank});
+  endfunction
+
+  // Counter value whose stage read lands on loc: undo the bit map, then the
+  // Gray code
+  function automatic count_t read_count(input loc_t loc, input mk_agu_pkg::bit_map_t bit_map);
+    loc_t gray_value;
+    loc_t value;
+    gray_value = '0;
+    value = '0;
+    for (int b = 0; b < int'(Width); b++) begin
+      gray_value[bit_map[b]] = loc[b];
+    end
+    for (int b = int'(Width) - 1; b >= 0; b--) begin
+      value[b] = gray_value[b] ^ ((b + 1 < int'(Width)) ? value[b+1] : 1'b0);
+    end
+    return count_t'(value);
   endfunction
 
   // Environment, or a stall-free one
@@ -283,37 +302,42 @@ module fv_mk_agu
   // Outstanding passes, oldest first
   // A pass is marked aborted if abort is seen at any time between its
   // acceptance and its done, which is wider than the set the design aborts.
-  logic    [1:0] queue_count_q;
-  agu_op_e [1:0] queue_op_q;
-  logic    [1:0] queue_forward_q;
-  logic    [1:0] queue_abort_q;
-  agu_op_e       head_op;
-  logic          head_forward;
-  logic          head_abort;
-  logic          head_clean;
+  logic      [1:0] queue_count_q;
+  pass_cmd_t [1:0] queue_cmd_q;
+  agu_op_e   [1:0] queue_op_q;
+  logic      [1:0] queue_forward_q;
+  logic      [1:0] queue_abort_q;
+  agu_op_e         head_op;
+  logic            head_forward;
+  logic            head_abort;
+  logic            head_clean;
 
   assign head_op = queue_op_q[0];
   assign head_forward = queue_forward_q[0];
   assign head_abort = queue_abort_q[0] || abort;
   assign head_clean = (queue_count_q != '0) && !head_abort;
 
-  logic    [1:0] queue_count;
-  agu_op_e [1:0] queue_op;
-  logic    [1:0] queue_forward;
-  logic    [1:0] queue_abort;
+  logic      [1:0] queue_count;
+  pass_cmd_t [1:0] queue_cmd;
+  agu_op_e   [1:0] queue_op;
+  logic      [1:0] queue_forward;
+  logic      [1:0] queue_abort;
 
   always_comb begin
     queue_count   = queue_count_q;
+    queue_cmd     = queue_cmd_q;
     queue_op      = queue_op_q;
     queue_forward = queue_forward_q;
     queue_abort   = queue_abort_q | {2{abort}};
     if (dut_done && queue_count != '0) begin
+      queue_cmd[0]     = queue_cmd[1];
       queue_op[0]      = queue_op[1];
       queue_forward[0] = queue_forward[1];
       queue_abort[0]   = queue_abort[1];
       queue_count      = queue_count - 1'b1;
     end
     if (accept && queue_count != 2'd3) begin
+      queue_cmd[queue_count[0]]     = pend_cmd_q;
       queue_op[queue_count[0]]      = pend_cmd_q.op;
       queue_forward[queue_count[0]] = pend_cmd_q.xform inside {XformNttForward, XformNttInverse};
       queue_abort[queue_count[0]]   = 1'b0;
@@ -324,11 +348,13 @@ module fv_mk_agu
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queue_count_q   <= '0;
+      queue_cmd_q     <= '0;
       queue_op_q      <= {AguIdle, AguIdle};
       queue_forward_q <= '0;
       queue_abort_q   <= '0;
     end else begin
       queue_count_q   <= queue_count;
+      queue_cmd_q     <= queue_cmd;
       queue_op_q      <= queue_op;
       queue_forward_q <= queue_forward;
       queue_abort_q   <= queue_abort;
@@ -399,7 +425,8 @@ module fv_mk_agu
   end
 
   // Write-back model: words wait per bank, and one word per cycle is written
-  // to a bank that is not being read
+  // to a bank that is not being read. An abort empties it, as the engine
+  // flushes the switcher with the abort.
   level_t [1:0] level_q;
   logic   [1:0] free;
   logic         wr_bank;
@@ -417,7 +444,7 @@ module fv_mk_agu
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       level_q <= '0;
-    end else if (dut_done && head_abort) begin
+    end else if (abort) begin
       level_q <= '0;
     end else begin
       for (int b = 0; b < 2; b++) begin
@@ -451,7 +478,7 @@ module fv_mk_agu
   assign store_in_pass = !st_valid || (queue_count_q != '0 && head_op == AguStore);
   assign write_apart = !wr_valid || !((rd_valid && rd_loc.bank == wr_bank)
                     || (st_valid && st_loc.bank == wr_bank) || ld_wr_valid[wr_bank]);
-  assign backlog_bound = 32'(level_q[0]) + 32'(level_q[1]) <= Backlog;
+  assign backlog_bound = Backlog == 0 || 32'(level_q[0]) + 32'(level_q[1]) <= Backlog;
   assign queue_bound = queue_count_q <= 2'd2;
 
 `ifdef FORMAL
@@ -489,12 +516,199 @@ module fv_mk_agu
   assert property (@(posedge clk_i) !rst_ni || store_all);
   StoreInPass :
   assert property (@(posedge clk_i) !rst_ni || store_in_pass);
-  WriteApart :
-  assert property (@(posedge clk_i) !rst_ni || write_apart);
-  BacklogBound :
-  assert property (@(posedge clk_i) !rst_ni || backlog_bound);
   QueueBound :
   assert property (@(posedge clk_i) !rst_ni || queue_bound);
+
+  if (WriteChecks) begin : g_write_checks
+    WriteApart :
+    assert property (@(posedge clk_i) !rst_ni || write_apart);
+  end
+
+  if (Backlog != 0) begin : g_backlog_check
+    BacklogBound :
+    assert property (@(posedge clk_i) !rst_ni || backlog_bound);
+  end
+
+  function automatic logic legal_cmd(input pass_cmd_t cmd);
+    return cmd.op != AguIdle && 32'(cmd.log_n) == LogN && 32'(cmd.stage) < Stages && !cmd.solo
+        && !cmd.operand_b;
+  endfunction
+
+  // Strengthening invariants for the induction proofs. They tie the list of
+  // outstanding passes to the two slots of the address generator, its
+  // settings to the command, and the reads seen so far to its counter.
+  logic                         slot_b;
+  logic                         slot_done;
+  logic                         slot_a;
+  logic                         head_in_a;
+  pass_cmd_t                    a_cmd;
+  logic                         a_marked;
+  mk_agu_pkg::agu_pass_t        a_expect;
+  logic                  [31:0] issued;
+  logic                  [31:0] words;
+  logic                         rd_probe;
+  count_t                       probe_count;
+  count_t                       hits;
+
+  assign slot_b = u_agu.b_active_q;
+  assign slot_done = u_agu.done_o;
+  assign slot_a = u_agu.a_active_q;
+  assign head_in_a = !slot_b && !slot_done;
+  assign a_cmd = head_in_a ? queue_cmd_q[0] : queue_cmd_q[1];
+  assign a_marked = head_in_a ? queue_abort_q[0] : queue_abort_q[1];
+  assign a_expect = mk_agu_pkg::decode_pass(
+      a_cmd.op,
+      a_cmd.xform,
+      a_cmd.log_n,
+      a_cmd.stage,
+      a_cmd.negacyclic,
+      a_cmd.twist,
+      a_cmd.solo,
+      a_cmd.operand_b,
+      1'b1
+  );
+  assign issued = 32'(u_agu.count_q);
+  assign words = Words;
+
+  if (Probe) begin : g_probe_hits
+    assign hits = count_t'(g_probe.hits_q);
+    // The probe is a (bank, address) pair and the bank is the parity of the location
+    loc_t probe_loc;
+    assign probe_loc = {loc_t'(g_probe.probe) >> 1, g_probe.probe[0] ^ (^(g_probe.probe >> 1))};
+    assign probe_count = read_count(probe_loc, u_agu.a_cfg_q.bit_map);
+    assign rd_probe = rd_valid && (rd_index == g_probe.probe);
+  end else begin : g_no_probe_hits
+    assign hits = '0;
+    assign probe_count = '0;
+    assign rd_probe = 1'b0;
+  end
+
+  InvPasses :
+  assert property (@(posedge clk_i) !rst_ni || (32'(queue_count_q) == 32'(slot_a) + 32'(slot_b)
+      + 32'(slot_done) && !(slot_b && slot_done)));
+  InvConfig :
+  assert property (@(posedge clk_i) !rst_ni || !slot_a || (u_agu.a_cfg_q == a_expect
+      && u_agu.a_lead_q && (!u_agu.a_start_q || issued == 0)) && issued < words);
+  InvCommands :
+  assert property (@(posedge clk_i) !rst_ni || ((!pend_q || legal_cmd(
+      pend_cmd_q
+  )) && (queue_count_q == '0 || legal_cmd(
+      queue_cmd_q[0]
+  )) && (queue_count_q < 2'd2 || legal_cmd(
+      queue_cmd_q[1]
+  )) && queue_op_q[0] == queue_cmd_q[0].op && queue_op_q[1] == queue_cmd_q[1].op &&
+      queue_forward_q[0] == (queue_cmd_q[0].xform inside {XformNttForward, XformNttInverse}) &&
+      queue_forward_q[1] == (queue_cmd_q[1].xform inside {XformNttForward, XformNttInverse})));
+  InvCountB :
+  assert property (@(posedge clk_i) !rst_ni || (slot_a ? head_in_a || issued == 0 : issued <= words));
+  InvAbortA :
+  assert property (@(posedge clk_i) !rst_ni || !(slot_a && !a_marked && u_agu.a_abort_q));
+  InvAbortB :
+  assert property (@(posedge clk_i) !rst_ni || !(slot_b && !queue_abort_q[0] && u_agu.b_abort_q));
+  InvDrainB :
+  assert property (@(posedge clk_i) !rst_ni || !slot_b || (u_agu.b_drain_q == (head_op == AguStage
+      || head_op == AguLoad && queue_cmd_q[0].twist)
+      && 32'(u_agu.b_expect_q) == ((head_op == AguStore) ? 0 : words)));
+  InvQuiet :
+  assert property (@(posedge clk_i) !rst_ni || !(rd_valid || st_valid) || u_agu.quiet_q != '0);
+  InvRead :
+  assert property (@(posedge clk_i) !rst_ni || !rd_valid || (issued != 0
+      && u_agu.rd_loc_q == mk_agu_pkg::apply_map(
+      mk_agu_pkg::gray(loc_t'(issued - 1)), u_agu.a_cfg_q.bit_map, u_agu.a_cfg_q.last_word
+  ) && u_agu.a_cfg_q.op == AguStage && queue_count_q != '0 && head_op == AguStage && !slot_done &&
+      (head_in_a ? slot_a : !slot_a)));
+  InvStore :
+  assert property (@(posedge clk_i) !rst_ni || !st_valid || (issued != 0
+      && u_agu.st_loc_q == mk_agu_pkg::apply_map(
+      loc_t'(issued - 1), u_agu.a_cfg_q.bit_map, u_agu.a_cfg_q.last_word
+  ) && u_agu.a_cfg_q.op == AguStore && queue_count_q != '0 && head_op == AguStore && !slot_done &&
+      (head_in_a ? slot_a : !slot_a)));
+
+  if (Probe) begin : g_probe_invariants
+    InvHits :
+    assert property (@(posedge clk_i) !rst_ni || (hits <= count_t'(1)
+        && (queue_count_q != '0 && head_op == AguStage || hits == '0)
+        && !(head_in_a && slot_a && head_op == AguStage
+             && hits != count_t'(32'(probe_count) + 32'(rd_valid) < issued))
+        && !(slot_b && head_op == AguStage && (hits + count_t'(rd_probe) > count_t'(1)
+             || !queue_abort_q[0] && hits + count_t'(rd_probe) != count_t'(1)))
+        && !(slot_done && head_op == AguStage && (rd_valid || !queue_abort_q[0] && hits != count_t'(1)))));
+  end
+
+  // Words of the head pass: written, waiting in the model, in the tag line,
+  // and read in the last cycle
+  logic [31:0] waiting;
+  logic [31:0] in_line;
+  logic [31:0] written;
+  logic [31:0] loaded;
+  logic [31:0] sent;
+  logic        head_plain_load;
+  logic        head_twisted_load;
+  logic        head_unmarked;
+
+  assign waiting = 32'(level_q[0]) + 32'(level_q[1]);
+  assign in_line = 32'($countones(u_agu.line_valid_q));
+  assign written = 32'(u_agu.wr_count_q);
+  assign loaded = 32'(ld_wr_valid[0]) + 32'(ld_wr_valid[1]);
+  assign sent = u_agu.a_start_q ? 0 : 32'(u_agu.u_load.done_q);
+  assign head_plain_load = queue_count_q != '0 && head_op == AguLoad && !queue_cmd_q[0].twist;
+  assign head_twisted_load = queue_count_q != '0 && head_op == AguLoad && queue_cmd_q[0].twist;
+  assign head_unmarked = (slot_b || slot_done) ? !u_agu.b_abort_q : !u_agu.a_abort_q;
+
+  InvLine :
+  assert property (@(posedge clk_i) !rst_ni || ((u_agu.line_valid_q & ~u_agu.line_busy_q) == '0
+      && (u_agu.quiet_q == 6'(32) || u_agu.line_busy_q == '0 && !rd_valid && !st_valid)
+      && (!rd_valid || u_agu.ctrl_writes_q)
+      && (queue_count_q != '0 && head_op == AguStage || u_agu.line_busy_q[2:0] == '0)
+      && (!(queue_count_q == '0 || head_op == AguStore || head_plain_load)
+          || u_agu.line_busy_q == '0)));
+  InvWritesIdle :
+  assert property (@(posedge clk_i) !rst_ni || !(queue_count_q == '0 || head_op == AguStore
+      || head_plain_load) || (waiting == 0 && in_line == 0
+      && (head_plain_load || written == 0)));
+  InvWritesLoad :
+  assert property (@(posedge clk_i) !rst_ni || !head_plain_load || !head_unmarked
+      || slot_done || (written + loaded == (slot_b ? words : u_agu.a_start_q ? 0
+      : 32'(u_agu.u_load.done_q))));
+  InvWritesTwisted :
+  assert property (@(posedge clk_i) !rst_ni || !head_twisted_load || (loaded == 0
+      && (!head_unmarked || (slot_done ? waiting == 0 && in_line == 0
+      : written + waiting + in_line == (slot_b ? words : sent)))));
+  InvWritesStage :
+  assert property (@(posedge clk_i) !rst_ni || !(queue_count_q != '0 && head_op == AguStage)
+      || (loaded == 0 && (!head_unmarked || (slot_done ? waiting == 0 && in_line == 0
+      : written + waiting + in_line + 32'(rd_valid) == (slot_b ? words : issued)))));
+  InvDone :
+  assert property (@(posedge clk_i) !rst_ni || !slot_done || (written == 0 && waiting == 0
+      && in_line == 0 && loaded == 0 && u_agu.line_busy_q == '0 && !rd_valid && !st_valid));
+  InvAbortDrain :
+  assert property (@(posedge clk_i) !rst_ni || !(slot_b ? u_agu.b_abort_q : slot_done
+      ? u_agu.b_abort_q : slot_a && u_agu.a_abort_q) || (!rd_valid && !st_valid && waiting <= 1
+      && (u_agu.quiet_q >= 6'(31) || waiting == 0) && (!slot_done || in_line == 0 && waiting == 0
+      && written == 0)));
+  InvStaged :
+  assert property (@(posedge clk_i) !rst_ni || ((head_twisted_load && head_in_a && slot_a)
+      ? sent + 32'($countones(
+      u_agu.u_load.staged_q
+  )) <= words : u_agu.u_load.staged_q == '0));
+  InvLoadSource :
+  assert property (@(posedge clk_i) !rst_ni || (32'(ld_next_q) <= words
+      && (!(slot_a && a_cmd.op == AguLoad)
+      || 32'(ld_next_q) == sent + 32'($countones(
+      u_agu.u_load.staged_q
+  )) && (head_in_a || sent == 0))));
+  InvLoadWrites :
+  assert property (@(posedge clk_i) !rst_ni || loaded == 0 || head_plain_load && !slot_done);
+
+  InvStoreWords :
+  assert property (@(posedge clk_i) !rst_ni || ((queue_count_q != '0 && head_op == AguStore
+      || st_word_q == '0)
+      && !(head_in_a && slot_a && head_op == AguStore && 32'(st_word_q) != issued - 32'(st_valid))
+      && !(slot_b && head_op == AguStore && !slot_a && (32'(st_word_q) != issued - 32'(st_valid)
+           || !queue_abort_q[0] && issued != words))
+      && !(slot_b && head_op == AguStore && slot_a && (st_valid || 32'(st_word_q) > words
+           || !queue_abort_q[0] && 32'(st_word_q) != words))
+      && !(slot_done && head_op == AguStore && (st_valid || !queue_abort_q[0] && 32'(st_word_q) != words))));
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
@@ -571,8 +785,7 @@ module fv_mk_agu
   end
 
   BacklogBoundSva :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(level_q[0]) + 32'(level_q[1]) <= Backlog)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) backlog_bound)
   else begin
     failures++;
     $error("%m: %0d words waiting for write-back", level_q[0] + level_q[1]);

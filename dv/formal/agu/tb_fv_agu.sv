@@ -5,10 +5,10 @@
 module tb_fv_agu;
   import mk_pkg::*;
 
-  localparam int unsigned Sizes = 5;
+  localparam int unsigned Sizes = 6;
   localparam int unsigned TimeoutCycles = 200000;
-  localparam int unsigned SizeLogN[Sizes] = '{4, 6, 8, 9, 12};
-  localparam int unsigned SizeMinLogN[Sizes] = '{4, 6, 8, 8, 8};
+  localparam int unsigned SizeLogN[Sizes] = '{4, 6, 8, 9, 11, 12};
+  localparam int unsigned SizeMinLogN[Sizes] = '{4, 6, 8, 8, 8, 8};
 
   logic clk;
   logic rst_n = 1'b0;

@@ -1,14 +1,14 @@
-# Bounded proof at N = 256, depth 48 cycles (one pass of 16 reads and its drain)
+# Induction proof of the mk_agu checks at N = 256 (two radix-16 stages), k = 2
 [options]
-mode bmc
-timeout 1500
-depth 48
+mode prove
+depth 2
+timeout 900
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
-read_slang -D FORMAL -D MK_NO_ASSERT -I rtl -G LogN=8 -G MinLogN=8 -G Probe=1 rtl/mk_pkg.sv rtl/mk_agu_pkg.sv rtl/mk_agu_twreq.sv rtl/mk_agu_load.sv rtl/mk_agu.sv fv_mk_agu.sv --top fv_mk_agu
+read_slang -D FORMAL -D MK_NO_ASSERT -I rtl -G LogN=8 -G MinLogN=8 -G Probe=1 -G Backlog=0 rtl/mk_pkg.sv rtl/mk_agu_pkg.sv rtl/mk_agu_twreq.sv rtl/mk_agu_load.sv rtl/mk_agu.sv fv_mk_agu.sv --top fv_mk_agu
 prep -top fv_mk_agu
 flatten
 opt -full
