@@ -4,7 +4,7 @@
 GATESYN ?= gatesyn
 POPPY ?= poppy
 
-.PHONY: elab test-poppy top-event perf-event
+.PHONY: elab test-poppy top-event perf-event formal-sim
 
 # Elaboration check: the synthesis tool reads each build whole and refuses
 # latches, combinational loops, undriven and multiply driven nets.
@@ -40,9 +40,13 @@ top-event-%: $(BUILD)/venv/.done
 	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --sim '$(EVENT_SIM)' --seed $(SEED) \
 	  --jobs $(TOP_JOBS) --files rtl/build_$*.f
 
-# The proof harness's properties as concurrent assertions in simulation
-formal-sim: | $(BUILD)
-	$(POPPY) sim -f dv/formal/agu/files.f --top tb_fv_agu --seed $(SEED)
+# The proof harnesses' properties as concurrent assertions, one run per harness
+FORMAL_SIMS := agu jobq swr
+
+formal-sim: $(addprefix formal-sim-,$(FORMAL_SIMS))
+
+formal-sim-%: | $(BUILD)
+	$(POPPY) sim -f dv/formal/$*/files.f --top tb_fv_$* --seed $(SEED)
 
 # ---------------------------------------------------------------------------
 # Synthesis at the slow corner of ASAP7 with the RVT cells alone, as the flow
