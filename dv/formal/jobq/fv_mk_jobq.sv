@@ -50,6 +50,14 @@ module fv_mk_jobq
   typedef logic [SlotIdxWidth-1:0] slot_t;
   typedef logic [SlotCountWidth-1:0] slot_count_t;
 
+  typedef logic [1:0] ptr_t;
+
+  // An entry of the unit's descriptor read list
+  typedef struct packed {
+    queue_t ring;
+    index_t index;
+  } fetch_t;
+
   // The descriptor tag of one acceptance
   typedef struct packed {
     logic [31-QueueIdxWidth-RingIdxWidth-SeqWidth:0] zero;
@@ -248,17 +256,39 @@ module fv_mk_jobq
   end
 
   // Completions per queue: a record sent, or a job retired in the ERROR state
-  logic [NumQueues-1:0] retire;
-  tag_t [NumQueues-1:0] retire_tag;
-  logic [NumQueues-1:0] record_sent;
-  logic [NumQueues-1:0] record_waiting;
-  logic [NumQueues-1:0] in_order;
-  logic [NumQueues-1:0] none_lost;
+  logic   [NumQueues-1:0]                retire;
+  tag_t   [NumQueues-1:0]                retire_tag;
+  logic   [NumQueues-1:0]                record_sent;
+  logic   [NumQueues-1:0]                record_waiting;
+  logic   [NumQueues-1:0]                in_order;
+  logic   [NumQueues-1:0]                none_lost;
+
+  // Views of each queue's slot and counts inside the unit
+  logic   [NumQueues-1:0]                slot_valid;
+  tag_t   [NumQueues-1:0]                slot_tag;
+  index_t [NumQueues-1:0]                slot_index;
+  queue_t [NumQueues-1:0]                slot_queue;
+  logic   [NumQueues-1:0]                outstanding;
+  logic   [NumQueues-1:0][JobIdxWidth:0] inflight;
+  queue_t [NumQueues-1:0]                response_entry;
+
+  for (genvar i = 0; i < NumQueues; i++) begin : g_response_entry
+    logic [QueueIdxWidth+RingIdxWidth+8:0] entry;
+    assign entry = u_dut.u_response.g_ring.mem_q[ptr_t'(u_dut.u_response.g_ring.rd_ptr_q+ptr_t'(i))];
+    assign response_entry[i] = entry[RingIdxWidth+9+:QueueIdxWidth];
+  end
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_queue
     tag_t complete_tag;
     seq_t open_jobs;
     seq_t held_jobs;
+
+    assign slot_valid[q] = u_dut.g_queue[q].u_queue.slot_valid_q;
+    assign slot_tag[q] = tag_t'(u_dut.g_queue[q].u_queue.slot_q.tag);
+    assign slot_index[q] = u_dut.g_queue[q].u_queue.slot_q.sq_index;
+    assign slot_queue[q] = u_dut.g_queue[q].u_queue.slot_q.queue;
+    assign outstanding[q] = u_dut.g_queue[q].u_queue.outstanding_q;
+    assign inflight[q] = u_dut.g_queue[q].u_queue.inflight_q;
 
     assign retire[q] = u_dut.g_queue[q].u_queue.retire;
     assign retire_tag[q] = tag_t'(u_dut.g_queue[q].u_queue.slot_q.tag);
@@ -322,6 +352,116 @@ module fv_mk_jobq
   assert property (@(posedge clk_i) !rst_ni || nothing_lost);
   ModelRoom :
   assert property (@(posedge clk_i) !rst_ni || model_room);
+
+  // Strengthening invariants for the induction proof. Every open job sits
+  // in exactly one place, and the places in age order are: the record being
+  // sent, the queue's completion slot, the sequencer model, the job register
+  // of the unit, the descriptor reads. Per queue, the jobs met in that order
+  // carry consecutive numbers from the next completion on.
+  logic                        pipeline_ok;
+  seq_t        [NumQueues-1:0] next_seq;
+  slot_count_t [NumQueues-1:0] held_count;
+  logic        [NumQueues-1:0] response_ring;
+  slot_count_t [NumQueues-1:0] response_per_queue;
+  logic                        fifos_ok;
+  fetch_t                      fetch_entry;
+
+  function automatic logic tag_ok(input tag_t tag, input seq_t seq);
+    return tag.zero == '0 && tag.seq == seq;
+  endfunction
+
+  always_comb begin
+    tag_t tag;
+    pipeline_ok = 1'b1;
+    next_seq = completed_q;
+    held_count = '0;
+    if (cpl_req_valid) begin
+      pipeline_ok &= tag_ok(
+          cpl_tag, next_seq[cpl_tag.queue]
+      ) && cpl_req_data.sq_index == cpl_tag.index;
+      next_seq[cpl_tag.queue] += 1'b1;
+    end
+    for (int q = 0; q < NumQueues; q++) begin
+      if (slot_valid[q]) begin
+        tag = slot_tag[q];
+        pipeline_ok &= tag_ok(
+            tag, next_seq[q]
+        ) && tag.queue == queue_t'(q) && slot_index[q] == tag.index && slot_queue[q] == queue_t'(q);
+        next_seq[q] += 1'b1;
+        held_count[q] += 1'b1;
+      end
+    end
+    for (int i = 0; i < Slots; i++) begin
+      if (i < int'(job_count_q)) begin
+        tag = job_tag_q[slot_t'(job_rd_q+slot_t'(i))];
+        pipeline_ok &= tag_ok(tag, next_seq[tag.queue]);
+        next_seq[tag.queue] += 1'b1;
+        held_count[tag.queue] += 1'b1;
+      end
+    end
+    if (job_valid) begin
+      pipeline_ok &= tag_ok(job_tag, next_seq[job_tag.queue]);
+      next_seq[job_tag.queue] += 1'b1;
+      held_count[job_tag.queue] += 1'b1;
+    end
+    for (int i = 0; i < Slots; i++) begin
+      if (i < int'(fetch_count_q)) begin
+        tag = fetch_tag_q[slot_t'(fetch_rd_q+slot_t'(i))];
+        pipeline_ok &= tag_ok(tag, next_seq[tag.queue]);
+        next_seq[tag.queue] += 1'b1;
+        held_count[tag.queue] += 1'b1;
+      end
+    end
+    for (int q = 0; q < NumQueues; q++) begin
+      pipeline_ok &= next_seq[q] == accepted_q[q] && held_count[q] == slot_count_t'(inflight[q]);
+    end
+  end
+
+  // The unit's descriptor reads, its record responses and the model's lists
+  always_comb begin
+    tag_t tag;
+    fifos_ok = ptr_t'(fetch_wr_q - fetch_rd_q) == ptr_t'(fetch_count_q)
+             && ptr_t'(job_wr_q - job_rd_q) == ptr_t'(job_count_q)
+             && 32'(fetch_count_q) <= Slots && 32'(job_count_q) <= Slots
+             && fetch_sent_q <= fetch_count_q
+             && u_dut.u_fetch.count_q == fetch_sent_q
+             && slot_count_t'(fetch_count_q - fetch_sent_q) == slot_count_t'(desc_req_valid)
+             && ptr_t'(u_dut.u_fetch.g_ring.wr_ptr_q - u_dut.u_fetch.g_ring.rd_ptr_q)
+                == ptr_t'(u_dut.u_fetch.count_q)
+             && ptr_t'(u_dut.u_response.g_ring.wr_ptr_q - u_dut.u_response.g_ring.rd_ptr_q)
+                == ptr_t'(u_dut.u_response.count_q)
+             && u_dut.u_response.count_q == cpl_sent_q + slot_count_t'(cpl_req_valid)
+             && 32'(u_dut.u_response.count_q) <= NumQueues
+             && 32'(u_dut.total_inflight) <= Slots;
+    for (int i = 0; i < Slots; i++) begin
+      tag = fetch_tag_q[slot_t'(fetch_rd_q+slot_t'(i))];
+      fetch_entry = fetch_t'(u_dut.u_fetch.g_ring.mem_q[ptr_t'(u_dut.u_fetch.g_ring.rd_ptr_q+ptr_t'(i))]);
+      if (i < int'(fetch_sent_q)) begin
+        fifos_ok &= fetch_entry.ring == tag.queue && fetch_entry.index == tag.index;
+      end else if (i == int'(fetch_sent_q) && desc_req_valid) begin
+        fifos_ok &= u_dut.desc_queue_q == tag.queue && u_dut.desc_index_q == tag.index;
+      end
+    end
+    response_per_queue = '0;
+    for (int i = 0; i < NumQueues; i++) begin
+      if (i < int'(u_dut.u_response.count_q)) begin
+        response_per_queue[response_entry[i]] += 1'b1;
+      end
+    end
+    for (int q = 0; q < NumQueues; q++) begin
+      fifos_ok &= response_per_queue[q] == slot_count_t'(outstanding[q]);
+    end
+    if (cpl_req_valid) begin
+      fifos_ok &= u_dut.record_rr_q == cpl_tag.queue && outstanding[cpl_tag.queue]
+                && u_dut.u_response.count_q != '0
+                && response_entry[ptr_t'(u_dut.u_response.count_q - 1'b1)] == cpl_tag.queue;
+    end
+  end
+
+  InvPipeline :
+  assert property (@(posedge clk_i) !rst_ni || pipeline_ok);
+  InvLists :
+  assert property (@(posedge clk_i) !rst_ni || fifos_ok);
 
   always @(posedge clk_i) begin
     if (rst_ni) begin

@@ -9,7 +9,10 @@
 // location is counted.
 module fv_mk_swr
   import mk_pkg::*;
-(
+#(
+    // Entries per bank FIFO, as in the engine
+    parameter int unsigned FifoDepth = 32
+) (
     input  logic      clk_i,
     input  logic      rst_ni,
     input  swr_mode_t mode_i,
@@ -24,7 +27,6 @@ module fv_mk_swr
     output logic      empty_o
 );
 
-  localparam int unsigned FifoDepth = 32;
   localparam int unsigned PtrWidth = $clog2(FifoDepth);
   localparam int unsigned DataWidth = $bits(word_t);
 
@@ -36,6 +38,14 @@ module fv_mk_swr
   // verilator lint_on UNUSEDSIGNAL
   logic     empty;
   loc_t     wr_full_loc;
+  word_t    in_data;
+
+  // The proofs never look at data, so it is tied off there to keep the model small
+`ifdef FORMAL
+  assign in_data = '0;
+`else
+  assign in_data = in_data_i;
+`endif
 
   mk_swr #(
       .FifoDepth(FifoDepth)
@@ -44,7 +54,7 @@ module fv_mk_swr
       .rst_ni    (rst_ni),
       .mode_i    (mode_i),
       .in_valid_i(in_valid_i),
-      .in_data_i (in_data_i),
+      .in_data_i (in_data),
       .in_tag_i  (in_tag_i),
       .rd_valid_i(rd_valid_i),
       .rd_bank_i (rd_bank_i),

@@ -1,8 +1,8 @@
-# Induction proof of the mk_swr checks, every mode, k = 4. The bank FIFO depth
+# Induction proof of the mk_swr checks, every mode, k = 2. The bank FIFO depth
 # is taken as the contract of the read order (no push into a full RAM).
 [options]
 mode prove
-depth 4
+depth 2
 timeout 900
 
 [engines]

@@ -60,11 +60,13 @@ register map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 | `make elab` | the synthesis tool reads each build whole and refuses latches, loops, undriven and multiply driven nets |
 | `make perf-event` | the performance tests of dv/tests/perf_tests.txt, which check the cycle and bus targets |
 | `make top-event-dp1`, `make top-event-nocarry` | the top-level tests against a reduced build |
-| `make formal` | the proofs of dv/formal/ (about an hour) |
+| `make formal` | the CI set of proofs of dv/formal/, three at a time, each with its own time limit |
+| `make formal-deep` | the proofs listed in dv/formal/deep.txt, outside CI |
+| `make formal-sim` | the proof harnesses' properties as concurrent assertions in the event simulator |
 | `make mutants` | the mutation table of dv/mutants/ |
 
 CI runs `bash .ci/run`, which installs what it uses and then runs
-`make lint elab test mutants`. The tool versions and which tool runs each step are in
+`make lint elab test mutants formal`. The tool versions and which tool runs each step are in
 [tools/README.rst](tools/README.rst).
 
 ## Measured results
