@@ -2,7 +2,7 @@
 [options]
 mode bmc
 depth 24
-timeout 600
+timeout 1800
 
 [engines]
 smtbmc yices

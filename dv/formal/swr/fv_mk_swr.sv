@@ -145,6 +145,14 @@ module fv_mk_swr
     end
   end
 
+  BankRule :
+  assert property (@(posedge clk_i) !rst_ni || bank_rule);
+  QuietWhenEmpty :
+  assert property (@(posedge clk_i) !rst_ni || quiet_when_empty);
+
+  // The count-only proof leaves the probe out and keeps the switcher's own
+  // word count invariants
+`ifndef FV_SWR_COUNTS_ONLY
   // The probed location enters at most once and leaves as often as it entered
   logic [1:0] probe_in_q;
   logic [1:0] probe_out_q;
@@ -167,10 +175,6 @@ module fv_mk_swr
     assume (!(in_valid_i && (in_tag_i.loc == probe_i) && (probe_in_q != '0)));
   end
 
-  BankRule :
-  assert property (@(posedge clk_i) !rst_ni || bank_rule);
-  QuietWhenEmpty :
-  assert property (@(posedge clk_i) !rst_ni || quiet_when_empty);
   NoDuplicate :
   assert property (@(posedge clk_i) !rst_ni || probe_out_q <= probe_in_q);
   NothingLost :
@@ -249,6 +253,7 @@ module fv_mk_swr
       ^ dut.g_bank[0].u_fifo.u_head.g_ring.rd_ptr_q) == dut.g_bank[0].u_fifo.u_head.count_q[0]
       && (dut.g_bank[1].u_fifo.u_head.g_ring.wr_ptr_q
       ^ dut.g_bank[1].u_fifo.u_head.g_ring.rd_ptr_q) == dut.g_bank[1].u_fifo.u_head.count_q[0]));
+`endif
 `else
   int unsigned failures = 0;
 
