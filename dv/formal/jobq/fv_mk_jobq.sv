@@ -465,6 +465,7 @@ module fv_mk_jobq
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
+      cover (completed_o != '0);
       cover (record_sent[3] && completed_q[3] == seq_t'(1) && abort[3]);
       cover (retire[1]);
     end

@@ -2,7 +2,7 @@
 [options]
 mode bmc
 depth 24
-timeout 1800
+timeout 1500
 
 [engines]
 smtbmc yices

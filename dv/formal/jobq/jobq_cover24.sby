@@ -1,4 +1,4 @@
-# Reachability within 24 cycles: a second record of queue 3 written while it is aborted, and a retired job
+# Reachability within 24 cycles: a first completion, a second record of queue 3 written while it is aborted, and a retired job
 [options]
 mode cover
 depth 24

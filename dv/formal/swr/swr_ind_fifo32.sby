@@ -3,7 +3,7 @@
 [options]
 mode prove
 depth 2
-timeout 900
+timeout 3600
 
 [engines]
 smtbmc yices

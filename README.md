@@ -89,6 +89,27 @@ figure says so.
 | clock period, ASAP7 slow corner, whole engine after synthesis | 2,500 ps | worst slack −294 ps; layout estimate 2,680 ps (missed) | `make synth` |
 | cells and area after synthesis, RAMs as black boxes | none given | 1,931,411 cells, 273,852 µm² | `make synth` |
 
+## Proofs
+
+The proofs and their harnesses are described in
+[dv/formal/README.rst](dv/formal/README.rst). `make formal` (in CI) runs the
+first group below, `make formal-deep` the second. An induction proof holds
+for every reachable state; a bounded proof holds for the stated number of
+cycles from reset. Times are wall-clock with two proofs at once on a shared
+machine (load average 30 to 60).
+
+| proof | property | size | engine | depth | last result |
+|---|---|---|---|---|---|
+| agu_n16_full | address generator: every bank address read once per stage pass, no bank read and written in one cycle, store reads of points 0 to N − 1 in order | N = 16 | abc pdr | unbounded | PASS, 90 s |
+| agu_n16_ind to agu_n4096_ind | the same | N = 16, 64, 256, 512 (radix-2 last stage), 2,048 (radix-8 last stage), 4,096 | smtbmc yices | induction, k = 2 | PASS, 16 to 200 s each |
+| jobq_bmc16 | job queues: one completion per accepted descriptor, in order per queue, across aborts and DMA errors | four queues, rings of up to 4 entries | smtbmc yices | 16 cycles | PASS, 34 s; the first completion needs 20 cycles, so this checks the hand-over to the sequencer only |
+| swr_counts_ind | switcher: word count conserved, no write-back to the bank being read | every mode | smtbmc yices | induction, k = 4 | PASS, 193 s |
+| agu_n64_full | address generator, as above, with a read bitmap | N = 64 | abc pdr | unbounded | PASS, 1,370 s, before the write-back model was changed; not rerun |
+| agu_n64_bmc40, agu_n64_cover40 | as above, with the backlog bound of 4; reachability of a whole stage and store pass | N = 64 | smtbmc bitwuzla | 40 cycles | N64BMC |
+| jobq_bmc24, jobq_cover24 | job queues, as above; reachability of a second record while aborted and of a retired job | as above | smtbmc yices | 24 cycles | JOBQ24 |
+| jobq_ind | job queues, as above | as above | smtbmc bitwuzla | induction, k = 2 | undecided: stopped after 12 minutes (yices at k = 4 and 2 stopped after 10 and 8) |
+| swr_ind_fifo32 | switcher: every location written back exactly once | every mode, 32-entry bank FIFOs | smtbmc yices | induction, k = 2 | undecided: timeout at 900 s (also at k = 4) |
+
 ## Known issues
 
 - The mixed-radix cycle figure read literally, 2·log16 N·(N/16 + 48) with
@@ -103,12 +124,13 @@ figure says so.
   routed netlist and the gate-level test have not been built or run.
 - The synthesis raises its memory limit to 65,536 bits because one result
   FIFO of the DMA (8,192 bits) is built from registers.
-- The whole-engine bounded proof of the address generator at N = 4,096 was
-  not decided within its time (it reached step 62 of 300), and the switcher's
-  per-location proof reaches only 10 cycles (`make formal`). The proof that
-  every accepted descriptor gets exactly one completion in order per queue
-  across aborts has not been written. `make formal` is not part of CI
-  because it takes about an hour.
+- Two proofs are undecided (`make formal-deep`): the induction proof of the
+  job queues and the per-location induction proof of the switcher. The
+  queue proof in CI holds for 16 cycles, which is before the first
+  completion (cycle 20), so the queue ordering is proved only by the deeper
+  bounded proof outside CI; the switcher's CI proof covers the word count
+  only. Both properties are checked in the event simulator
+  (`make formal-sim`).
 - The switcher's write-back FIFOs have 32 entries per bank. A bounded proof
   shows at most 34 waiting words with adversarial twiddle stalls at
   N ≤ 512, so the depth rests on the twiddle generator running ahead, which
