@@ -105,8 +105,9 @@ machine (load average 30 to 60).
 | jobq_bmc16 | job queues: one completion per accepted descriptor, in order per queue, across aborts and DMA errors | four queues, rings of up to 4 entries | smtbmc yices | 16 cycles | PASS, 34 s; the first completion needs 20 cycles, so this checks the hand-over to the sequencer only |
 | swr_counts_ind | switcher: word count conserved, no write-back to the bank being read | every mode | smtbmc yices | induction, k = 4 | PASS, 193 s |
 | agu_n64_full | address generator, as above, with a read bitmap | N = 64 | abc pdr | unbounded | PASS, 1,370 s, before the write-back model was changed; not rerun |
-| agu_n64_bmc40, agu_n64_cover40 | as above, with the backlog bound of 4; reachability of a whole stage and store pass | N = 64 | smtbmc bitwuzla | 40 cycles | N64BMC |
-| jobq_bmc24, jobq_cover24 | job queues, as above; reachability of a second record while aborted and of a retired job | as above | smtbmc yices | 24 cycles | JOBQ24 |
+| agu_n64_bmc40, agu_n64_cover40 | as above, with the backlog bound of 4; reachability of a whole stage and store pass | N = 64 | smtbmc bitwuzla | 40 cycles | PASS, 717 s; both passes reached, at cycles 29 and 9 |
+| jobq_bmc24 | job queues, as above | as above | smtbmc yices | 24 cycles | TIMEOUT at 1,501 s with cycles 0 to 22 clean |
+| jobq_cover24 | reachability of a first completion, a retired job and a second record of an aborted queue | as above | smtbmc yices | 24 cycles | PASS, 145 s: reached at cycles 20, 22 and 23 |
 | jobq_ind | job queues, as above | as above | smtbmc bitwuzla | induction, k = 2 | undecided: stopped after 12 minutes (yices at k = 4 and 2 stopped after 10 and 8) |
 | swr_ind_fifo32 | switcher: every location written back exactly once | every mode, 32-entry bank FIFOs | smtbmc yices | induction, k = 2 | undecided: timeout at 900 s (also at k = 4) |
 
@@ -127,8 +128,9 @@ machine (load average 30 to 60).
 - Two proofs are undecided (`make formal-deep`): the induction proof of the
   job queues and the per-location induction proof of the switcher. The
   queue proof in CI holds for 16 cycles, which is before the first
-  completion (cycle 20), so the queue ordering is proved only by the deeper
-  bounded proof outside CI; the switcher's CI proof covers the word count
+  completion (cycle 20). The 24-cycle proof outside CI timed out after 25
+  minutes with cycles 0 to 22 clean, so the queue ordering is proved for 23
+  cycles from reset only. The switcher's CI proof covers the word count
   only. Both properties are checked in the event simulator
   (`make formal-sim`).
 - The switcher's write-back FIFOs have 32 entries per bank. A bounded proof
