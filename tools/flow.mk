@@ -22,8 +22,10 @@ test-poppy: $(addprefix poppy-unit-,$(UNITS))
 poppy-unit-%: | $(BUILD)
 	$(POPPY) sim -f dv/unit/$*/files.f --top tb_mk_$* --seed $(SEED) +seed=$(SEED)
 
-# Top-level tests in the event simulator, one compile and run per test
-EVENT_SIM := $(POPPY) sim -Irtl -f {files} -f dv/tb/files.f --top tb_top --seed {seed} +test={test} {plusargs}
+# Top-level tests in the event simulator, one compile and run per test. The
+# engine starts from a random two-state value on the run's seed.
+EVENT_SIM := $(POPPY) sim -Irtl -f {files} -f dv/tb/files.f --top tb_top --seed {seed} \
+  --two-state=random:{seed} --two-state-module mk_engine +test={test} {plusargs}
 TOP_JOBS ?= 4
 
 top-event: $(BUILD)/venv/.done
