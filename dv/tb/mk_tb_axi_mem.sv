@@ -408,13 +408,8 @@ module mk_tb_axi_mem
   end
 
   // Manager side of the handshakes
-  // Skips the first edge, where reset flops may not have seen their reset yet
-  bit started = 1'b0;
-
   always @(posedge clk_i) begin
-    started <= 1'b1;
-    if (!started) begin
-    end else if (!rst_ni) begin
+    if (!rst_ni) begin
       if (awvalid_i !== 1'b0 || wvalid_i !== 1'b0 || arvalid_i !== 1'b0) begin
         fail("AXI4 valid high during reset");
       end

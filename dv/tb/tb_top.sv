@@ -73,11 +73,13 @@ module tb_top
   logic rst_n;
   /* verilator lint_on SYNCASYNCNET */
 
+  // The reset falls at time 1, ahead of the first clock edge at time 3, so that
+  // every asynchronous reset sees an edge whatever its flops start from
   initial begin
     clk   = 1'b0;
-    // Driven from X so that asynchronous resets see an edge at time 0
-    rst_n = 1'b0;
-    forever #1 clk = ~clk;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    #1 forever #1 clk = ~clk;
   end
 
   // AXI4-Lite
@@ -263,6 +265,52 @@ module tb_top
       .expired_o(expired)
   );
 
+  mk_tb_cover #(
+      .NumDatapaths(NumDatapaths),
+      .AddrWidth(AxiAddrWidth),
+      .IdWidth(AxiIdWidth)
+  ) u_cover (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .axil_awaddr_i(axil_awaddr),
+      .axil_awvalid_i(axil_awvalid),
+      .axil_awready_i(axil_awready),
+      .axil_wdata_i(axil_wdata),
+      .axil_wvalid_i(axil_wvalid),
+      .axil_wready_i(axil_wready),
+      .axil_bvalid_i(axil_bvalid),
+      .axil_bready_i(axil_bready),
+      .axil_arvalid_i(axil_arvalid),
+      .axil_arready_i(axil_arready),
+      .axil_rvalid_i(axil_rvalid),
+      .axil_rready_i(axil_rready),
+      .awid_i(axi_awid),
+      .awaddr_i(axi_awaddr),
+      .awvalid_i(axi_awvalid),
+      .awready_i(axi_awready),
+      .wdata_i(axi_wdata),
+      .wstrb_i(axi_wstrb),
+      .wlast_i(axi_wlast),
+      .wvalid_i(axi_wvalid),
+      .wready_i(axi_wready),
+      .bid_i(axi_bid),
+      .bresp_i(axi_bresp),
+      .bvalid_i(axi_bvalid),
+      .bready_i(axi_bready),
+      .arid_i(axi_arid),
+      .arvalid_i(axi_arvalid),
+      .arready_i(axi_arready),
+      .rid_i(axi_rid),
+      .rdata_i(axi_rdata),
+      .rresp_i(axi_rresp),
+      .rlast_i(axi_rlast),
+      .rvalid_i(axi_rvalid),
+      .rready_i(axi_rready),
+      .reads_outstanding_i(u_mem.reads_outstanding),
+      .writes_outstanding_i(u_mem.writes_outstanding),
+      .comp_active_i(dut.u_seq.comp_active)
+  );
+
   // Test state
   logic [63:0] commands[MaxCommands*CmdWords];
   logic [7:0] stage[StageBytes];
@@ -300,12 +348,13 @@ module tb_top
   end
 
   always @(posedge clk) begin
-    if (!rst_n && $time > 2 && irq !== '0) report(1'b0, "irq_o high during reset");
+    if (!rst_n && irq !== '0) report(1'b0, "irq_o high during reset");
   end
 
   // Bus monitors
   // CmdArm clears them. The sequencer's compute state is the one internal signal
-  // used, and only to time the transform phases.
+  // used, to time the transform phases here and to tell the phases apart in the
+  // cover points.
   longint unsigned cycle = 0;
   longint unsigned doorbell_cycle = 0;
   longint unsigned record_cycle = 0;
@@ -532,6 +581,7 @@ module tb_top
   // Every scratchpad word of both scratchpads, one or two bits each
   task automatic flip_all(input logic [63:0] first_bit, input logic [63:0] second_bit);
     for (int spm = 0; spm < 2; spm++) begin
+      u_cover.ecc_injected(spm, second_bit != first_bit);
       for (int bank = 0; bank < SpmBanks; bank++) begin
         for (int addr = 0; addr < (1 << SpmAddrWidth); addr++) begin
           for (int lane = 0; lane < Lanes; lane++) begin
