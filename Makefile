@@ -13,10 +13,14 @@ TOP_TESTS := $(shell cat dv/tests/top_tests.txt 2>/dev/null)
 VERILATOR ?= verilator
 SLANG ?= slang
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall +define+MK_LINT dv/lint/waivers.vlt
+# Simulation binaries count line, branch and cover-point coverage, so the test
+# run leaves the coverage files that make coverage merges
 VERILATOR_SIM := $(VERILATOR) --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique -O1 --build-jobs $(JOBS)
+  --x-assign unique --x-initial unique -O1 --build-jobs $(JOBS) \
+  --coverage-line --coverage-user $(VERILATOR_SIM_EXTRA)
+COVERAGE_DIR := $(BUILD)/coverage
 
-.PHONY: all lint test elab model unit top-verilator formal mutants clean
+.PHONY: all lint test elab model unit top-verilator coverage formal mutants clean
 all: lint test elab
 
 include tools/flow.mk
@@ -34,10 +38,15 @@ lint-%:
 
 # ---------------------------------------------------------------------------
 # Tests: reference model self-check, unit testbenches, top-level tests of the
-# default and reduced builds, and the performance tests. The top-level tests
-# run in the event simulator (rules in tools/flow.mk), which is far faster on
-# the whole engine; top-verilator runs the same tests under Verilator.
-test: model unit top-event top-event-dp1 top-event-nocarry perf-event
+# default and reduced builds under Verilator and in the event simulator (rules
+# in tools/flow.mk), each from a random initial state, and the performance
+# tests in the event simulator, which is far faster on the whole engine.
+TOP_BUILDS := default dp1 nocarry
+TOP_JOBS ?= 4
+
+test: model unit top-verilator top-event top-event-dp1 top-event-nocarry perf-event
+	mkdir -p $(COVERAGE_DIR)
+	touch $(COVERAGE_DIR)/tests.done
 
 $(BUILD)/venv/.done:
 	$(PYTHON) -m venv $(BUILD)/venv
@@ -58,18 +67,45 @@ unit-agu: | $(BUILD)
 	cd $(BUILD)/unit/agu && ./sim +vectors=$(abspath $(BUILD))/unit/agu/vec +seed=$(SEED)
 
 unit-%: | $(BUILD)
-	mkdir -p $(BUILD)/unit/$*
+	mkdir -p $(BUILD)/unit/$* $(COVERAGE_DIR)/unit
 	$(VERILATOR_SIM) -f dv/unit/$*/files.f --top-module tb_mk_$* -Mdir $(BUILD)/unit/$* -o sim \
 	  >$(BUILD)/unit/$*.build.log 2>&1 || { tail -40 $(BUILD)/unit/$*.build.log; exit 1; }
-	cd $(BUILD)/unit/$* && ./sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+	cd $(BUILD)/unit/$* && ./sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	  +verilator+coverage+file+$(abspath $(COVERAGE_DIR))/unit/$*.dat
 
-top-verilator: $(BUILD)/venv/.done $(BUILD)/top/Vtb_top
-	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --seed $(SEED) $(TOP_TESTS)
+# Top-level tests under Verilator: one binary per build, each built once and
+# running the whole list TOP_JOBS tests at a time
+top-verilator: $(addprefix top-verilator-,$(TOP_BUILDS))
 
-$(BUILD)/top/Vtb_top: FORCE | $(BUILD)
-	mkdir -p $(BUILD)/top
-	$(VERILATOR_SIM) -f rtl/build_default.f -f dv/tb/files.f --top-module tb_top \
-	  -Mdir $(BUILD)/top -o Vtb_top >$(BUILD)/top.build.log 2>&1 || { tail -40 $(BUILD)/top.build.log; exit 1; }
+top-verilator-%: $(BUILD)/venv/.done $(BUILD)/top/%/Vtb_top
+	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --seed $(SEED) --jobs $(TOP_JOBS) \
+	  --files rtl/build_$*.f --coverage $(COVERAGE_DIR)/top-$* $(TOP_TESTS)
+
+# The whole engine is compiled without C++ optimization: that takes a fraction
+# of the compile time and costs less run time than it saves over the list
+TOP_CXX_OPT := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
+
+$(BUILD)/top/%/Vtb_top: FORCE | $(BUILD)
+	mkdir -p $(BUILD)/top/$*
+	@start=$$(date +%s); \
+	$(VERILATOR_SIM) $(TOP_CXX_OPT) -f rtl/build_$*.f -f dv/tb/files.f --top-module tb_top \
+	  -Mdir $(BUILD)/top/$* -o Vtb_top >$(BUILD)/top/$*.build.log 2>&1 \
+	  || { tail -40 $(BUILD)/top/$*.build.log; exit 1; }; \
+	echo "top-verilator-$*: built in $$(( $$(date +%s) - start )) s"
+
+# ---------------------------------------------------------------------------
+# Coverage: merges the coverage files that make test leaves and prints the
+# table per unit and the cover points. The tests run first only when their
+# files are older than the sources.
+COVERAGE_SOURCES := $(wildcard rtl/*.sv rtl/*.f dv/tb/* dv/unit/*/* dv/model/*.py dv/tests/*.txt)
+
+coverage: $(COVERAGE_DIR)/tests.done
+	$(PYTHON) dv/coverage/report.py --build $(BUILD) --builds "$(TOP_BUILDS)" --units "$(UNITS)" \
+	  --tests "$(TOP_TESTS)"
+
+$(COVERAGE_DIR)/tests.done: $(COVERAGE_SOURCES)
+	$(MAKE) unit top-verilator
+	touch $@
 
 # ---------------------------------------------------------------------------
 # Mutation run: each row of dv/mutants/mutants.tsv is applied to a scratch copy

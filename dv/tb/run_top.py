@@ -8,6 +8,7 @@ import re
 import shlex
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
@@ -40,6 +41,7 @@ parser.add_argument("--list", default="dv/tests/top_tests.txt", help="test list 
 parser.add_argument("--param", action="append", default=[], metavar="NAME=VALUE",
                     help="build parameter of the engine, on top of the -G settings in --files")
 parser.add_argument("--jobs", type=int, default=1, help="tests run at once")
+parser.add_argument("--coverage", help="folder for the coverage file of each test (Verilator only)")
 parser.add_argument("tests", nargs="*")
 args = parser.parse_args()
 
@@ -50,8 +52,8 @@ for setting in args.param:
 unknown = set(parameters) - set(PARAMETERS)
 if unknown:
     sys.exit(f"run_top: no model setting for {', '.join(sorted(unknown))}")
-if args.sim == "verilator" and parameters:
-    sys.exit("run_top: the Verilator binary is built for the default parameters only")
+if args.sim == "verilator" and args.param:
+    sys.exit("run_top: the Verilator binary takes its parameters from --files at build time")
 
 tests = args.tests or open(os.path.join(ROOT, args.list)).read().split()
 variant = os.path.splitext(os.path.basename(args.files))[0]
@@ -69,26 +71,42 @@ def log_path(test):
     return os.path.join(top_dir, f"{test}{'' if variant == 'build_default' else '-' + variant}.log")
 
 
+# One Verilator binary per build list, in top/<build>/
+binary = os.path.join(top_dir, variant.replace("build_", "", 1), "Vtb_top")
+if args.sim == "verilator" and not os.access(binary, os.X_OK):
+    sys.exit(f"run_top: no binary {binary}")
+if args.coverage:
+    os.makedirs(args.coverage, exist_ok=True)
+
+
 def run(test):
     if os.path.exists(log_path(test)):
         os.remove(log_path(test))
     if args.sim == "verilator":
-        command = [os.path.join(top_dir, "Vtb_top"), f"+test={test}",
+        # Every variable starts from its own random value on the run's seed
+        command = [binary, f"+test={test}", "+verilator+rand+reset+2",
                    f"+verilator+seed+{args.seed}"] + plusargs
+        if args.coverage:
+            dat = os.path.join(os.path.abspath(args.coverage), f"{test}.dat")
+            if os.path.exists(dat):
+                os.remove(dat)
+            command.append(f"+verilator+coverage+file+{dat}")
     else:
         fields = {"files": args.files, "seed": str(args.seed), "test": test,
                   "plusargs": " ".join(plusargs + [f"-G{setting}" for setting in args.param])}
         command = shlex.split(args.sim.format(**fields))
-    return subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    start = time.monotonic()
+    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    return result, time.monotonic() - start
 
 
 failed = []
 with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
-    for test, result in zip(tests, pool.map(run, tests)):
+    for test, (result, seconds) in zip(tests, pool.map(run, tests)):
         lines = re.findall(r"^top: .*$", result.stdout, re.M)
         summary = lines[-1] if lines else "no summary"
         ok = result.returncode == 0 and bool(re.fullmatch(r"top: [1-9]\d* passed, 0 failed", summary))
-        print(f"{test}: {'PASS' if ok else 'FAIL'} ({summary})")
+        print(f"{test}: {'PASS' if ok else 'FAIL'} ({summary}, {seconds:.0f} s)", flush=True)
         for line in re.findall(r"^perf: .*$", result.stdout, re.M):
             print(f"  {line}")
         if not ok:
