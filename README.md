@@ -56,7 +56,9 @@ register map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 | command | what it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on each of the four builds (waivers with reasons in dv/lint/) |
-| `make test` | reference model self-check, the nine unit testbenches, the top-level tests of dv/tests/top_tests.txt |
+| `make test` | reference model self-check, the nine unit testbenches, the top-level tests of dv/tests/top_tests.txt on the default, one-datapath and no-carry builds under Verilator and in the event simulator, each from a random initial state, and the performance tests |
+| `make coverage` | line and branch coverage of rtl/ per unit and the test plan's cover points, merged from the coverage files that `make test` leaves (dv/tests/README.rst) |
+| `make top-verilator` | the top-level tests under Verilator, one binary per build |
 | `make elab` | the synthesis tool reads each build whole and refuses latches, loops, undriven and multiply driven nets |
 | `make perf-event` | the performance tests of dv/tests/perf_tests.txt, which check the cycle and bus targets |
 | `make top-event-dp1`, `make top-event-nocarry` | the top-level tests against a reduced build |
@@ -64,7 +66,7 @@ register map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 | `make mutants` | the mutation table of dv/mutants/ |
 
 CI runs `bash .ci/run`, which installs what it uses and then runs
-`make lint elab test mutants`. The tool versions and which tool runs each step are in
+`make lint elab test coverage mutants`. The tool versions and which tool runs each step are in
 [tools/README.rst](tools/README.rst).
 
 ## Measured results
@@ -116,12 +118,6 @@ figure says so.
 - The address generator's unit testbench does not drive the single-datapath
   roles. They are covered by the schedule model and the top-level tests of
   the one-datapath build, which reach N = 8,192.
-- The top-level tests started from a random two-state initial state fail an
-  assertion at the first clock edge (`NoAxiValidInReset` in `mk_dma`):
-  when the reset net starts low there is no falling edge, so the
-  asynchronous resets act only at that edge. The testbench should drive
-  the reset high and then low at time 0. The unit testbenches run from
-  random initial state and pass.
 - Three survivors of the mutation table (rows 21, 23 and 24 of
   dv/mutants/mutants.tsv) change only values that no reader sees, but their
   equivalence proofs have not finished (rows 23 and 24 ran 20 to 30 minutes
