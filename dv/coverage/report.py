@@ -3,7 +3,7 @@
 
 import argparse
 import collections
-import glob
+import fnmatch
 import os
 import re
 import subprocess
@@ -93,7 +93,7 @@ def excluded(path, line, kind):
                for file, at, what in exclusions)
 
 
-# Known issues: "cover NAME REASON" or "lines|branches UNIT REASON"
+# Known issues: "cover NAME REASON" (NAME may hold * and ?) or "lines|branches UNIT REASON"
 known = {}
 if os.path.exists(args.known):
     for number, text in enumerate(open(args.known), 1):
@@ -188,7 +188,7 @@ for name in sorted(covers):
     note = ""
     if count == 0:
         missed += 1
-        if ("cover", name) in known:
+        if any(kind == "cover" and fnmatch.fnmatchcase(name, pattern) for kind, pattern in known):
             note = "  missed, known issue"
         else:
             note = "  MISSED"

@@ -168,7 +168,24 @@ module mk_tb_cover
   endgroup
 
   covergroup cg_weight;
-    cp_weight: coverpoint weight {bins w[] = {[1 : 16]};}
+    cp_weight: coverpoint weight {
+      bins w1 = {1};
+      bins w2 = {2};
+      bins w3 = {3};
+      bins w4 = {4};
+      bins w5 = {5};
+      bins w6 = {6};
+      bins w7 = {7};
+      bins w8 = {8};
+      bins w9 = {9};
+      bins w10 = {10};
+      bins w11 = {11};
+      bins w12 = {12};
+      bins w13 = {13};
+      bins w14 = {14};
+      bins w15 = {15};
+      bins w16 = {16};
+    }
   endgroup
 
   covergroup cg_abort;
