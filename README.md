@@ -113,8 +113,13 @@ figure says so.
   shows at most 34 waiting words with adversarial twiddle stalls at
   N ≤ 512, so the depth rests on the twiddle generator running ahead, which
   the assertion `NoOverflow` checks in every simulation.
-- Line and branch coverage are not measured yet (no `make coverage`), and the
-  top-level tests under Verilator (`make top-verilator`) are not in CI.
+- `make coverage` has not yet had a complete run: the per-unit line and
+  branch figures and the cover points of the whole unit and top-level lists
+  have not been measured, so the coverage target stands unmet until they
+  are. Cover points that no test of the Verilator lists can reach are listed
+  with their reasons in dv/coverage/known_issues.txt. Among them, every job
+  at N = 16,384 and above runs only in the performance list, in the event
+  simulator, which counts no coverage.
 - The address generator's unit testbench does not drive the single-datapath
   roles. They are covered by the schedule model and the top-level tests of
   the one-datapath build, which reach N = 8,192.
