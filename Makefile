@@ -74,8 +74,13 @@ unit-%: | $(BUILD)
 	  +verilator+coverage+file+$(abspath $(COVERAGE_DIR))/unit/$*.dat
 
 # Top-level tests under Verilator: one binary per build, each built once and
-# running the whole list TOP_JOBS tests at a time
-top-verilator: $(addprefix top-verilator-,$(TOP_BUILDS))
+# running the whole list TOP_JOBS tests at a time. The builds run side by side
+# and share the compile jobs.
+TOP_PARALLEL ?= 3
+
+top-verilator:
+	$(MAKE) -j$(TOP_PARALLEL) $(addprefix top-verilator-,$(TOP_BUILDS)) \
+	  JOBS=$$(( $(JOBS) / $(TOP_PARALLEL) > 0 ? $(JOBS) / $(TOP_PARALLEL) : 1 ))
 
 top-verilator-%: $(BUILD)/venv/.done $(BUILD)/top/%/Vtb_top
 	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --seed $(SEED) --jobs $(TOP_JOBS) \
