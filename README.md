@@ -114,12 +114,16 @@ figure says so.
   N ≤ 512, so the depth rests on the twiddle generator running ahead, which
   the assertion `NoOverflow` checks in every simulation.
 - `make coverage` has not yet had a complete run: the per-unit line and
-  branch figures and the cover points of the whole unit and top-level lists
-  have not been measured, so the coverage target stands unmet until they
-  are. Cover points that no test of the Verilator lists can reach are listed
-  with their reasons in dv/coverage/known_issues.txt. Among them, every job
-  at N = 16,384 and above runs only in the performance list, in the event
-  simulator, which counts no coverage.
+  branch figures over the unit and top-level lists together have not been
+  measured, so the coverage target stands unmet until they are. The
+  top-level lists of the three builds pass under Verilator from a random
+  start (`make top-verilator`). Cover points that the present tests miss
+  are listed with their reasons in dv/coverage/known_issues.txt: jobs at
+  N = 16,384 and above, which run only in the performance list in the event
+  simulator, which counts no coverage, some job types at 1,024 to 8,192
+  points, aborts outside the forward phase, queues 2 and 3, weights above 1,
+  16 writes outstanding, backpressure on B and R, and error responses to
+  record writes and SLVERR on result writes.
 - The address generator's unit testbench does not drive the single-datapath
   roles. They are covered by the schedule model and the top-level tests of
   the one-datapath build, which reach N = 8,192.
