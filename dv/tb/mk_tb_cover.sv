@@ -130,10 +130,7 @@ module mk_tb_cover
       bins n65536 = {16};
     }
     cp_radix: coverpoint job_log_n[1:0] {
-      bins radix16 = {0};
-      bins radix2 = {1};
-      bins radix4 = {2};
-      bins radix8 = {3};
+      bins radix16 = {0}; bins radix2 = {1}; bins radix4 = {2}; bins radix8 = {3};
     }
     x_type_n: cross cp_type, cp_n;
     x_type_radix: cross cp_type, cp_radix;
@@ -159,12 +156,7 @@ module mk_tb_cover
   endgroup
 
   covergroup cg_queue;
-    cp_queue: coverpoint record_queue {
-      bins q0 = {0};
-      bins q1 = {1};
-      bins q2 = {2};
-      bins q3 = {3};
-    }
+    cp_queue: coverpoint record_queue {bins q0 = {0}; bins q1 = {1}; bins q2 = {2}; bins q3 = {3};}
   endgroup
 
   covergroup cg_weight;
@@ -200,22 +192,13 @@ module mk_tb_cover
   endgroup
 
   covergroup cg_ecc;
-    cp_spm: coverpoint ecc_spm {
-      bins spm0 = {0};
-      bins spm1 = {1};
-    }
-    cp_kind: coverpoint ecc_double {
-      bins single = {0};
-      bins double = {1};
-    }
+    cp_spm: coverpoint ecc_spm {bins spm0 = {0}; bins spm1 = {1};}
+    cp_kind: coverpoint ecc_double {bins single = {0}; bins double = {1};}
     x_spm_kind: cross cp_spm, cp_kind;
   endgroup
 
   covergroup cg_range;
-    cp_kind: coverpoint range_kind {
-      bins operand = {RangeOperand};
-      bins result = {RangeResult};
-    }
+    cp_kind: coverpoint range_kind {bins operand = {RangeOperand}; bins result = {RangeResult};}
     cp_crosses: coverpoint range_crosses {bins crosses_4k = {1};}
     cp_start: coverpoint range_start {bins unaligned_start = {1};}
     cp_end: coverpoint range_end {bins unaligned_end = {1};}
@@ -231,10 +214,7 @@ module mk_tb_cover
       bins result = {TrafficResult};
       bins record = {TrafficRecord};
     }
-    cp_resp: coverpoint error_resp {
-      bins slverr = {AxiRespSlvErr};
-      bins decerr = {AxiRespDecErr};
-    }
+    cp_resp: coverpoint error_resp {bins slverr = {AxiRespSlvErr}; bins decerr = {AxiRespDecErr};}
     x_traffic_resp: cross cp_traffic, cp_resp;
   endgroup
 
@@ -337,8 +317,8 @@ module mk_tb_cover
       abort_cover.sample();
     end
     if (comp_active_i && comp_valid) begin
-      abort_phase = comp_job.opcode <= OpPolyNegacyclic && comp_cycles >= forward_cycles(comp_job)
-          ? PhaseInverse : PhaseForward;
+      abort_phase = comp_job.opcode <= OpPolyNegacyclic && comp_cycles >= forward_cycles(comp_job) ?
+          PhaseInverse : PhaseForward;
       abort_cover.sample();
     end
     if (operand_reads > 0) begin
@@ -464,7 +444,8 @@ module mk_tb_cover
         else result_writes++;
       end
       if (wvalid_i && wready_i && write_ids.size() > 0) begin
-        if (write_ids[0] == IdWidth'(WrIdCompletion)) record_written(write_addrs[0], wdata_i, wstrb_i);
+        if (write_ids[0] == IdWidth'(WrIdCompletion))
+          record_written(write_addrs[0], wdata_i, wstrb_i);
         if (wlast_i) begin
           void'(write_ids.pop_front());
           void'(write_addrs.pop_front());
