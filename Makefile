@@ -64,7 +64,9 @@ unit-agu: | $(BUILD)
 	$(PYTHON) dv/unit/agu/schedule.py --vectors $(abspath $(BUILD))/unit/agu/vec
 	$(VERILATOR_SIM) -f dv/unit/agu/files.f --top-module tb_mk_agu -Mdir $(BUILD)/unit/agu -o sim \
 	  >$(BUILD)/unit/agu.build.log 2>&1 || { tail -40 $(BUILD)/unit/agu.build.log; exit 1; }
-	cd $(BUILD)/unit/agu && ./sim +vectors=$(abspath $(BUILD))/unit/agu/vec +seed=$(SEED)
+	mkdir -p $(COVERAGE_DIR)/unit
+	cd $(BUILD)/unit/agu && ./sim +vectors=$(abspath $(BUILD))/unit/agu/vec +seed=$(SEED) \
+	  +verilator+coverage+file+$(abspath $(COVERAGE_DIR))/unit/agu.dat
 
 unit-%: | $(BUILD)
 	mkdir -p $(BUILD)/unit/$* $(COVERAGE_DIR)/unit
