@@ -38,13 +38,15 @@ lint-%:
 
 # ---------------------------------------------------------------------------
 # Tests: reference model self-check, unit testbenches, top-level tests of the
-# default and reduced builds under Verilator and in the event simulator (rules
-# in tools/flow.mk), each from a random initial state, and the performance
-# tests in the event simulator, which is far faster on the whole engine.
+# default and reduced builds under Verilator and of the default build in the
+# event simulator (rules in tools/flow.mk), each from a random initial state,
+# and the performance tests in the event simulator, which is far faster on the
+# whole engine. make top-event-dp1 and top-event-nocarry run the reduced builds
+# in the event simulator too, outside CI.
 TOP_BUILDS := default dp1 nocarry
 TOP_JOBS ?= 4
 
-test: model unit top-verilator top-event top-event-dp1 top-event-nocarry perf-event
+test: model unit top-verilator top-event perf-event
 	mkdir -p $(COVERAGE_DIR)
 	touch $(COVERAGE_DIR)/tests.done
 

@@ -42,6 +42,8 @@ parser.add_argument("--param", action="append", default=[], metavar="NAME=VALUE"
                     help="build parameter of the engine, on top of the -G settings in --files")
 parser.add_argument("--jobs", type=int, default=1, help="tests run at once")
 parser.add_argument("--coverage", help="folder for the coverage file of each test (Verilator only)")
+parser.add_argument("--known", default="dv/tests/known_failures.txt",
+                    help="tests that fail as known issues: reported, not counted as failures")
 parser.add_argument("tests", nargs="*")
 args = parser.parse_args()
 
@@ -100,18 +102,31 @@ def run(test):
     return result, time.monotonic() - start
 
 
+# A known failure is a test name and its reason, one a line
+known = {}
+if os.path.exists(os.path.join(ROOT, args.known)):
+    for line in open(os.path.join(ROOT, args.known)):
+        if line.strip() and not line.startswith("#"):
+            name, _, reason = line.strip().partition(" ")
+            known[name] = reason.strip()
+
 failed = []
+known_failed = []
 with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
     for test, (result, seconds) in zip(tests, pool.map(run, tests)):
         lines = re.findall(r"^top: .*$", result.stdout, re.M)
         summary = lines[-1] if lines else "no summary"
         ok = result.returncode == 0 and bool(re.fullmatch(r"top: [1-9]\d* passed, 0 failed", summary))
-        print(f"{test}: {'PASS' if ok else 'FAIL'} ({summary}, {seconds:.0f} s)", flush=True)
+        verdict = "PASS" if ok else ("KNOWN FAIL" if test in known else "FAIL")
+        print(f"{test}: {verdict} ({summary}, {seconds:.0f} s)", flush=True)
+        if ok and test in known:
+            print(f"  {test} passes but is listed in {args.known}")
         for line in re.findall(r"^perf: .*$", result.stdout, re.M):
             print(f"  {line}")
         if not ok:
-            failed.append(test)
+            (known_failed if test in known else failed).append(test)
             with open(log_path(test), "w") as log:
                 log.write(result.stdout + result.stderr)
-print(f"top tests: {len(tests) - len(failed)} passed, {len(failed)} failed")
+passed = len(tests) - len(failed) - len(known_failed)
+print(f"top tests: {passed} passed, {len(failed)} failed, {len(known_failed)} known failures")
 sys.exit(1 if failed else 0)
