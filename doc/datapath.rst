@@ -260,6 +260,35 @@ starting 19 to 38 cycles ahead of the switcher output, at most 1 word waits
 without read stalls and at most 2 with random stalls, at every N from 16 to
 65,536.
 
+Switcher group store
+--------------------
+
+The switcher (``mk_swr``) collects a group of words, one row per value of the
+pass's field, and sends out one regrouped word per cycle. A group has 16 rows
+for a transpose, r rows for a block exchange of radix r and one row for a
+bypassed pass. Output word d of a transpose takes lane d of every row, the
+forward exchange gives output lane l = a·r + c the point (row c, lane
+d·16/r + a), and the inverse exchange gives output lane l = a·16/r + c the
+point (row a, lane c·r + d).
+
+Each output word reads one point from up to 16 rows, so the group cannot sit
+in a RAM of whole words. We keep it in 16 point RAMs of 32 entries by 64 bits
+(``mk_ram_2p``), one half for the group being filled and one for the group
+being drained. Point (row i, lane l) goes to RAM (l + i·K) mod 16 at address
+{half, i}, with K = 16/r in the forward exchange and K = 1 otherwise. A row
+then spreads over all 16 RAMs, and so does every output word, because output
+lane l of word d sits in RAM (p(l) + d·K) mod 16. Here p(l) is l for a
+transpose or a bypass, and rotates the four lane bits right by log2 r in the
+forward exchange and left in the inverse one. For example, in a forward
+exchange of radix 4 (K = 4) output word 1 takes its lane 5 = 1·4 + 1 from
+row 1, lane 4 + 1 = 5, which sits in RAM (5 + 4) mod 16 = 9, and p(5) + 4 = 9.
+
+Row i is rotated by i·K lanes on its way into the RAMs. A drain cycle gives
+every RAM its own row address and registers the 16 lane selects, and in the
+next cycle each output lane picks its RAM's read data. The RAM read adds a
+cycle ahead of the bank FIFO, so a group's first write follows its last input
+word by three cycles (``make unit-swr``).
+
 Write-back
 ----------
 

@@ -4,15 +4,16 @@
 
 // This is the radix-r switcher of "Low-Complexity VLSI Design of Large Integer
 // Multipliers for Fully Homomorphic Encryption", section IV, with block
-// exchange added. Incoming words of a group are stored whole, one row per
-// field value, in one of two register buffers while the other buffer drains
-// one output word per cycle. An output word is a lane gather across the rows, set by the mode and
-// the drain counter. Each output word then waits in the FIFO of its
-// destination bank, and every cycle the older head whose bank is not being
-// read is written. The backlog in the FIFOs grows only in a cycle in which a
-// stage read keeps the only waiting bank from being written, so room_o tells
-// the address generator to hold its reads while the backlog is within
-// RoomLead words of the depth.
+// exchange added. Incoming words of a group are written, one row per field
+// value, into one of two halves of sixteen skewed point RAMs while the other
+// half drains one output word per cycle. An output word is a lane gather
+// across the rows, set by the mode and the drain counter, and the skew lets
+// it read one point from each RAM. Each output word then waits in the FIFO of
+// its destination bank, and every cycle the older head whose bank is not
+// being read is written. The backlog in the FIFOs grows only in a cycle in
+// which a stage read keeps the only waiting bank from being written, so
+// room_o tells the address generator to hold its reads while the backlog is
+// within RoomLead words of the depth.
 module mk_swr
   import mk_pkg::*;
 #(
@@ -43,7 +44,7 @@ module mk_swr
   localparam int unsigned Banks = 2;
   localparam int unsigned FieldWidthBits = 3;
   localparam int unsigned FifoCapacity = FifoDepth + 2;
-  localparam int unsigned Capacity = Buffers * Rows + Banks * FifoCapacity;
+  localparam int unsigned Capacity = Buffers * Rows + 1 + Banks * FifoCapacity;
   // Order stamps must cover every word held in both FIFOs
   localparam int unsigned SeqWidth = $clog2(Banks * FifoCapacity) + 1;
   localparam int unsigned TagWidth = SeqWidth + SpmAddrWidth;
@@ -135,63 +136,92 @@ module mk_swr
     end
   end
 
-  // Transposition buffers, held in flops: every output word reads one lane
-  // of each of up to sixteen rows, which no RAM macro port provides.
-  word_t rows_q[Buffers][Rows];
+  // Group store
+  // Point (row r, lane l) of a group sits in bank (l + r*K) mod 16 at address
+  // {buffer, r}, with K = 16/radix in the forward exchange and 1 otherwise.
+  // Every row written and every output word then touch sixteen different
+  // banks, so each bank is a plain 1R1W RAM.
+  localparam int unsigned StoreDepth = Buffers * Rows;
+  localparam int unsigned StoreAddrWidth = $clog2(StoreDepth);
+  localparam int unsigned SkewWidth = 2;
+
+  typedef logic [LaneIdxWidth-1:0] lane_idx_t;
+  typedef logic [StoreAddrWidth-1:0] store_addr_t;
+
+  logic [SkewWidth-1:0] skew_shift;
+  logic [  SkewWidth:0] radix_bits;
+
+  assign radix_bits = (SkewWidth + 1)'(mode_i.radix) + 1'b1;
+  assign skew_shift = (mode_i.op == SwrExchangeForward) ? SkewWidth'(2'd3 - mode_i.radix) : '0;
+
+  // Write rotation
+  lane_idx_t fill_skew;
+  store_addr_t store_waddr;
+  point_t store_wdata[Lanes];
   loc_t group_loc_q[Buffers];
+
+  assign fill_skew   = lane_idx_t'(in_row << skew_shift);
+  assign store_waddr = {fill_sel_q, in_row};
+
+  for (genvar b = 0; b < Lanes; b++) begin : g_fill
+    assign store_wdata[b] = in_data_i[lane_idx_t'(b)-fill_skew];
+  end
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
-      rows_q[fill_sel_q][in_row] <= in_data_i;
-      group_loc_q[fill_sel_q]    <= in_tag_i.loc;
+      group_loc_q[fill_sel_q] <= in_tag_i.loc;
     end
   end
 
-  // Lane gather
-  word_t drain_rows [Rows];
-  word_t drain_data;
+  // Read addresses, one row per bank
+  lane_idx_t drain_skew;
+  store_addr_t store_raddr[Lanes];
+  point_t store_rdata[Lanes];
 
-  always_comb begin
-    for (int r = 0; r < Rows; r++) begin
-      drain_rows[r] = rows_q[drain_sel_q][r];
-    end
+  assign drain_skew = lane_idx_t'(drain_row_q << skew_shift);
+
+  for (genvar b = 0; b < Lanes; b++) begin : g_bank_store
+    lane_idx_t offset;
+    row_idx_t  row;
+
+    assign offset = lane_idx_t'(b) - drain_skew;
+    assign row = (mode_i.op == SwrExchangeForward) ? row_idx_t'(offset >> skew_shift)
+                                                   : row_idx_t'(offset) & last_row;
+    assign store_raddr[b] = {drain_sel_q, row};
+
+    mk_ram_2p #(
+        .Depth(StoreDepth),
+        .Width(PointWidth)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .we_i   (in_valid_i),
+        .waddr_i(store_waddr),
+        .wdata_i(store_wdata[b]),
+        .re_i   (drain_valid),
+        .raddr_i(store_raddr[b]),
+        .rdata_o(store_rdata[b])
+    );
   end
 
-  for (genvar l = 0; l < Lanes; l++) begin : g_lane
-    point_t transposed;
-    point_t forward[3];
-    point_t inverse[3];
+  // Output lane selects
+  // Output lane l takes bank (p(l) + d*K) mod 16 for output word d, where p
+  // rotates the lane index right by log2(radix) bits in the forward exchange
+  // and left in the inverse one.
+  lane_idx_t lane_sel[Lanes];
 
-    assign transposed = drain_rows[l][drain_row_q];
-
-    // Radix 2^s, output lane l = g*r + t (forward) or q*(16/r) + g (inverse)
-    for (genvar s = 1; s <= 3; s++) begin : g_radix
-      localparam int unsigned Radix = 1 << s;
-      localparam int unsigned Span = Lanes / Radix;
-      logic [s-1:0] count;
-
-      assign count = drain_row_q[s-1:0];
-      assign forward[s-1] = drain_rows[l%Radix][LaneIdxWidth'(32'(count)*Span+l/Radix)];
-      assign inverse[s-1] = drain_rows[l/Span][LaneIdxWidth'((l%Span)*Radix+32'(count))];
-    end
-
-    point_t exchanged;
-
-    always_comb begin
-      unique case (mode_i.radix)
-        Radix2:  exchanged = (mode_i.op == SwrExchangeForward) ? forward[0] : inverse[0];
-        Radix4:  exchanged = (mode_i.op == SwrExchangeForward) ? forward[1] : inverse[1];
-        default: exchanged = (mode_i.op == SwrExchangeForward) ? forward[2] : inverse[2];
-      endcase
-    end
+  for (genvar l = 0; l < Lanes; l++) begin : g_lane_sel
+    localparam lane_idx_t Lane = lane_idx_t'(l);
+    lane_idx_t placed;
 
     always_comb begin
       unique case (mode_i.op)
-        SwrBypass:    drain_data[l] = drain_rows[0][l];
-        SwrTranspose: drain_data[l] = transposed;
-        default:      drain_data[l] = exchanged;
+        SwrExchangeForward: placed = (Lane >> radix_bits) | (Lane << (3'd4 - radix_bits));
+        SwrExchangeInverse: placed = (Lane << radix_bits) | (Lane >> (3'd4 - radix_bits));
+        default:            placed = Lane;
       endcase
     end
+
+    assign lane_sel[l] = placed + drain_skew;
   end
 
   // Destination of the output word
@@ -215,6 +245,39 @@ module mk_swr
     end
   end
 
+  // Read stage
+  logic out_valid_q;
+  logic out_bank_q;
+  entry_tag_t out_tag_q;
+  lane_idx_t out_sel_q[Lanes];
+  word_t out_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_bank_q  <= 1'b0;
+      out_sel_q   <= '{default: '0};
+    end else if (flush_i) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= drain_valid;
+      if (drain_valid) begin
+        out_bank_q <= drain_bank;
+        out_sel_q  <= lane_sel;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (drain_valid) begin
+      out_tag_q <= drain_tag;
+    end
+  end
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_gather
+    assign out_data[l] = store_rdata[out_sel_q[l]];
+  end
+
   // Bank FIFOs
   logic [Banks-1:0] fifo_push;
   logic [Banks-1:0] fifo_pop;
@@ -227,7 +290,7 @@ module mk_swr
   logic [LevelWidth-1:0] fifo_level[Banks];
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
-    assign fifo_push[b] = drain_valid && (drain_bank == 1'(b));
+    assign fifo_push[b] = out_valid_q && (out_bank_q == 1'(b));
 
     mk_swr_fifo #(
         .Depth    (FifoDepth),
@@ -238,8 +301,8 @@ module mk_swr
         .rst_ni      (rst_ni),
         .flush_i     (flush_i),
         .push_i      (fifo_push[b]),
-        .push_tag_i  (drain_tag),
-        .push_data_i (drain_data),
+        .push_tag_i  (out_tag_q),
+        .push_data_i (out_data),
         .pop_i       (fifo_pop[b]),
         .head_valid_o(head_valid[b]),
         .head_tag_o  (head_tag[b]),
@@ -266,7 +329,7 @@ module mk_swr
   assign wr_loc_o = '{bank: pick, addr: head_tag[pick].addr};
   assign wr_data_o = head_data[pick];
 
-  assign empty_o = (fill_count_q == '0) && (ready_q == '0) && (&fifo_empty);
+  assign empty_o = (fill_count_q == '0) && (ready_q == '0) && !out_valid_q && (&fifo_empty);
 
   // Write-back room
   // Both FIFOs count, because a word that loses the pick to the other bank
@@ -354,6 +417,18 @@ module mk_swr
     end
   end
 
+  // Every output word must read each store RAM exactly once
+  logic [Lanes-1:0] lanes_taken;
+
+  always_comb begin
+    lanes_taken = '0;
+    for (int l = 0; l < Lanes; l++) begin
+      lanes_taken[lane_sel[l]] = 1'b1;
+    end
+  end
+
+  `MK_ASSERT(GatherOneLanePerRam, drain_valid |-> &lanes_taken, clk_i, rst_ni)
+
   `MK_ASSERT(InOutBalanced, empty_o |-> words_in_q == words_out_q, clk_i, rst_ni)
   `MK_ASSERT(HeldBounded, words_out_q <= words_in_q && 32'(words_in_q - words_out_q) <= Capacity,
              clk_i, rst_ni)
@@ -391,8 +466,8 @@ module mk_swr
 
   // Words held, counted from the control state
   always_comb begin
-    formal_occupancy = HeldWidth'(fill_count_q) + HeldWidth'(fifo_level[0])
-                     + HeldWidth'(fifo_level[1]);
+    formal_occupancy = HeldWidth'(fill_count_q) + HeldWidth'(out_valid_q)
+                     + HeldWidth'(fifo_level[0]) + HeldWidth'(fifo_level[1]);
     for (int b = 0; b < Buffers; b++) begin
       if (ready_q[b]) begin
         formal_occupancy += HeldWidth'(last_row) + 1'b1;
