@@ -47,7 +47,10 @@ module mk_dma_pack
     output logic [              3:0] beat_burst_len_o
 );
 
-  localparam int unsigned PointFifoDepth = SpmReadLatency + 3;
+  // A store read is registered in the address generator before the scratchpad, so a point word
+  // arrives one cycle after the scratchpad latency. The ready credit must cover that cycle.
+  localparam int unsigned StoreReadLatency = SpmReadLatency + 1;
+  localparam int unsigned PointFifoDepth = StoreReadLatency + 3;
   localparam int unsigned PointFifoCountWidth = $clog2(PointFifoDepth + 1);
 
   logic run_q;
@@ -86,7 +89,7 @@ module mk_dma_pack
   );
 
   assign pts_ready_o = run_q && (discard_i ||
-      32'(point_count) + SpmReadLatency + 1 <= PointFifoDepth);
+      32'(point_count) + StoreReadLatency + 1 <= PointFifoDepth);
 
   // Chunk selection
   logic chunk_valid;

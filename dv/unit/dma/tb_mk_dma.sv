@@ -487,7 +487,8 @@ module tb_mk_dma;
     wait_load(s, StOk, $sformatf("point load N=%0d count=%0d", 1 << m, count));
   endtask
 
-  // Store drivers. A point word read while pts_ready_o is high arrives SpmReadLatency cycles later.
+  // Store drivers. A point word read while pts_ready_o is high arrives SpmReadLatency + 1 cycles
+  // later, as the address generator registers the read.
   byte unsigned store_bytes[];
   int unsigned pts_sent;
   word_t pts_pipe[$];
@@ -508,7 +509,7 @@ module tb_mk_dma;
         word_t w;
         for (int k = 0; k < 128; k++) w[k/8][8*(k%8)+:8] = store_bytes[128*pts_sent+k];
         pts_pipe.push_back(w);
-        pts_due.push_back(SpmReadLatency - 2);
+        pts_due.push_back(SpmReadLatency - 1);
         pts_sent++;
       end
     end
