@@ -435,8 +435,9 @@ module mk_dma_issue
   assign plan_fetch_o = fetch_q;
 
   // Assertions
-  `MK_ASSERT_HANDSHAKE(BurstHandshake, burst_valid_o, burst_ready_i, {
-                       burst_beat_o, burst_len_o, burst_lane_o, burst_addr_o}, clk_i, rst_ni)
+  // A stopped load withdraws its burst before the read engine takes it, so no read is started
+  `MK_ASSERT(BurstHold, burst_valid_o && !burst_ready_i |=> stop || (burst_valid_o && $stable
+                        ({burst_beat_o, burst_len_o, burst_lane_o, burst_addr_o})), clk_i, rst_ni)
   `MK_ASSERT(BurstLenRange, burst_valid_o |-> burst_len_o != '0 && burst_len_o <= 5'd16, clk_i,
              rst_ni)
   `MK_ASSERT(BurstInPage, burst_valid_o |-> 7'(burst_beat_o[5:0]) + 7'(burst_len_o) <= 7'd64,

@@ -403,8 +403,9 @@ module mk_dma_unpack
     `MK_ASSERT(ArrivedWithinFetch, arrived_q[l] <= plan_fetch_i[l] || !run_q, clk_i, rst_ni)
     `MK_ASSERT(RequestedWithinArrived, requested_q[l] <= arrived_q[l], clk_i, rst_ni)
   end
-  `MK_ASSERT_HANDSHAKE(LoadWords, ld_valid_o[0] && !halt_i, ld_ready_i, {ld_index_o, ld_data_o},
-                       clk_i, rst_ni)
+  // A halted load withdraws the words on offer, and the load path drops them with the load
+  `MK_ASSERT(LoadWordsHold, ld_valid_o[0] && !ld_ready_i |=> halt_i || (ld_valid_o[0] && $stable
+                            ({ld_index_o, ld_data_o})), clk_i, rst_ni)
   `MK_ASSERT(SlotParity, ld_valid_o[0] |-> !(^ld_index_o[0]) && (^ld_index_o[1]), clk_i, rst_ni)
   `MK_ASSERT(PairsInRange,
              run_q |-> pairs_done_q <= pairs_issued_q && pairs_issued_q <= pairs_total, clk_i,
