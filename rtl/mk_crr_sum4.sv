@@ -5,7 +5,7 @@
 // Computes x0 + x1*2^(s*b) + x2*2^(2*s*b) + x3*2^(3*s*b) for the job's digit
 // width b. The first stage aligns the operands with a one-hot select of b,
 // registered by the owner at job start, and compresses them to two rows. The
-// second stage adds the rows in 32-bit chunks with and without a carry in,
+// second stage adds the rows in 16-bit chunks with and without a carry in,
 // resolves the chunk carries with a Kogge-Stone prefix and picks each chunk.
 module mk_crr_sum4
   import mk_pkg::*;
@@ -25,7 +25,7 @@ module mk_crr_sum4
 );
 
   localparam int unsigned Operands = 4;
-  localparam int unsigned ChunkWidth = 32;
+  localparam int unsigned ChunkWidth = 16;
   localparam int unsigned Chunks = OutWidth / ChunkWidth;
 
   typedef logic [OutWidth-1:0] row_t;
