@@ -283,6 +283,12 @@ module mk_agu
         line_valid_q[LoadTap] <= 1'b1;
         line_tag_q[LoadTap]   <= '{loc: tl_loc, last: ld_last};
       end
+      // The switcher is flushed for as long as the abort is held, so the
+      // words still in the datapath are dropped here rather than arriving
+      // there as part groups.
+      if (abort_i) begin
+        line_valid_q <= '0;
+      end
     end
   end
 
