@@ -7,7 +7,8 @@
 // pass the part above 16*b bits on to the next group, and resolve the single
 // carry bit left between groups in one cycle, so a word goes in every cycle.
 // A gearbox packs the 16*b result bits of each group into 64-byte chunks up to
-// the job's byte count, and every bit beyond that must be zero.
+// the job's byte count, and every bit beyond that must be zero. An abort of
+// the store empties the pipeline and the chunk queue.
 module mk_crr
   import mk_pkg::*;
 (
@@ -15,6 +16,7 @@ module mk_crr
     input  logic                rst_ni,
     // Job
     input  logic                start_i,
+    input  logic                abort_i,
     input  digit_bits_t         digit_bits_i,
     input  log_n_t              log_n_i,
     input  logic        [ 32:0] out_bytes_i,
@@ -85,6 +87,9 @@ module mk_crr
       last_word_q    <= '0;
       word_count_q   <= '0;
       words_left_q   <= 1'b0;
+    end else if (abort_i) begin
+      active_q     <= 1'b0;
+      words_left_q <= 1'b0;
     end else begin
       if (start_i) begin
         active_q       <= 1'b1;
@@ -109,7 +114,19 @@ module mk_crr
   end
 
   logic in_last;
+  logic in_take;
+  logic abort_q;
+
   assign in_last = (word_count_q == last_word_q);
+  assign in_take = in_valid_i && active_q && !abort_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_q <= 1'b0;
+    end else begin
+      abort_q <= abort_i;
+    end
+  end
 
   // Bits below 16*b
   function automatic sum_t group_mask(input digit_bits_t digit_bits);
@@ -159,15 +176,26 @@ module mk_crr
       .sum_o         (group_sum)
   );
 
+  // Words in the adder trees when an abort comes are marked dead and dropped
+  // as they leave, because the trees themselves are not flushed.
   logic [TreeLatency-1:0] tree_last_q;
+  logic [TreeLatency-1:0] tree_live_q;
+  logic                   group_live;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tree_last_q <= '0;
+      tree_live_q <= '0;
+    end else if (abort_i) begin
+      tree_last_q <= '0;
+      tree_live_q <= '0;
     end else begin
-      tree_last_q <= {tree_last_q[TreeLatency-2:0], in_valid_i && in_last};
+      tree_last_q <= {tree_last_q[TreeLatency-2:0], in_take && in_last};
+      tree_live_q <= {tree_live_q[TreeLatency-2:0], in_take};
     end
   end
+
+  assign group_live = group_valid && tree_live_q[TreeLatency-1] && !abort_i;
 
   // Split at 16*b and add the previous group's high part
   logic [HighWidth-1:0] high;
@@ -207,11 +235,11 @@ module mk_crr
       add_last_q  <= 1'b0;
       high_prev_q <= '0;
     end else begin
-      add_valid_q <= group_valid;
-      add_last_q  <= group_valid && tree_last_q[TreeLatency-1];
+      add_valid_q <= group_live;
+      add_last_q  <= group_live && tree_last_q[TreeLatency-1];
       if (start_i) begin
         high_prev_q <= '0;
-      end else if (group_valid) begin
+      end else if (group_live) begin
         high_prev_q <= high;
       end
     end
@@ -248,6 +276,9 @@ module mk_crr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      sum_valid_q <= 1'b0;
+      sum_last_q  <= 1'b0;
+    end else if (abort_i) begin
       sum_valid_q <= 1'b0;
       sum_last_q  <= 1'b0;
     end else begin
@@ -298,6 +329,9 @@ module mk_crr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      resolve_valid_q <= 1'b0;
+      resolve_last_q  <= 1'b0;
+    end else if (abort_i) begin
       resolve_valid_q <= 1'b0;
       resolve_last_q  <= 1'b0;
     end else begin
@@ -352,6 +386,10 @@ module mk_crr
       digits_valid_q         <= 1'b0;
       digits_last_q          <= 1'b0;
       digits_final_nonzero_q <= 1'b0;
+    end else if (abort_i) begin
+      digits_valid_q         <= 1'b0;
+      digits_last_q          <= 1'b0;
+      digits_final_nonzero_q <= 1'b0;
     end else begin
       digits_valid_q         <= resolve_valid_q;
       digits_last_q          <= resolve_last_q;
@@ -398,6 +436,13 @@ module mk_crr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      remain_q     <= '0;
+      pack_valid_q <= 1'b0;
+      pack_push_q  <= 1'b0;
+      pack_final_q <= 1'b0;
+      pack_last_q  <= 1'b0;
+      overflow_q   <= 1'b0;
+    end else if (abort_i) begin
       remain_q     <= '0;
       pack_valid_q <= 1'b0;
       pack_push_q  <= 1'b0;
@@ -468,6 +513,11 @@ module mk_crr
       flush_q       <= 1'b0;
       bytes_left_q  <= '0;
       groups_done_q <= 1'b0;
+    end else if (abort_i) begin
+      fill_q        <= '0;
+      flush_q       <= 1'b0;
+      bytes_left_q  <= '0;
+      groups_done_q <= 1'b0;
     end else if (start_i) begin
       fill_q        <= '0;
       flush_q       <= 1'b0;
@@ -492,7 +542,7 @@ module mk_crr
 
   // The stash is ORed in whole, so it must be empty when the fill is zero
   always_ff @(posedge clk_i) begin
-    if (start_i || flush_q) begin
+    if (start_i || abort_i || flush_q) begin
       stash_q <= '0;
     end else if (pack_push_q) begin
       stash_q <= chunk_full ? AxiDataWidth'(merged[2*AxiDataWidth-SlotWidth-1:AxiDataWidth])
@@ -502,7 +552,12 @@ module mk_crr
 
   // Output queue
   // The chunks are held in a register-file macro behind a two-entry flop head.
+  // An abort empties it from its second cycle on, once the DMA has seen the
+  // abort and discards, so a chunk it was offered stays put for that cycle.
   logic out_head_empty;
+  logic out_flush;
+
+  assign out_flush = abort_i && abort_q;
 
   mk_twg_fifo #(
       .Width($bits(chunk_t)),
@@ -510,7 +565,7 @@ module mk_crr
   ) u_out (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .flush_i(1'b0),
+      .flush_i(out_flush),
       .push_i (out_push),
       .data_i (out_chunk_in),
       .full_o (out_full),
@@ -537,9 +592,11 @@ module mk_crr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pipe_units_q <= '0;
+    end else if (abort_i) begin
+      pipe_units_q <= '0;
     end else begin
       unique case ({
-        in_valid_i, pack_valid_q
+        in_take, pack_valid_q
       })
         2'b10:   pipe_units_q <= pipe_units_q + units_t'(digit_bits_q);
         2'b01:   pipe_units_q <= pipe_units_q - units_t'(digit_bits_q);
@@ -570,7 +627,10 @@ module mk_crr
   `MK_ASSERT(StartBytesFit,
              start_i |-> ((remain_t'(out_bytes_i) << 3) <= (remain_t'(digit_bits_i) << log_n_i)),
              clk_i, rst_ni)
-  `MK_ASSERT(InputExpected, in_valid_i |-> active_q && words_left_q && !start_i, clk_i, rst_ni)
+  // Store reads issued before an abort still land while it is held
+  `MK_ASSERT(InputExpected, in_valid_i && !abort_i |-> active_q && words_left_q && !start_i, clk_i,
+             rst_ni)
+  `MK_ASSERT(AbortNotStart, !(abort_i && start_i), clk_i, rst_ni)
   `MK_ASSERT(OutputRoom, out_push |-> !out_full, clk_i, rst_ni)
   `MK_ASSERT(QuadsInStep, quad_valid == {4{quad_valid[0]}}, clk_i, rst_ni)
   `MK_ASSERT(OneSource, !(flush_q && pack_push_q), clk_i, rst_ni)
@@ -578,10 +638,12 @@ module mk_crr
              rst_ni)
   `MK_ASSERT(OutputFullChunk, out_valid_o && !out_last_o |-> out_bytes_o == 7'(DescBytes), clk_i,
              rst_ni)
-  `MK_ASSERT_HANDSHAKE(OutHandshake, out_valid_o, out_ready_i, {out_data_o, out_bytes_o, out_last_o
-                       }, clk_i, rst_ni)
+  // A chunk is held until taken, except that the abort's flush drops it
+  `MK_ASSERT(OutHold, out_valid_o && !out_ready_i && !out_flush |=> out_valid_o && $stable
+                      ({out_data_o, out_bytes_o, out_last_o}), clk_i, rst_ni)
   `MK_ASSERT_KNOWN(InValidKnown, in_valid_i, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(OutReadyKnown, out_ready_i, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(StartKnown, start_i, clk_i, rst_ni)
+  `MK_ASSERT_KNOWN(AbortKnown, abort_i, clk_i, rst_ni)
 
 endmodule

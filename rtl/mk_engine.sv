@@ -643,6 +643,7 @@ module mk_engine
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .start_i     (crr_start),
+        .abort_i     (store_abort),
         .digit_bits_i(crr_digit_bits),
         .log_n_i     (crr_log_n),
         .out_bytes_i (crr_out_bytes),

@@ -40,11 +40,13 @@ module tb_mk_crr
   logic                out_last;
   logic                done;
   logic                overflow;
+  logic                abort;
 
   mk_crr dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .start_i     (start),
+      .abort_i     (abort),
       .digit_bits_i(digit_bits),
       .log_n_i     (log_n),
       .out_bytes_i (out_bytes),
@@ -247,12 +249,13 @@ module tb_mk_crr
   longint unsigned received;
   int unsigned     chunks;
   bit              last_seen;
+  bit              discarding;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_ready <= 1'b0;
     end else begin
-      if (out_valid && out_ready) begin
+      if (out_valid && out_ready && !discarding) begin
         longint unsigned want;
         bit match;
         want = (case_bytes - received >= 64) ? 64 : case_bytes - received;
@@ -340,6 +343,37 @@ module tb_mk_crr
     repeat ($urandom_range(3)) @(posedge clk);
   endtask
 
+  // A job aborted after some cycles, its chunks taken and dropped as the DMA does
+  task automatic run_abort(input int unsigned bits, input int unsigned log2n,
+                           input int unsigned run_cycles);
+    make_case(ModeProduct, bits, 1 << log2n);
+    issue_percent = 90;
+    ready_percent = 60;
+    received      = 0;
+    chunks        = 0;
+    last_seen     = 1'b0;
+    @(posedge clk);
+    start      <= 1'b1;
+    digit_bits <= digit_bits_t'(bits);
+    log_n      <= log_n_t'(log2n);
+    out_bytes  <= 33'(case_bytes);
+    @(posedge clk);
+    start   <= 1'b0;
+    running <= 1'b1;
+    repeat (run_cycles) @(posedge clk);
+    running    <= 1'b0;
+    discarding <= 1'b1;
+    abort      <= 1'b1;
+    // The sequencer holds the abort until the reads in flight have landed
+    repeat (Latency + 1 + $urandom_range(4)) @(posedge clk);
+    abort <= 1'b0;
+    @(posedge clk);
+    discarding <= 1'b0;
+    check(!out_valid && !done && !in_ready, $sformatf(
+          "b %0d N %0d not empty after an abort at %0d cycles", bits, 1 << log2n, run_cycles));
+    repeat ($urandom_range(3)) @(posedge clk);
+  endtask
+
   // Stimulus
   initial begin
     int seed;
@@ -351,6 +385,8 @@ module tb_mk_crr
     digit_bits = '0;
     log_n      = '0;
     out_bytes  = '0;
+    abort      = 1'b0;
+    discarding = 1'b0;
     repeat (3) @(posedge clk);
 
     // First job in the cycle that reset is released
@@ -379,6 +415,14 @@ module tb_mk_crr
     run_case(ModeMaxLegal, 26, 12, 100, 100);
     run_case(ModeModulus, 26, 12, 100, 100);
     run_case(ModeCarryChain, 11, 12, 100, 90);
+
+    // Aborts at every point of a job, each followed by a whole job
+    for (int unsigned run_cycles = 0; run_cycles < 40; run_cycles += 3) begin
+      run_abort(20 + run_cycles % 9, 8, run_cycles);
+      run_case(ModeProduct, 27, 8, 100, 100);
+    end
+    run_abort(26, 12, 150);
+    run_case(ModeMaxLegal, 26, 12, 100, 70);
 
     $display("crr: %0d passed, %0d failed", passed, failed);
     $finish;
