@@ -87,9 +87,6 @@ module mk_crr
       last_word_q    <= '0;
       word_count_q   <= '0;
       words_left_q   <= 1'b0;
-    end else if (abort_i) begin
-      active_q     <= 1'b0;
-      words_left_q <= 1'b0;
     end else begin
       if (start_i) begin
         active_q       <= 1'b1;
@@ -100,7 +97,7 @@ module mk_crr
         word_count_q   <= '0;
         words_left_q   <= 1'b1;
       end else begin
-        if (job_done) begin
+        if (job_done || abort_i) begin
           active_q <= 1'b0;
         end
         if (in_valid_i) begin
@@ -108,6 +105,9 @@ module mk_crr
           if (word_count_q == last_word_q) begin
             words_left_q <= 1'b0;
           end
+        end
+        if (abort_i) begin
+          words_left_q <= 1'b0;
         end
       end
     end
