@@ -58,7 +58,12 @@ $(BUILD)/venv/.done:
 model: $(BUILD)/venv/.done
 	$(BUILD)/venv/bin/python dv/model/mk_model.py --self-check
 
-unit: $(addprefix unit-,$(UNITS))
+# The unit testbenches build and run four at a time, sharing the compile jobs
+UNIT_PARALLEL ?= 4
+
+unit:
+	$(MAKE) -j$(UNIT_PARALLEL) $(addprefix unit-,$(UNITS)) \
+	  JOBS=$$(( $(JOBS) / $(UNIT_PARALLEL) > 0 ? $(JOBS) / $(UNIT_PARALLEL) : 1 ))
 
 # The address generator's testbench replays vectors from the schedule model
 unit-agu: | $(BUILD)
