@@ -1,13 +1,22 @@
 #!/bin/bash
 # Draws mutant lines with shuf and writes dv/mutants/mutants.tsv.
-# Usage: draw.sh [CONTROL DATAPATH SEED] | --list. A table that exists is only added to.
+# Usage: draw.sh SEED [CONTROL DATAPATH] | --list. A table that exists is only added
+# to, with a seed of its own. Without counts, a draw fills the table to 30 rows, half
+# of them control as far as the rows already there allow.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
-control=${1:-15}
-datapath=${2:-15}
-seed=${3:-20261220}
 table=dv/mutants/mutants.tsv
+size=30
 cap=2 # lines per unit and class, so a draw spreads over the units
+
+# Control or datapath, from the code of a line without its comment
+classify() {
+  perl -ne '
+    chomp; (my $code = $_) =~ s{//.*}{};
+    print $code =~ /valid|ready|state|count|ptr|done|busy|flush|abort|last|empty|full|credit|issue|grant/i
+      ? "control\n" : "datapath\n";
+  '
+}
 
 # Candidate lines: unit, file, line, class, text
 candidates() {
@@ -34,17 +43,43 @@ if [ "${1:-}" = --list ]; then
   exit 0
 fi
 
+seed=${1:?usage: draw.sh SEED [CONTROL DATAPATH] | --list}
+[[ $seed =~ ^[0-9]+$ ]] || { echo "seed must be a number: $seed" >&2; exit 2; }
+
 if [ ! -e "$table" ]; then
   {
     echo "# Deliberate test bugs: each row is applied only to a scratch copy of rtl/ by dv/mutants/run.sh, never to the product."
-    echo "# Drawn by dv/mutants/draw.sh with shuf seed $seed. A row leaves only if it does not build or its line is gone; later draws only add rows."
+    echo "# A row leaves only if it does not build or its line is gone; later draws only add rows."
     printf '#id\tunit\tfile\tline\told\tnew\ttest\n'
-  } > "$table"
+  } >"$table"
 fi
-next_id=$(($(grep -v '^#' "$table" | cut -f1 | sort -n | tail -1) + 1))
+
+# Every draw has its own seed, recorded in the header
+if grep -q "^# Draw .* shuf seed $seed " "$table"; then
+  echo "seed $seed was already used for a draw of this table" >&2
+  exit 2
+fi
+
+rows=$(grep -vc '^#' "$table" || true)
+if [ $# -ge 3 ]; then
+  control=$2
+  datapath=$3
+else
+  have=$(grep -v '^#' "$table" | cut -f5 | classify | grep -c '^control$' || true)
+  control=$((size / 2 - have))
+  [ "$control" -ge 0 ] || control=0
+  [ "$control" -le $((size - rows)) ] || control=$((size - rows))
+  datapath=$((size - rows - control))
+  [ "$datapath" -ge 0 ] || datapath=0
+fi
+if [ $((control + datapath)) -eq 0 ]; then
+  echo "nothing to draw: the table has $rows rows"
+  exit 0
+fi
+next_id=$(($(grep -v '^#' "$table" | cut -f1 | sort -n | tail -1 || echo 0) + 1))
 
 # Lines already in the table are not drawn again
-candidates | shuf --random-source=<(yes "$seed") |
+drawn=$(candidates | shuf --random-source=<(yes "$seed") |
   awk -F'\t' -v c="$control" -v d="$datapath" -v cap="$cap" '
     NR == FNR { if ($0 !~ /^#/) taken[$3 FS $4] = 1; next }
     taken[$2 FS $3] { next }
@@ -57,5 +92,13 @@ candidates | shuf --random-source=<(yes "$seed") |
     my $new = mutate($text, $id);
     my $test = ($unit eq "seq" || $unit eq "engine") ? "top-event" : "unit-$unit";
     print join("\t", $id++, $unit, $file, $line, $text, $new, $test), "\n";
-  ' "$next_id" >> "$table"
-grep -v '^#' "$table" | wc -l
+  ' "$next_id")
+count=$(printf '%s' "$drawn" | grep -c . || true)
+[ "$count" -gt 0 ] || { echo "no candidate lines left" >&2; exit 1; }
+last_id=$((next_id + count - 1))
+
+# Header line of this draw goes above the column names, the rows at the end
+note="# Draw of rows $next_id to $last_id: draw.sh with shuf seed $seed ($control control, $datapath datapath asked) on the RTL of commit $(git rev-parse --short HEAD)$(git diff --quiet HEAD -- rtl || echo ' with uncommitted changes')."
+NOTE=$note perl -i -pe 'print "$ENV{NOTE}\n" if /^#id\t/' "$table"
+printf '%s\n' "$drawn" >>"$table"
+echo "drew $count rows ($next_id to $last_id) with seed $seed; the table has $(grep -vc '^#' "$table") rows"

@@ -1,8 +1,10 @@
 #!/bin/bash
 # Proves a mutant equivalent to the design with eqy. The gold side is rtl/, the gate
 # side a copy with the row applied, and dv/mutants/eqy/ID.eqy reads both from the
-# scratch folder. Usage: prove.sh ID. MUT_BUILD sets the scratch folder, PROVE_JOBS
-# the partitions proved at once and PROVE_TIMEOUT the wall-clock limit in seconds.
+# scratch folder. Each side also gets ports/, every module's header as an empty black
+# box, for proofs of a parent whose children need not be read whole. Usage: prove.sh
+# ID. MUT_BUILD sets the scratch folder, PROVE_JOBS the partitions proved at once and
+# PROVE_TIMEOUT the wall-clock limit in seconds.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 repo=$PWD
@@ -17,6 +19,10 @@ mkdir -p "$dir/gold"
 cp -r rtl "$dir/gold/"
 cp dv/mutants/eqy/*.sv "$dir/" 2>/dev/null
 dv/mutants/run.sh --apply "$id" "$dir/gate" >/dev/null || exit 1
+modules=$(ls rtl/mk_*.sv | xargs -n 1 basename | sed 's/\.sv$//' | grep -v '_pkg$')
+for side in gold gate; do
+  dv/mutants/ports.pl "$dir/$side/rtl" "$dir/$side/ports" $modules || exit 1
+done
 
 cd "$dir"
 start=$(date +%s)
