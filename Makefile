@@ -13,10 +13,14 @@ TOP_TESTS := $(shell cat dv/tests/top_tests.txt 2>/dev/null)
 VERILATOR ?= verilator
 SLANG ?= slang
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall +define+MK_LINT dv/lint/waivers.vlt
+# Simulation binaries count line, branch and cover-point coverage, so the test
+# run leaves the coverage files that make coverage merges
 VERILATOR_SIM := $(VERILATOR) --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique -O1 --build-jobs $(JOBS)
+  --x-assign unique --x-initial unique -O1 --build-jobs $(JOBS) \
+  --coverage-line --coverage-user $(VERILATOR_SIM_EXTRA)
+COVERAGE_DIR := $(BUILD)/coverage
 
-.PHONY: all lint test elab model unit top-verilator formal mutants clean
+.PHONY: all lint test elab model unit top-verilator coverage formal formal-deep mutants clean
 all: lint test elab
 
 include tools/flow.mk
@@ -34,10 +38,17 @@ lint-%:
 
 # ---------------------------------------------------------------------------
 # Tests: reference model self-check, unit testbenches, top-level tests of the
-# default and reduced builds, and the performance tests. The top-level tests
-# run in the event simulator (rules in tools/flow.mk), which is far faster on
-# the whole engine; top-verilator runs the same tests under Verilator.
-test: model unit top-event top-event-dp1 top-event-nocarry perf-event
+# default and reduced builds under Verilator and of the default build in the
+# event simulator (rules in tools/flow.mk), each from a random initial state,
+# and the performance tests in the event simulator, which is far faster on the
+# whole engine. make top-event-dp1 and top-event-nocarry run the reduced builds
+# in the event simulator too, outside CI.
+TOP_BUILDS := default dp1 nocarry
+TOP_JOBS ?= 4
+
+test: model unit top-verilator top-event perf-event
+	mkdir -p $(COVERAGE_DIR)
+	touch $(COVERAGE_DIR)/tests.done
 
 $(BUILD)/venv/.done:
 	$(PYTHON) -m venv $(BUILD)/venv
@@ -55,21 +66,66 @@ unit-agu: | $(BUILD)
 	$(PYTHON) dv/unit/agu/schedule.py --vectors $(abspath $(BUILD))/unit/agu/vec
 	$(VERILATOR_SIM) -f dv/unit/agu/files.f --top-module tb_mk_agu -Mdir $(BUILD)/unit/agu -o sim \
 	  >$(BUILD)/unit/agu.build.log 2>&1 || { tail -40 $(BUILD)/unit/agu.build.log; exit 1; }
-	cd $(BUILD)/unit/agu && ./sim +vectors=$(abspath $(BUILD))/unit/agu/vec +seed=$(SEED)
+	mkdir -p $(COVERAGE_DIR)/unit
+	cd $(BUILD)/unit/agu && ./sim +vectors=$(abspath $(BUILD))/unit/agu/vec +seed=$(SEED) \
+	  +verilator+coverage+file+$(abspath $(COVERAGE_DIR))/unit/agu.dat
 
 unit-%: | $(BUILD)
-	mkdir -p $(BUILD)/unit/$*
+	mkdir -p $(BUILD)/unit/$* $(COVERAGE_DIR)/unit
 	$(VERILATOR_SIM) -f dv/unit/$*/files.f --top-module tb_mk_$* -Mdir $(BUILD)/unit/$* -o sim \
 	  >$(BUILD)/unit/$*.build.log 2>&1 || { tail -40 $(BUILD)/unit/$*.build.log; exit 1; }
-	cd $(BUILD)/unit/$* && ./sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+	cd $(BUILD)/unit/$* && ./sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	  +verilator+coverage+file+$(abspath $(COVERAGE_DIR))/unit/$*.dat
 
-top-verilator: $(BUILD)/venv/.done $(BUILD)/top/Vtb_top
-	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --seed $(SEED) $(TOP_TESTS)
+# The scratchpad's unit test on the RAM macros' models, at the default bank
+# depth (2,048 words) and at the layout build's (128 words)
+unit-spm-macros: | $(BUILD)
+	for logn in 16 12; do \
+	  mkdir -p $(BUILD)/unit/spm-macros-$$logn && \
+	  $(VERILATOR_SIM) -f dv/unit/spm/files.f +define+MK_RAM_MACROS rtl/mk_ram_sp_macro.sv rtl/asap7/fakeram7_*.sv \
+	    -GMaxLogN=$$logn --top-module tb_mk_spm -Mdir $(BUILD)/unit/spm-macros-$$logn -o sim \
+	    >$(BUILD)/unit/spm-macros-$$logn.build.log 2>&1 || { tail -40 $(BUILD)/unit/spm-macros-$$logn.build.log; exit 1; }; \
+	  (cd $(BUILD)/unit/spm-macros-$$logn && ./sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)) || exit 1; \
+	done
 
-$(BUILD)/top/Vtb_top: FORCE | $(BUILD)
-	mkdir -p $(BUILD)/top
-	$(VERILATOR_SIM) -f rtl/build_default.f -f dv/tb/files.f --top-module tb_top \
-	  -Mdir $(BUILD)/top -o Vtb_top >$(BUILD)/top.build.log 2>&1 || { tail -40 $(BUILD)/top.build.log; exit 1; }
+# Top-level tests under Verilator: one binary per build, each built once and
+# running the whole list TOP_JOBS tests at a time. The builds run side by side
+# and share the compile jobs.
+TOP_PARALLEL ?= 3
+
+top-verilator:
+	$(MAKE) -j$(TOP_PARALLEL) $(addprefix top-verilator-,$(TOP_BUILDS)) \
+	  JOBS=$$(( $(JOBS) / $(TOP_PARALLEL) > 0 ? $(JOBS) / $(TOP_PARALLEL) : 1 ))
+
+top-verilator-%: $(BUILD)/venv/.done $(BUILD)/top/%/Vtb_top
+	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --seed $(SEED) --jobs $(TOP_JOBS) \
+	  --files rtl/build_$*.f --coverage $(COVERAGE_DIR)/top-$* $(TOP_TESTS)
+
+# The whole engine is compiled without C++ optimization: that takes a fraction
+# of the compile time and costs less run time than it saves over the list
+TOP_CXX_OPT := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
+
+$(BUILD)/top/%/Vtb_top: FORCE | $(BUILD)
+	mkdir -p $(BUILD)/top/$*
+	@start=$$(date +%s); \
+	$(VERILATOR_SIM) $(TOP_CXX_OPT) -f rtl/build_$*.f -f dv/tb/files.f --top-module tb_top \
+	  -Mdir $(BUILD)/top/$* -o Vtb_top >$(BUILD)/top/$*.build.log 2>&1 \
+	  || { tail -40 $(BUILD)/top/$*.build.log; exit 1; }; \
+	echo "top-verilator-$*: built in $$(( $$(date +%s) - start )) s"
+
+# ---------------------------------------------------------------------------
+# Coverage: merges the coverage files that make test leaves and prints the
+# table per unit and the cover points. The tests run first only when their
+# files are older than the sources.
+COVERAGE_SOURCES := $(wildcard rtl/*.sv rtl/*.f dv/tb/* dv/unit/*/* dv/model/*.py dv/tests/*.txt)
+
+coverage: $(COVERAGE_DIR)/tests.done
+	$(PYTHON) dv/coverage/report.py --build $(BUILD) --builds "$(TOP_BUILDS)" --units "$(UNITS)" \
+	  --tests "$(TOP_TESTS)"
+
+$(COVERAGE_DIR)/tests.done: $(COVERAGE_SOURCES)
+	$(MAKE) unit top-verilator
+	touch $@
 
 # ---------------------------------------------------------------------------
 # Mutation run: each row of dv/mutants/mutants.tsv is applied to a scratch copy
@@ -86,10 +142,17 @@ $(BUILD):
 
 FORCE:
 
-# Proofs, outside CI because the deep bounded proofs take
-# about an hour; dv/formal/README.rst lists the depths and results
+# Proofs: make formal runs the CI set, make formal-deep the proofs listed in
+# dv/formal/deep.txt, FORMAL_JOBS at a time. Each proof has its own time
+# limit, and an undecided or timed-out proof fails. dv/formal/README.rst
+# lists every proof with its depth and last result.
+FORMAL_JOBS ?= 3
+
 formal: | $(BUILD)
-	bash dv/formal/run.sh $(CURDIR)/$(BUILD)/formal
+	nice bash dv/formal/run.sh $(CURDIR)/$(BUILD)/formal $(FORMAL_JOBS) ci
+
+formal-deep: | $(BUILD)
+	nice bash dv/formal/run.sh $(CURDIR)/$(BUILD)/formal $(FORMAL_JOBS) deep
 
 clean:
 	rm -rf $(BUILD)

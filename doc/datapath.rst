@@ -260,6 +260,35 @@ starting 19 to 38 cycles ahead of the switcher output, at most 1 word waits
 without read stalls and at most 2 with random stalls, at every N from 16 to
 65,536.
 
+Switcher group store
+--------------------
+
+The switcher (``mk_swr``) collects a group of words, one row per value of the
+pass's field, and sends out one regrouped word per cycle. A group has 16 rows
+for a transpose, r rows for a block exchange of radix r and one row for a
+bypassed pass. Output word d of a transpose takes lane d of every row, the
+forward exchange gives output lane l = a·r + c the point (row c, lane
+d·16/r + a), and the inverse exchange gives output lane l = a·16/r + c the
+point (row a, lane c·r + d).
+
+Each output word reads one point from up to 16 rows, so the group cannot sit
+in a RAM of whole words. We keep it in 16 point RAMs of 32 entries by 64 bits
+(``mk_ram_2p``), one half for the group being filled and one for the group
+being drained. Point (row i, lane l) goes to RAM (l + i·K) mod 16 at address
+{half, i}, with K = 16/r in the forward exchange and K = 1 otherwise. A row
+then spreads over all 16 RAMs, and so does every output word, because output
+lane l of word d sits in RAM (p(l) + d·K) mod 16. Here p(l) is l for a
+transpose or a bypass, and rotates the four lane bits right by log2 r in the
+forward exchange and left in the inverse one. For example, in a forward
+exchange of radix 4 (K = 4) output word 1 takes its lane 5 = 1·4 + 1 from
+row 1, lane 4 + 1 = 5, which sits in RAM (5 + 4) mod 16 = 9, and p(5) + 4 = 9.
+
+Row i is rotated by i·K lanes on its way into the RAMs. A drain cycle gives
+every RAM its own row address and registers the 16 lane selects, and in the
+next cycle each output lane picks its RAM's read data. The RAM read adds a
+cycle ahead of the bank FIFO, so a group's first write follows its last input
+word by three cycles (``make unit-swr``).
+
 Write-back
 ----------
 
@@ -269,13 +298,15 @@ is written. A word that arrives while nothing can be written adds to the
 backlog of the two FIFOs, and that happens only when a stage read blocks the
 one bank with words waiting (or, for a cycle after a refill from the FIFO's
 RAM, while each FIFO holds at most two words). The backlog therefore grows
-by at most one word per cycle, and beyond four words only in a cycle with a
+by at most one word per cycle, and beyond five words only in a cycle with a
 stage read.
 
 The switcher turns this into a rule for the address generator. Its
 ``room_o`` is a register that is set while at most 29 words (the depth
 minus three) wait in the two FIFOs together, and a stage read is issued
 only in a cycle in which ``room_o`` is set (``wb_room_i`` on ``mk_agu``).
+The room is sampled in the cycle in which the read claims its twiddle
+factor, so a read that has claimed its factor is never held back.
 A read issued on one sample of the backlog can only add to it three cycles
 after that sample (the ``room_o`` register, the read register and the blocked
 write), so the backlog never passes 32 words and no FIFO overflows, whatever
@@ -307,10 +338,102 @@ request kind, and brings the latency down to 15 cycles. The price is sixteen
 copies of two 64 × 64-bit constant tables (``rtl/mk_twg_rom.sv``, generated
 by ``rtl/gen/mk_twg_rom.py``).
 
+The request stage only works out the exponents. The rotation amount of each
+lane is summed in the next cycle, beside the table lookup, and waits for the
+multiplier in a delay line, so the latency stays at 15 cycles. The shift unit
+takes five stages. Because 2^192 = 1 (mod p), the shift is a rotation of the
+product inside a 192-bit field. The field's six 32-bit limbs a to f (a on top)
+are reduced as (f + a − c − d) + 2^32·(e + d − b − a), and we sum it on
+16-bit digits, four sums of four digits each. The third stage passes each
+digit's carry, between −2 and 1, one digit up, and the carry out of the top
+digit comes back into digits 2 and 0 because 2^64 = 2^32 − 1 (mod p). The
+digits then carry only −1, 0 or 1. The fourth stage resolves these carries:
+every digit works out from its own bits what it passes up for each incoming
+carry, the carries pick their way up through these small tables, and each
+digit is adjusted by its incoming carry. That leaves a value in
+(−2^50, 2^64 + 2^49), and the last stage adds or takes off 2^32 − 1 on
+16-bit digits to make it canonical. No carry chain in the unit is longer than
+18 bits. We keep the carry resolution in tables on purpose, because the
+synthesis tool turns a choice between digit sums by the carry of the digit
+below back into one 66-bit adder.
+
 The factor words wait in a 64-word FIFO built on a two-port register-file
 macro. Requests are accepted only while the FIFO has room for every request
 in flight, so the generator runs ahead of the datapath from the start of a
 job and the first read of a pass never waits for it. Each scratchpad has a
-separate load-twist channel of its own, with one multiplier for the base and
-shift units for the lanes, so a negacyclic load overlaps the previous job's
-inverse phase.
+separate load-twist channel of its own, with one multiplier for the base,
+shift units for the lanes and an 8-word FIFO on the same kind of macro, so a
+negacyclic load overlaps the previous job's inverse phase.
+
+Butterfly and lane multiplier
+-----------------------------
+
+``mk_bu`` has ``BuStages`` = 8 stages and ``mk_mulmod`` has
+``MulModStages`` = 7, both at the limit of the specification. In no stage
+does a carry run through more than one segment of at most 24 bits, apart from
+a short chain of segment carries. The synthesis tool builds an add as a ripple
+chain wherever its own estimate shows spare time, and that estimate is more
+hopeful than the netlist report. A 67-bit add in one stage missed the clock on
+the netlist report whether it was written as a plain sum, as a carry-select
+add or as a prefix tree of gates, because the tool rebuilt each of them as a
+ripple chain. Wide adds are therefore segmented across a register
+(``mk_bu_adder``). The first stage adds the segments with carry-in zero and
+registers a generate and a propagate flag per segment, and the next stage
+resolves the segment carries and increments each segment.
+
+.. list-table:: Butterfly stages
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - input word (read or load)
+   * - 2
+     - slot selection, carry-save rows of the trees (only the first rows
+       of tree 0)
+   * - 3
+     - last carry-save rows of tree 0, segment sums of every tree (24 bits)
+   * - 4
+     - segment carries, reduction terms and their carry-save sum
+   * - 5
+     - fold above 2^64, V, V − p and V − 2p in carry-save form, segment sums (17 bits)
+   * - 6
+     - segment carries, choice of the canonical candidate
+   * - 7
+     - result register
+   * - 8
+     - output lane order
+
+The reduction (``mk_bu_reduce``) adds the terms of the congruence with the
+negative ones complemented, which leaves a 67-bit sum T = A + B in carry-save
+form below 5 · 2^64. With k = ⌊A/2^64⌋ + ⌊B/2^64⌋ ≤ 4, the folded sum
+V = (A mod 2^64) + (B mod 2^64) + k · (2^32 − 1) is congruent to T and below
+2^65 + 2^34 < 3p. V, V + 2^66 − p and V + 2^66 − 2p are formed side by side,
+and bit 66 of the last two tells whether V ≥ p and V ≥ 2p, so stage 6 only
+picks the one that lies in [0, p). For example, A = 2^64 − 1 and
+B = 2^64 + 2^32 give k = 1 and V = 2^64 + 2^33 − 2, which lies between p and
+2p, so the result is V − p = 3 · 2^32 − 3. A random search over a model of the
+carry-save rows found no input with V ≥ 2p (the largest V it found, 2p − 1,
+is driven by the unit testbench), but the third candidate is kept so that
+the result does not depend on how the rows split T.
+
+.. list-table:: Lane multiplier stages
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - operand select, sixteen 16 × 16 tiles to carry-save form
+   * - 2
+     - tile rows placed in fourteen rows and compressed to two
+   * - 3
+     - segment sums of the 128-bit product (16 bits)
+   * - 4
+     - segment carries, reduction terms of the product as a 192-bit value
+       whose top 64 bits are zero
+   * - 5 to 7
+     - as stages 5 to 7 of the butterfly
+
+With these stages ``make synth-unit-bu`` gives a worst setup slack of
++500 ps (stage 4) and ``make synth-unit-mulmod`` +293 ps (stage 1, from the
+select input) on the netlist report.

@@ -649,6 +649,26 @@ reading ``CQ_TAIL``. A record is written as one 64-byte-aligned beat with the
 strobes of its 16 bytes.
 
 
+Scratchpad ECC
+--------------
+
+Every point held in a scratchpad carries its own SECDED code. A scratchpad
+read that finds a single-bit error in a point corrects it, passes the
+corrected value on and adds one to the job's ``ecc_count`` and to
+``ECC_COUNT``. A double-bit error ends the job with ``ECC_ERROR``.
+
+Corrected errors are scrubbed on write-back. Every stage writes each word it
+read back with a fresh code word, computed from the corrected data. The store
+pass is the last read of a job's words and writes nothing back, and so is the
+last forward stage of a product's second operand, whose words are not read
+again. A single-bit error in a point that the job has yet to read is therefore
+corrected and counted exactly once, and no later stage or job sees it again.
+For example, one flipped bit in each of 128 words of a scratchpad, made after
+the load and before the first forward stage reads those words, gives
+``ecc_count`` = 128 and a correct result. Words that a job does not use are
+not read, so an error in them is neither corrected nor counted.
+
+
 Memory ordering between jobs
 ----------------------------
 
@@ -659,6 +679,17 @@ can chain jobs, for example job 2 taking job 1's result as operand B. Jobs
 with disjoint buffers overlap freely, so a job's load runs during the previous
 job's inverse transform. A result range that overlaps the job's own operands
 is allowed, because every operand read ends before the first result write.
+
+The wait applies to each operand on its own, so operand A can load while
+operand B waits. An older job that is aborted or fails while its result is
+being written still counts as writing until every write it issued has its
+B response, and the waiting load then reads memory as those writes left it.
+A job that fails or is aborted before its store starts writes nothing and
+releases the wait when its status is set. Two further cases need no wait.
+A younger job's result writes never overtake an older job's operand reads,
+because loads, transforms and stores each run in job order. Where two result
+ranges overlap, the younger job's bytes are in memory at the end, because a
+store starts only after the previous store has all its B responses.
 
 
 Requests that meet

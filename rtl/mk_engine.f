@@ -11,6 +11,7 @@ rtl/mk_spm.sv
 rtl/mk_mulmod.sv
 rtl/mk_bu_csa.sv
 rtl/mk_bu_wallace.sv
+rtl/mk_bu_adder.sv
 rtl/mk_bu_tree.sv
 rtl/mk_bu_reduce.sv
 rtl/mk_bu.sv
@@ -28,6 +29,7 @@ rtl/mk_agu_twreq.sv
 rtl/mk_agu_load.sv
 rtl/mk_agu.sv
 rtl/mk_dp_route.sv
+rtl/mk_dma_fifo.sv
 rtl/mk_dma_issue.sv
 rtl/mk_dma_rd.sv
 rtl/mk_dma_unpack.sv

@@ -56,15 +56,19 @@ register map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 | command | what it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on each of the four builds (waivers with reasons in dv/lint/) |
-| `make test` | reference model self-check, the nine unit testbenches, the top-level tests of dv/tests/top_tests.txt |
+| `make test` | reference model self-check, the nine unit testbenches, the top-level tests of dv/tests/top_tests.txt on the default, one-datapath and no-carry builds under Verilator and in the event simulator, each from a random initial state, and the performance tests |
+| `make coverage` | line and branch coverage of rtl/ per unit and the test plan's cover points, merged from the coverage files that `make test` leaves (dv/tests/README.rst) |
+| `make top-verilator` | the top-level tests under Verilator, one binary per build |
 | `make elab` | the synthesis tool reads each build whole and refuses latches, loops, undriven and multiply driven nets |
 | `make perf-event` | the performance tests of dv/tests/perf_tests.txt, which check the cycle and bus targets |
 | `make top-event-dp1`, `make top-event-nocarry` | the top-level tests against a reduced build |
-| `make formal` | the proofs of dv/formal/ (about an hour) |
+| `make formal` | the CI set of proofs of dv/formal/, three at a time, each with its own time limit |
+| `make formal-deep` | the proofs listed in dv/formal/deep.txt, outside CI |
+| `make formal-sim` | the proof harnesses' properties as concurrent assertions in the event simulator |
 | `make mutants` | the mutation table of dv/mutants/ |
 
 CI runs `bash .ci/run`, which installs what it uses and then runs
-`make lint elab test mutants`. The tool versions and which tool runs each step are in
+`make lint elab test coverage formal mutants`. The tool versions and which tool runs each step are in
 [tools/README.rst](tools/README.rst).
 
 ## Measured results
@@ -87,6 +91,28 @@ figure says so.
 | clock period, ASAP7 slow corner, whole engine after synthesis | 2,500 ps | worst slack −294 ps; layout estimate 2,680 ps (missed) | `make synth` |
 | cells and area after synthesis, RAMs as black boxes | none given | 1,931,411 cells, 273,852 µm² | `make synth` |
 
+## Proofs
+
+The proofs and their harnesses are described in
+[dv/formal/README.rst](dv/formal/README.rst). `make formal` (in CI) runs the
+first group below, `make formal-deep` the second. An induction proof holds
+for every reachable state; a bounded proof holds for the stated number of
+cycles from reset. Times are wall-clock with two proofs at once on a shared
+machine (load average 30 to 60).
+
+| proof | property | size | engine | depth | last result |
+|---|---|---|---|---|---|
+| agu_n16_full | address generator: every bank address read once per stage pass, no bank read and written in one cycle, store reads of points 0 to N − 1 in order | N = 16 | abc pdr | unbounded | PASS, 90 s |
+| agu_n16_ind to agu_n4096_ind | the same | N = 16, 64, 256, 512 (radix-2 last stage), 2,048 (radix-8 last stage), 4,096 | smtbmc yices | induction, k = 2 | PASS, 16 to 200 s each |
+| jobq_bmc16 | job queues: one completion per accepted descriptor, in order per queue, across aborts and DMA errors | four queues, rings of up to 4 entries | smtbmc yices | 16 cycles | PASS, 34 s; the first completion needs 20 cycles, so this checks the hand-over to the sequencer only |
+| swr_counts_ind | switcher: word count conserved, no write-back to the bank being read | every mode | smtbmc yices | induction, k = 4 | PASS, 193 s |
+| agu_n64_full | address generator, as above, with a read bitmap | N = 64 | abc pdr | unbounded | PASS, 1,370 s, before the write-back model was changed; not rerun |
+| agu_n64_bmc40, agu_n64_cover40 | as above, with the backlog bound of 4; reachability of a whole stage and store pass | N = 64 | smtbmc bitwuzla | 40 cycles | PASS, 717 s; both passes reached, at cycles 29 and 9 |
+| jobq_bmc24 | job queues, as above | as above | smtbmc yices | 24 cycles | TIMEOUT at 1,501 s with cycles 0 to 22 clean |
+| jobq_cover24 | reachability of a first completion, a retired job and a second record of an aborted queue | as above | smtbmc yices | 24 cycles | PASS, 145 s: reached at cycles 20, 22 and 23 |
+| jobq_ind | job queues, as above | as above | smtbmc bitwuzla | induction, k = 2 | undecided: stopped after 12 minutes (yices at k = 4 and 2 stopped after 10 and 8) |
+| swr_ind_fifo32 | switcher: every location written back exactly once | every mode, 32-entry bank FIFOs | smtbmc yices | induction, k = 2 | undecided: timeout at 900 s (also at k = 4) |
+
 ## Known issues
 
 - The mixed-radix cycle figure read literally, 2·log16 N·(N/16 + 48) with
@@ -99,29 +125,37 @@ figure says so.
   The worst paths are the reduction adders of the butterfly and the request
   stage of the twiddle generator. Layout (`make pnr`), equivalence of the
   routed netlist and the gate-level test have not been built or run.
-- The synthesis raises its memory limit to 65,536 bits because one result
-  FIFO of the DMA (8,192 bits) is built from registers.
-- The whole-engine bounded proof of the address generator at N = 4,096 was
-  not decided within its time (it reached step 62 of 300), and the switcher's
-  per-location proof reaches only 10 cycles (`make formal`). The proof that
-  every accepted descriptor gets exactly one completion in order per queue
-  across aborts has not been written. `make formal` is not part of CI
-  because it takes about an hour.
+- Synthesis keeps the flow's memory limit of 4,096 bits, and the switcher's
+  transposition buffer (`rows_q` in `mk_swr`, 32,768 bits) is written as an
+  unpacked array, so it is taken for a memory and `make synth-unit-swr` and
+  `make synth` stop there. It needs to be written as packed registers, as its
+  access pattern (all sixteen rows read every cycle) fits no RAM macro.
+- Two proofs are undecided (`make formal-deep`): the induction proof of the
+  job queues and the per-location induction proof of the switcher. The
+  queue proof in CI holds for 16 cycles, which is before the first
+  completion (cycle 20). The 24-cycle proof outside CI timed out after 25
+  minutes with cycles 0 to 22 clean, so the queue ordering is proved for 23
+  cycles from reset only. The switcher's CI proof covers the word count
+  only. Both properties are checked in the event simulator
+  (`make formal-sim`).
 - The switcher's write-back FIFOs have 32 entries per bank. A bounded proof
   shows at most 34 waiting words with adversarial twiddle stalls at
   N ≤ 512, so the depth rests on the twiddle generator running ahead, which
   the assertion `NoOverflow` checks in every simulation.
-- Line and branch coverage are not measured yet (no `make coverage`), and the
-  top-level tests under Verilator (`make top-verilator`) are not in CI.
+- `make coverage` has not yet had a complete run: the per-unit line and
+  branch figures over the unit and top-level lists together have not been
+  measured, so the coverage target stands unmet until they are. The
+  top-level lists of the three builds pass under Verilator from a random
+  start (`make top-verilator`). Cover points that the present tests miss
+  are listed with their reasons in dv/coverage/known_issues.txt: jobs at
+  N = 16,384 and above, which run only in the performance list in the event
+  simulator, which counts no coverage, some job types at 1,024 to 8,192
+  points, aborts outside the forward phase, queues 2 and 3, weights above 1,
+  16 writes outstanding, backpressure on B and R, and error responses to
+  record writes and SLVERR on result writes.
 - The address generator's unit testbench does not drive the single-datapath
   roles. They are covered by the schedule model and the top-level tests of
   the one-datapath build, which reach N = 8,192.
-- The top-level tests started from a random two-state initial state fail an
-  assertion at the first clock edge (`NoAxiValidInReset` in `mk_dma`):
-  when the reset net starts low there is no falling edge, so the
-  asynchronous resets act only at that edge. The testbench should drive
-  the reset high and then low at time 0. The unit testbenches run from
-  random initial state and pass.
 - Three survivors of the mutation table (rows 21, 23 and 24 of
   dv/mutants/mutants.tsv) change only values that no reader sees, but their
   equivalence proofs have not finished (rows 23 and 24 ran 20 to 30 minutes
