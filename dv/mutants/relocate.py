@@ -4,7 +4,8 @@
 A row's line is followed from the newest commit of its file in which the
 row's line number still holds the row's old text, through diff to the working
 tree: a line that diff keeps unchanged moves with its neighbours, and a line
-that was edited or deleted is gone. Rows whose line moved get the new number; rows whose line is gone are
+that was edited or deleted is gone, unless its text stands exactly once in
+both versions (a line put back elsewhere when its block was rewritten). Rows whose line moved get the new number; rows whose line is gone are
 listed and left for the table's owner to take out. Usage: relocate.py [--write]
 """
 import difflib
@@ -65,12 +66,21 @@ def main():
             continue
         base = anchor(path, line, old)
         at = None if base is None else line_map(base[0], current_text).get(base[1])
+        note = ""
+        if at is None and base is not None:
+            # Diff shows a line as deleted when the block around it was
+            # rewritten and the line put back elsewhere. A line that stands
+            # exactly once in both versions is followed to its new place.
+            before = [n for n, body in enumerate(base[0].splitlines()) if body == old]
+            after = [n + 1 for n, body in enumerate(current) if body == old]
+            if len(before) == 1 and len(after) == 1:
+                at, note = after[0], " (out of a rewritten block)"
         if at is None or current[at - 1] != old:
             gone.append(row_id)
             out.append(text)
             continue
         if at != line:
-            moved.append(f"{row_id}:{line}->{at}")
+            moved.append(f"{row_id}:{line}->{at}{note}")
             fields[3] = str(at)
         out.append("\t".join(fields))
     print("moved:", " ".join(moved) or "none")
