@@ -90,6 +90,7 @@ figure says so.
 | result write bus use, N = 65,536 points | 90 % | 94.1 % | `make perf-event` (perf_ntt_65536) |
 | clock period, ASAP7 slow corner, whole engine after synthesis | 2,500 ps | worst slack −294 ps; layout estimate 2,680 ps (missed) | `make synth` |
 | cells and area after synthesis, RAMs as black boxes | none given | 1,931,411 cells, 273,852 µm² | `make synth` |
+| mutation table, 30 rows | every survivor killed, proved or waived (two waivers at most) | not measured whole: 7 rows run, 5 killed, 2 survived (1 proved, 1 waived); about 70 minutes estimated for the whole table with three rows at once | `make mutants` |
 
 ## Proofs
 
@@ -156,10 +157,10 @@ machine (load average 30 to 60).
 - The address generator's unit testbench does not drive the single-datapath
   roles. They are covered by the schedule model and the top-level tests of
   the one-datapath build, which reach N = 8,192.
-- Three survivors of the mutation table (rows 21, 23 and 24 of
-  dv/mutants/mutants.tsv) change only values that no reader sees, but their
-  equivalence proofs have not finished (rows 23 and 24 ran 20 to 30 minutes
-  without an answer, row 21 became a reset-value mutant when carry resolution
-  was reworked), so they stand open (dv/mutants/open.tsv). The last
-  `make mutants` ended with 21 killed, 9 survived (4 proved, 2 waived,
-  3 open).
+- The mutation table (dv/mutants/mutants.tsv) has not been run whole on the
+  RTL after the timing changes. A `make mutants` run with three rows at once
+  was stopped after 30 minutes with 7 rows done (5 killed, 2 survived: row 17
+  waived, row 18 proved earlier); the whole table is estimated at about 70
+  minutes on the loaded machine, longer than the CI budget. The rows open
+  before (21, 23 and 24) are closed: row 21 is killed by `make unit-crr`, and
+  rows 23 and 24 are proved equivalent (dv/mutants/proved.tsv).
