@@ -159,7 +159,7 @@ machine (load average 30 to 60).
   the one-datapath build, which reach N = 8,192.
 - The mutation table (dv/mutants/mutants.tsv) has not been run whole on the
   RTL after the timing changes. A `make mutants` run with three rows at once
-  was stopped after 30 minutes with 7 rows done (5 killed, 2 survived: row 17
+  was stopped after 32 minutes with 7 rows done (5 killed, 2 survived: row 17
   waived, row 18 proved earlier); the whole table is estimated at about 70
   minutes on the loaded machine, longer than the CI budget. The rows open
   before (21, 23 and 24) are closed: row 21 is killed by `make unit-crr`, and
