@@ -45,13 +45,20 @@ make_tree() {
 
 # passed, failed, timeout or no-build
 run_test() {
-  local dir=$1 target=$2 rc
+  local dir=$1 target=$2 tests="" rc
+  # A top-level row names its tests after a colon, separated by commas
+  if [[ $target == top-event:* ]]; then
+    tests=${target#top-event:}
+    tests=${tests//,/ }
+    target=top-event
+  fi
   if [ "$target" = top-event ]; then
     # The top-level tests compile once per test, so lint finds a build error first
     (cd "$dir/tree" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -f rtl/build_default.f \
       --top-module mk_engine) >"$dir/build.log" 2>&1 || { echo no-build; return; }
   fi
-  timeout "$limit" make -C "$dir/tree" "$target" BUILD=build JOBS=2 SEED=1 >"$dir/log" 2>&1
+  timeout "$limit" make -C "$dir/tree" "$target" BUILD=build JOBS=2 SEED=1 ${tests:+TOP_TESTS="$tests"} \
+    >"$dir/log" 2>&1
   rc=$?
   if [ $rc -eq 124 ]; then echo timeout
   elif [ $rc -eq 0 ]; then echo passed
@@ -93,7 +100,7 @@ case "${1:-}" in
 
   # One test on the unmutated tree
   --base)
-    dir=$out/base-$2
+    dir=$out/base-${2//[:,]/-}
     make_tree "$dir"
     start=$(date +%s)
     result=$(run_test "$dir" "$2")
@@ -116,14 +123,14 @@ rank() {
   case $1 in
     unit-bu) echo 0 ;;
     unit-agu) echo 1 ;;
-    top-event) echo 2 ;;
+    top-event*) echo 2 ;;
     *) echo 3 ;;
   esac
 }
 
 if [ $summary_only = 0 ]; then
   date +%s >"$out/start"
-  if echo "$tests" | grep -qx top-event && [ ! -e "$out/venv/.done" ]; then
+  if echo "$tests" | grep -q "^top-event" && [ ! -e "$out/venv/.done" ]; then
     make BUILD="$out" "$out/venv/.done" >"$out/venv.log" 2>&1 || { cat "$out/venv.log"; exit 1; }
   fi
   {
