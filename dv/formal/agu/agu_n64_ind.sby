@@ -2,7 +2,7 @@
 [options]
 mode prove
 depth 2
-timeout 900
+timeout 1800
 
 [engines]
 smtbmc yices

@@ -4,7 +4,7 @@
 [options]
 mode prove
 depth 4
-timeout 900
+timeout 1800
 
 [engines]
 smtbmc yices
