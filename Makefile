@@ -134,10 +134,10 @@ $(COVERAGE_DIR)/tests.done: $(COVERAGE_SOURCES)
 
 # ---------------------------------------------------------------------------
 # Mutation run: each row of dv/mutants/mutants.tsv is applied to a scratch copy
-# of the tree and run against its unit test or top-event, with half as many rows
+# of the tree and run against its unit test or top-event, with as many rows
 # at once as there are cores. A survivor or time-out fails the target unless it
 # is listed in dv/mutants/proved.tsv or dv/mutants/waivers.tsv.
-MUT_JOBS ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
+MUT_JOBS ?= $(shell nproc)
 
 mutants:
 	MUT_BUILD=$(abspath $(BUILD))/mut MUT_JOBS=$(MUT_JOBS) dv/mutants/run.sh
