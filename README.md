@@ -10,6 +10,11 @@ completion record. The arithmetic and memory scheme follow "Low-Complexity
 VLSI Design of Large Integer Multipliers for Fully Homomorphic Encryption"
 (Ye and Shieh), sections II to IV.
 
+This is not yet release 1.0. The section "Known issues" lists what stands
+between main and the release: the clock of the whole engine, the layout of
+the larger units, two undecided proofs, the coverage figures and the test
+failures listed there.
+
 ```
    AXI4-Lite ──► mk_jobq ──jobs──► mk_seq ──passes──► mk_agu[0], mk_agu[1]
                    │  ▲              │                      │
@@ -30,45 +35,55 @@ VLSI Design of Large Integer Multipliers for Fully Homomorphic Encryption"
 - Merged-operand radix-16 butterfly with radix-2, -4 and -8 modes, sixteen
   pipelined Goldilocks multipliers per datapath, on-the-fly twiddles from two
   64-entry tables.
-- Two single-port scratchpad banks per datapath with Hsiao SECDED per point,
-  conflict-free merged-bank addressing and a reorder buffer.
+- Two single-port scratchpad banks per datapath with Hsiao SECDED per point
+  and scrubbing on write-back, conflict-free merged-bank addressing, and a
+  switcher whose group store and write-back FIFOs sit in RAMs. The address
+  generator issues a stage read only while the switcher has room for it, so
+  no write-back FIFO can overflow.
 - Build parameters `NumDatapaths` (2 or 1), `CarrySupport` (1 or 0) and
   `MaxLogN` (16, or 12 for the layout build).
 
 The interface is specified in [doc/interface.rst](doc/interface.rst), the
-transform schedule in [doc/datapath.rst](doc/datapath.rst), and the review of
-the plan in [doc/design_review.rst](doc/design_review.rst). Software takes the
-register map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
+transform schedule and the pipelines in [doc/datapath.rst](doc/datapath.rst),
+and the reviews of the plan and of later changes in
+[doc/design_review.rst](doc/design_review.rst). Software takes the register
+map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 
 ## Layout
 
 | folder | contents |
 |---|---|
-| rtl/ | SystemVerilog sources, one module per file, and the `.f` lists of the four builds |
-| dv/ | reference model, testbenches, test inputs (dv/tests/cases/), lint waivers |
+| rtl/ | SystemVerilog sources, one module per file, the `.f` lists of the four builds, and the models of the kit's RAM macros (rtl/asap7/) |
+| dv/ | reference model, testbenches, test inputs (dv/tests/cases/), proofs (dv/formal/), coverage lists (dv/coverage/), mutation table (dv/mutants/), lint waivers |
 | doc/ | specification and design notes |
 | sw/ | C register header |
-| syn/ | constraints |
-| tools/ | rules for the synthesis tool and the event simulator, with their versions (tools/README.rst) |
+| syn/ | constraints, layout settings, synthesis and layout results (syn/README.rst) |
+| tools/ | rules and scripts for the synthesis tool, the router, the event simulator and the equivalence checker, with their versions (tools/README.rst) |
 
 ## Building and testing
 
 | command | what it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on each of the four builds (waivers with reasons in dv/lint/) |
-| `make test` | reference model self-check, the nine unit testbenches, the top-level tests of dv/tests/top_tests.txt on the default, one-datapath and no-carry builds under Verilator and in the event simulator, each from a random initial state, and the performance tests |
-| `make coverage` | line and branch coverage of rtl/ per unit and the test plan's cover points, merged from the coverage files that `make test` leaves (dv/tests/README.rst) |
-| `make top-verilator` | the top-level tests under Verilator, one binary per build |
 | `make elab` | the synthesis tool reads each build whole and refuses latches, loops, undriven and multiply driven nets |
-| `make perf-event` | the performance tests of dv/tests/perf_tests.txt, which check the cycle and bus targets |
-| `make top-event-dp1`, `make top-event-nocarry` | the top-level tests against a reduced build |
+| `make test` | reference model self-check, the nine unit testbenches, the top-level tests of dv/tests/top_tests.txt on the default, one-datapath and no-carry builds under Verilator and on the default build in the event simulator, each from a random initial state, and the performance tests of dv/tests/perf_tests.txt, which check the cycle and bus targets |
+| `make coverage` | line and branch coverage of rtl/ per unit and the test plan's cover points, merged from the coverage files that `make test` leaves (dv/tests/README.rst) |
 | `make formal` | the CI set of proofs of dv/formal/, three at a time, each with its own time limit |
-| `make formal-deep` | the proofs listed in dv/formal/deep.txt, outside CI |
-| `make formal-sim` | the proof harnesses' properties as concurrent assertions in the event simulator |
 | `make mutants` | the mutation table of dv/mutants/ |
+| `make top-verilator`, `make top-event`, `make perf-event` | parts of `make test` on their own |
+| `make top-event-dp1`, `make top-event-nocarry` | the top-level tests on a reduced build in the event simulator |
+| `make random-long` | the longer list of seeds of the random job mix (dv/tests/random_long.txt) |
+| `make formal-deep`, `make formal-sim` | the proofs of dv/formal/deep.txt; the proof harnesses' properties as concurrent assertions in the event simulator |
+| `make synth BUILD_SEL=default\|dp1\|nocarry\|layout`, `make synth-units` | synthesis and timing at the slow corner of a build or of each unit |
+| `make pnr`, `make eqcheck` | layout of units of the layout build, and equivalence of each routed netlist with its RTL |
+| `make gate-top`, `make gate-reset` | a top-level test on the synthesized netlist of the layout build, and its reset from unknown values |
+
+Top-level tests that fail as known issues are listed with their reasons in
+dv/tests/known_failures.txt; the runner reports them and does not count them.
 
 CI runs `bash .ci/run`, which installs what it uses and then runs
-`make lint elab test coverage formal mutants`. The tool versions and which tool runs each step are in
+`make lint elab test coverage formal mutants`, with lint, elab and formal
+beside the tests. The tool versions and which tool runs each step are in
 [tools/README.rst](tools/README.rst).
 
 ## Measured results
@@ -79,18 +94,24 @@ figure says so.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| NTT + INTT phases, N = 65,536 | 33,152 cycles | 33,079 | `make perf-event` (perf_ntt_65536) |
-| NTT + INTT phases, N = 256 / 1,024 / 4,096 / 16,384 | 256 / 672 / 1,824 / 8,576 | 219 / 595 / 1,771 / 8,479 | `make perf-event` |
-| NTT + INTT phases, N = 512 / 2,048 / 8,192 / 32,768, against 2·⌈m/4⌉·(N/16 + 48) | 480 / 1,056 / 4,480 / 16,768 | 396 / 987 / 4,379 / 16,679 | `make perf-event` |
+| NTT + INTT phases, N = 65,536 | 33,152 cycles | 33,086 | `make perf-event` (perf_ntt_65536) |
+| NTT + INTT phases, N = 256 / 1,024 / 4,096 / 16,384 | 256 / 672 / 1,824 / 8,576 | 223 / 600 / 1,776 / 8,486 | `make perf-event` |
+| NTT + INTT phases, N = 512 / 2,048 / 8,192 / 32,768, against 2·⌈m/4⌉·(N/16 + 48) | 480 / 1,056 / 4,480 / 16,768 | 401 / 992 / 4,386 / 16,686 | `make perf-event` |
 | the same against the literal 2·(m/4)·(N/16 + 48) | 360 / 968 / 3,640 / 15,720 | missed, see known issues | `make perf-event` |
-| 786,432-bit INT_MUL, doorbell to completion record, 200-cycle reads | 43,225 cycles | 41,378 | `make perf-event` (perf_mul_65536) |
+| 786,432-bit INT_MUL, doorbell to completion record, 200-cycle reads | 43,225 cycles | 41,388 | `make perf-event` (perf_mul_65536) |
 | operand read bus use, one point operand, N = 65,536, 200-cycle reads | 90 % | 97.6 % | `make unit-dma` |
 | operand read bus use, two point operands, N = 65,536, 200-cycle reads | 90 % | 95.5 % | `make perf-event` (perf_ntt_65536), `make unit-dma` |
 | operand read bus use, two integer operands, b = 24, N = 65,536 | none given | 86.6 % | `make unit-dma` |
 | result write bus use, N = 65,536 points | 90 % | 94.1 % | `make perf-event` (perf_ntt_65536) |
-| clock period, ASAP7 slow corner, whole engine after synthesis | 2,500 ps | worst slack −294 ps; layout estimate 2,680 ps (missed) | `make synth` |
-| cells and area after synthesis, RAMs as black boxes | none given | 1,931,411 cells, 273,852 µm² | `make synth` |
-| mutation table, 30 rows | every survivor killed, proved or waived (two waivers at most) | not measured whole: 7 rows run, 5 killed, 2 survived (1 proved, 1 waived); about 70 minutes estimated for the whole table with three rows at once | `make mutants` |
+| worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | −113.4 ps (layout estimate +96 ps), at a commit of this round before the carry-resolution change and the last DMA and abort fixes; the final RTL's run did not finish in time | `make synth BUILD_SEL=default` |
+| worst setup slack, one-datapath, no-carry and layout builds | ≥ 0 ps | −140.9 / −235.8 / −340.4 ps, measured before the third round of timing fixes and not run again since | `make synth BUILD_SEL=dp1`, `nocarry`, `layout` |
+| worst setup slack of each unit on its own | ≥ 0 ps | +10.8 ps (mk_crr) to +634.9 ps (mk_spm), every unit met (syn/README.rst) | `make synth-unit-<unit>` |
+| units laid out at 2,500 ps, every net routed, no DRC, WC and BC corners | every unit | 6 of 10 units laid out (mk_agu, mk_jobq, mk_seq, mk_mulmod, mk_crr, mk_spm), every net routed and no DRC; mk_spm misses hold (−83.4 ps at WC, −48.1 ps at BC); four of the six are from RTL before the third round (syn/README.rst) | `make pnr` |
+| routed netlists equal to their RTL | every laid-out unit | the six laid-out units proved equal | `make eqcheck` |
+| top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist from before the third round of timing fixes | `make gate-top`, `make gate-reset` |
+| line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % / 98.9 % over rtl/, every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt | `make coverage` |
+| cover points of the test plan | all hit | 148 of 168 hit; the 20 missed are in dv/coverage/known_issues.txt | `make coverage` |
+| mutation table, 30 rows | every survivor killed, proved or waived (two waivers at most) | not run whole on the final RTL: of the rows run on it, 1, 2, 7, 16, 21, 31 and 33 killed, 17 waived, 23, 24 and 32 proved; the others not yet run on it | `make mutants` |
 
 ## Proofs
 
@@ -105,6 +126,7 @@ machine (load average 30 to 60).
 |---|---|---|---|---|---|
 | agu_n16_full | address generator: every bank address read once per stage pass, no bank read and written in one cycle, store reads of points 0 to N − 1 in order | N = 16 | abc pdr | unbounded | PASS, 90 s |
 | agu_n16_ind to agu_n4096_ind | the same | N = 16, 64, 256, 512 (radix-2 last stage), 2,048 (radix-8 last stage), 4,096 | smtbmc yices | induction, k = 2 | PASS, 16 to 200 s each |
+| backlog_n512, backlog_n4096 | write-back: stage reads only with room, at most 32 words waiting in a switcher's bank FIFOs, no FIFO overflow, with free twiddle stalls and aborts | N = 512, 4,096 | smtbmc | induction, k = 12 | PASS, 108 to 143 s each |
 | jobq_bmc16 | job queues: one completion per accepted descriptor, in order per queue, across aborts and DMA errors | four queues, rings of up to 4 entries | smtbmc yices | 16 cycles | PASS, 34 s; the first completion needs 20 cycles, so this checks the hand-over to the sequencer only |
 | swr_counts_ind | switcher: word count conserved, no write-back to the bank being read | every mode | smtbmc yices | induction, k = 4 | PASS, 193 s |
 | agu_n64_full | address generator, as above, with a read bitmap | N = 64 | abc pdr | unbounded | PASS, 1,370 s, before the write-back model was changed; not rerun |
@@ -116,51 +138,88 @@ machine (load average 30 to 60).
 
 ## Known issues
 
+What stands between main and release 1.0 is marked (release).
+
+- (release) 400 MHz is not met by the whole default build in synthesis at
+  the slow corner. After three rounds of fixes every unit meets the clock on
+  its own (`make synth-unit-<unit>`, syn/README.rst), but inside the whole
+  engine the four-operand sums of carry resolution missed by 113.4 ps
+  (`make synth BUILD_SEL=default`, with the synthesis tool's layout estimate
+  meeting the clock by 96 ps). Their row adder then got 16-bit chunks, and
+  the whole engine has not been synthesized again since that change, so
+  the best figure is that −113.4 ps. The one-datapath, no-carry and layout
+  builds were last synthesized before this round (−140.9, −235.8 and
+  −340.4 ps).
+- (release) Only six units have been laid out (`make pnr`). `mk_spm` misses
+  hold after layout by 83 ps at WC and 48 ps at BC, because the flow's hold
+  repair stops at its buffer limit on its 3,137 input bits. `mk_agu`,
+  `mk_jobq`, `mk_seq` and `mk_crr` pass on RTL from before the third round
+  of timing fixes and have not been laid out again. `mk_bu`, `mk_swr`,
+  `mk_dma`, `mk_twg` and the whole engine have not been laid out: the larger
+  ones take more than an hour each on this machine. The gate-level
+  test and reset check (`make gate-top`, `make gate-reset`) passed on the
+  layout build's netlist from before the third round of timing fixes and
+  have not been run again since.
+- (release) Two proofs are undecided (`make formal-deep`): the induction
+  proof of the job queues and the per-location induction proof of the
+  switcher. The queue proof in CI holds for 16 cycles, which is before the
+  first completion (cycle 20). The 24-cycle proof outside CI timed out after
+  25 minutes with cycles 0 to 22 clean, so the queue ordering is proved for
+  23 cycles from reset only. The switcher's CI proof covers the word count
+  only. Both properties are checked in the event simulator
+  (`make formal-sim`).
+- Twenty cover points of the test plan are missed and listed with their
+  reasons in dv/coverage/known_issues.txt: jobs at N = 65,536 and most job
+  types at 16,384 and 32,768 (these sizes run in the performance list, in
+  the event simulator, which counts no coverage), an abort during the record
+  write, 16 writes outstanding, backpressure on B and R, and queue weights 5
+  and 11 (`make coverage`).
+- The random job mix runs seeds 1 to 3 in CI. Of the longer list
+  (`make random-long`, seeds 4 to 33), seeds 4 to 13 were run before the
+  latest DMA and abort fixes and seed 13 then failed on the switcher's
+  assertion `LastEndsGroup`; the list has not been run whole since the
+  fixes.
+- CI has not been timed whole on a quiet machine. On this machine under the
+  load of other runs, lint, elab, test and coverage took about 40 minutes,
+  so CI is expected to take longer than the 30 minutes aimed at.
+- The mutation table (`make mutants`, 30 rows, dv/mutants/) has not been
+  run whole on the final RTL. The rows run on it so far were killed (1, 2,
+  7, 16, 21, 31, 33), waived (17) or proved equivalent (23, 24, 32). The
+  equivalence proofs of rows 18, 22 and 25 in dv/mutants/proved.tsv date
+  from before the RTL changes of this round and have not been run again,
+  and `make mutants` does not rerun them. Row 34 was drawn with a seed of
+  its own and has not run yet.
 - The mixed-radix cycle figure read literally, 2·log16 N·(N/16 + 48) with
   log16 N = m/4, is below the time needed to stream N points through a stage
   at 16 points per cycle (at N = 32,768 it allows 15,720 cycles for 16,384
   cycles of streaming), so it cannot be met. The design is built to
   2·⌈m/4⌉·(N/16 + 48), which it meets at every N (`make perf-event`).
-- 400 MHz is not met in synthesis at the slow corner after two rounds of
-  fixes. The best whole-engine figure (`make synth`) is a worst setup slack of −294 ps on the netlist report, and the synthesis tool's layout estimate misses the 2,500 ps clock by 180 ps (about 373 MHz).
-  The worst paths are the reduction adders of the butterfly and the request
-  stage of the twiddle generator. Layout (`make pnr`), equivalence of the
-  routed netlist and the gate-level test have not been built or run.
-- Synthesis keeps the flow's memory limit of 4,096 bits, and the switcher's
-  transposition buffer (`rows_q` in `mk_swr`, 32,768 bits) is written as an
-  unpacked array, so it is taken for a memory and `make synth-unit-swr` and
-  `make synth` stop there. It needs to be written as packed registers, as its
-  access pattern (all sixteen rows read every cycle) fits no RAM macro.
-- Two proofs are undecided (`make formal-deep`): the induction proof of the
-  job queues and the per-location induction proof of the switcher. The
-  queue proof in CI holds for 16 cycles, which is before the first
-  completion (cycle 20). The 24-cycle proof outside CI timed out after 25
-  minutes with cycles 0 to 22 clean, so the queue ordering is proved for 23
-  cycles from reset only. The switcher's CI proof covers the word count
-  only. Both properties are checked in the event simulator
-  (`make formal-sim`).
-- The switcher's write-back FIFOs have 32 entries per bank. A bounded proof
-  shows at most 34 waiting words with adversarial twiddle stalls at
-  N ≤ 512, so the depth rests on the twiddle generator running ahead, which
-  the assertion `NoOverflow` checks in every simulation.
-- `make coverage` has not yet had a complete run: the per-unit line and
-  branch figures over the unit and top-level lists together have not been
-  measured, so the coverage target stands unmet until they are. The
-  top-level lists of the three builds pass under Verilator from a random
-  start (`make top-verilator`). Cover points that the present tests miss
-  are listed with their reasons in dv/coverage/known_issues.txt: jobs at
-  N = 16,384 and above, which run only in the performance list in the event
-  simulator, which counts no coverage, some job types at 1,024 to 8,192
-  points, aborts outside the forward phase, queues 2 and 3, weights above 1,
-  16 writes outstanding, backpressure on B and R, and error responses to
-  record writes and SLVERR on result writes.
-- The address generator's unit testbench does not drive the single-datapath
-  roles. They are covered by the schedule model and the top-level tests of
-  the one-datapath build, which reach N = 8,192.
-- The mutation table (dv/mutants/mutants.tsv) has not been run whole on the
-  RTL after the timing changes. A `make mutants` run with three rows at once
-  was stopped after 32 minutes with 7 rows done (5 killed, 2 survived: row 17
-  waived, row 18 proved earlier); the whole table is estimated at about 70
-  minutes on the loaded machine, longer than the CI budget. The rows open
-  before (21, 23 and 24) are closed: row 21 is killed by `make unit-crr`, and
-  rows 23 and 24 are proved equivalent (dv/mutants/proved.tsv).
+- Two register arrays over 4,096 bits are not behind the RAM wrappers,
+  because every cycle reads all of their entries at once, which no macro
+  port can do: the lane windows of the two unpackers of the DMA (16,384 bits
+  each), written as packed registers. The synthesis logs of the units show
+  no inferred memory over the flow's limit of 4,096 bits. The switcher's
+  group store uses sixteen 32 × 64 RAMs per switcher, a size the kit does
+  not have, so layout would place them on 64 × 64 register files with half
+  of each unused. Synthesis does not time paths into and out of the RAM
+  wrappers.
+- Found by review or by reading the code, without a failing test yet:
+  - a store pass that has issued all its reads and is ended at once by a
+    write error could give the next integer job a late scratchpad word
+    within about three cycles;
+  - the DMA's point packer counts on exactly four cycles from its ready to
+    the point word (the address generator's read register and three cycles
+    of scratchpad); a register added on that path would bring back an
+    overflow;
+  - the load address generator's `Ld0Hold`/`Ld1Hold` checks expect a load
+    word to stay offered until an abort, while the DMA withdraws it when it
+    stops on an error during a twisted load (not seen in any run);
+  - a `CQ_HEAD` written past the tail with a job in flight trips the
+    assertion `InflightWithinReservation` instead of being ignored;
+  - no test aborts a job in its store while a job of another queue waits on
+    its result range (design review row R16), and the one-cycle wait of a
+    job entering the job table before its hazard flags are used has no
+    directed test;
+  - the random job mix never chains one job's result into another's
+    operand, and `abort_inverse` places its abort in the inverse phase by the
+    forward phase's cycle count, as no port shows the phase.
