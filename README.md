@@ -121,8 +121,8 @@ first group below, `make formal-deep` the second. An induction proof holds
 for every reachable state; a bounded proof holds for the stated number of
 cycles from reset. Times are wall-clock with two proofs at once on a shared
 machine (load average 30 to 60). On the final RTL every proof of the CI set
-passed: nine in one `make formal` run, and `agu_n4096_ind` (176 s) and
-`swr_counts_ind` (169 s) run again on their own after they reached the
+passed: nine in one `make formal` run, and `agu_n4096_ind` (185 s) and
+`swr_counts_ind` (199 s) run again on their own after they reached the
 15-minute limit of that run under a load of 30; their limit is now 30
 minutes.
 
