@@ -141,10 +141,10 @@ empty :=
 space := $(empty) $(empty)
 EQ_DIR = $(abspath $(BUILD))/pnr/mk_$*/eq
 
-.PHONY: eqcheck
-eqcheck: $(addprefix eqcheck-unit-,$(PNR_UNITS))
+.PHONY: equiv
+equiv: $(addprefix equiv-unit-,$(PNR_UNITS))
 
-eqcheck-unit-%: | $(BUILD)
+equiv-unit-%: | $(BUILD)
 	rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
 	cp $(PNR_DIR)/results/asap7/mk_$*/base/6_final.v $(EQ_DIR)/in/net.v
 	cp -r $(PNR_DIR)/syn/stages $(EQ_DIR)/in/stages
