@@ -75,7 +75,7 @@ map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 | `make random-long` | the longer list of seeds of the random job mix (dv/tests/random_long.txt) |
 | `make formal-deep`, `make formal-sim` | the proofs of dv/formal/deep.txt; the proof harnesses' properties as concurrent assertions in the event simulator |
 | `make synth BUILD_SEL=default\|dp1\|nocarry\|layout`, `make synth-units` | synthesis and timing at the slow corner of a build or of each unit |
-| `make pnr`, `make eqcheck` | layout of units of the layout build, and equivalence of each routed netlist with its RTL |
+| `make pnr`, `make equiv` | layout of units of the layout build, and equivalence of each routed netlist with its RTL |
 | `make gate-top`, `make gate-reset` | a top-level test on the synthesized netlist of the layout build, and its reset from unknown values |
 
 Top-level tests that fail as known issues are listed with their reasons in
@@ -107,7 +107,7 @@ figure says so.
 | worst setup slack, one-datapath, no-carry and layout builds | ≥ 0 ps | −140.9 / −235.8 / −340.4 ps, measured before the third round of timing fixes and not run again since | `make synth BUILD_SEL=dp1`, `nocarry`, `layout` |
 | worst setup slack of each unit on its own | ≥ 0 ps | +10.8 ps (mk_crr) to +634.9 ps (mk_spm), every unit met (syn/README.rst) | `make synth-unit-<unit>` |
 | units laid out at 2,500 ps, every net routed, no DRC, WC and BC corners | every unit | 6 of 10 units laid out (mk_agu, mk_jobq, mk_seq, mk_mulmod, mk_crr, mk_spm), every net routed and no DRC; mk_spm misses hold (−83.4 ps at WC, −48.1 ps at BC); four of the six are from RTL before the third round (syn/README.rst) | `make pnr` |
-| routed netlists equal to their RTL | every laid-out unit | the six laid-out units proved equal | `make eqcheck` |
+| routed netlists equal to their RTL | every laid-out unit | the six laid-out units proved equal | `make equiv` |
 | top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist from before the third round of timing fixes | `make gate-top`, `make gate-reset` |
 | line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % / 98.9 % over rtl/, every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt | `make coverage` |
 | cover points of the test plan | all hit | 148 of 168 hit; the 20 missed are in dv/coverage/known_issues.txt | `make coverage` |
