@@ -111,7 +111,7 @@ figure says so.
 | top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist from before the third round of timing fixes | `make gate-top`, `make gate-reset` |
 | line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % / 98.9 % over rtl/, every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt | `make coverage` |
 | cover points of the test plan | all hit | 148 of 168 hit; the 20 missed are in dv/coverage/known_issues.txt | `make coverage` |
-| mutation table, 30 rows | every survivor killed, proved or waived (two waivers at most) | not run whole on the final RTL: of the rows run on it, 1, 2, 7, 16, 21, 31 and 33 killed, 17 waived, 23, 24 and 32 proved; the others not yet run on it | `make mutants` |
+| mutation table, 30 rows | every survivor killed, proved or waived (two waivers at most) | not run whole on the final RTL: of the 19 rows run on it, 15 killed, 1 waived (17), 3 proved (23, 24, 32) | `make mutants` |
 
 ## Proofs
 
@@ -188,11 +188,14 @@ What stands between main and release 1.0 is marked (release).
   so CI is expected to take longer than the 30 minutes aimed at.
 - The mutation table (`make mutants`, 30 rows, dv/mutants/) has not been
   run whole on the final RTL. The rows run on it so far were killed (1, 2,
-  7, 16, 21, 31, 33), waived (17) or proved equivalent (23, 24, 32). The
-  equivalence proofs of rows 18, 22 and 25 in dv/mutants/proved.tsv date
-  from before the RTL changes of this round and have not been run again,
-  and `make mutants` does not rerun them. Row 34 was drawn with a seed of
-  its own and has not run yet.
+  3, 5, 7, 12, 13, 16, 20, 21, 26, 30, 31, 33, 34), waived (17) or proved
+  equivalent (23, 24, 32). Rows 6, 8 to 11, 14, 15, 18, 22, 25 and 28 have
+  not run on it. The equivalence proofs of rows 18, 22 and 25 in
+  dv/mutants/proved.tsv date from before the RTL changes of this round and
+  have not been run again, and `make mutants` does not rerun them. Row 3
+  had been relocated onto a new line with the same text (an abort clear
+  added beside its reset clear), where it survived; it is back on the line
+  it was drawn on, where it is killed.
 - The mixed-radix cycle figure read literally, 2·log16 N·(N/16 + 48) with
   log16 N = m/4, is below the time needed to stream N points through a stage
   at 16 points per cycle (at N = 32,768 it allows 15,720 cycles for 16,384
