@@ -2,11 +2,11 @@
 
 `include "mk_assert.svh"
 
-// Every point is stored as a Hsiao (72,64) code word, encoded in the cycle
-// its write port is valid. Reads take three cycles: the RAM in cycle 1, a
-// plain register in cycle 2, and decode with correction into the output
-// register for cycle 3. Stage and store reads share one pipeline, since they
-// are never valid together.
+// Every point is stored as a Hsiao (72,64) code word. Every input is
+// registered first, so a bank is accessed one cycle after its port and all
+// accesses keep their order. Reads take three cycles: the port register, the
+// RAM, and decode with correction into the output register. Stage and store
+// reads share one pipeline, since they are never valid together.
 module mk_spm
   import mk_pkg::*;
 #(
@@ -45,15 +45,65 @@ module mk_spm
 
   typedef logic [BankAddrWidth-1:0] bank_addr_t;
 
+  // Port registers
+  // The RAM macros need 50 ps of hold behind their own clock pin. Fed straight
+  // from the ports, whose early input delay is shorter than the clock tree,
+  // every address and data bit needed a chain of hold buffers, and the layout
+  // missed hold. Registers at the ports move that margin onto short paths
+  // inside the block.
+  logic                  rd_valid_q;
+  spm_loc_t              rd_loc_q;
+  logic                  st_valid_q;
+  spm_loc_t              st_loc_q;
+  logic                  wr_valid_q;
+  spm_loc_t              wr_loc_q;
+  word_t                 wr_data_q;
+  logic      [Banks-1:0] ld_valid_q;
+  spm_addr_t [Banks-1:0] ld_addr_q;
+  word_t     [Banks-1:0] ld_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+      st_valid_q <= 1'b0;
+      wr_valid_q <= 1'b0;
+      ld_valid_q <= '0;
+    end else begin
+      rd_valid_q <= rd_valid_i;
+      st_valid_q <= st_valid_i;
+      wr_valid_q <= wr_valid_i;
+      ld_valid_q <= ld_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_valid_i) begin
+      rd_loc_q <= rd_loc_i;
+    end
+    if (st_valid_i) begin
+      st_loc_q <= st_loc_i;
+    end
+    if (wr_valid_i) begin
+      wr_loc_q  <= wr_loc_i;
+      wr_data_q <= wr_data_i;
+    end
+    for (int b = 0; b < Banks; b++) begin
+      if (ld_valid_i[b]) begin
+        ld_addr_q[b] <= ld_addr_i[b];
+        ld_data_q[b] <= ld_data_i[b];
+      end
+    end
+  end
+
   // Bank selects
   logic [Banks-1:0] rd_hit;
   logic [Banks-1:0] st_hit;
   logic [Banks-1:0] wr_hit;
 
   for (genvar b = 0; b < Banks; b++) begin : g_hit
-    assign rd_hit[b] = rd_valid_i && (rd_loc_i.bank == 1'(b));
-    assign st_hit[b] = st_valid_i && (st_loc_i.bank == 1'(b));
-    assign wr_hit[b] = wr_valid_i && (wr_loc_i.bank == 1'(b));
+    assign rd_hit[b] = rd_valid_q && (rd_loc_q.bank == 1'(b));
+    assign st_hit[b] = st_valid_q && (st_loc_q.bank == 1'(b));
+    assign wr_hit[b] = wr_valid_q && (wr_loc_q.bank == 1'(b));
   end
 
   // Banks
@@ -66,16 +116,16 @@ module mk_spm
     word_t      wdata;
     code_word_t wcode;
 
-    assign req = rd_hit[b] || st_hit[b] || wr_hit[b] || ld_valid_i[b];
-    assign we = wr_hit[b] || ld_valid_i[b];
+    assign req = rd_hit[b] || st_hit[b] || wr_hit[b] || ld_valid_q[b];
+    assign we = wr_hit[b] || ld_valid_q[b];
 
     // At most one source is selected, so an AND-OR mux is enough
-    assign addr = ({BankAddrWidth{rd_hit[b]}} & bank_addr_t'(rd_loc_i.addr))
-                | ({BankAddrWidth{st_hit[b]}} & bank_addr_t'(st_loc_i.addr))
-                | ({BankAddrWidth{wr_hit[b]}} & bank_addr_t'(wr_loc_i.addr))
-                | ({BankAddrWidth{ld_valid_i[b]}} & bank_addr_t'(ld_addr_i[b]));
+    assign addr = ({BankAddrWidth{rd_hit[b]}} & bank_addr_t'(rd_loc_q.addr))
+                | ({BankAddrWidth{st_hit[b]}} & bank_addr_t'(st_loc_q.addr))
+                | ({BankAddrWidth{wr_hit[b]}} & bank_addr_t'(wr_loc_q.addr))
+                | ({BankAddrWidth{ld_valid_q[b]}} & bank_addr_t'(ld_addr_q[b]));
 
-    assign wdata = wr_hit[b] ? wr_data_i : ld_data_i[b];
+    assign wdata = wr_hit[b] ? wr_data_q : ld_data_q[b];
 
     for (genvar l = 0; l < Lanes; l++) begin : g_enc
       mk_secded_enc u_enc (
@@ -103,50 +153,38 @@ module mk_spm
   logic ram_valid_q;
   logic ram_store_q;
   logic ram_bank_q;
-  logic hold_valid_q;
-  logic hold_store_q;
-  logic rd_valid_q;
-  logic st_valid_q;
+  logic rd_out_valid_q;
+  logic st_out_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ram_valid_q  <= 1'b0;
-      ram_store_q  <= 1'b0;
-      ram_bank_q   <= 1'b0;
-      hold_valid_q <= 1'b0;
-      hold_store_q <= 1'b0;
-      rd_valid_q   <= 1'b0;
-      st_valid_q   <= 1'b0;
+      ram_valid_q    <= 1'b0;
+      ram_store_q    <= 1'b0;
+      ram_bank_q     <= 1'b0;
+      rd_out_valid_q <= 1'b0;
+      st_out_valid_q <= 1'b0;
     end else begin
-      ram_valid_q  <= rd_valid_i || st_valid_i;
-      ram_store_q  <= st_valid_i;
-      ram_bank_q   <= st_valid_i ? st_loc_i.bank : rd_loc_i.bank;
-      hold_valid_q <= ram_valid_q;
-      hold_store_q <= ram_store_q;
-      rd_valid_q   <= hold_valid_q && !hold_store_q;
-      st_valid_q   <= hold_valid_q && hold_store_q;
-    end
-  end
-
-  // Hold register
-  // Nothing follows the RAM output in cycle 1: the macro access time and the
-  // wires across a tiled bank take that cycle, so decode waits for cycle 2.
-  code_word_t hold_code_q;
-
-  always_ff @(posedge clk_i) begin
-    if (ram_valid_q) begin
-      hold_code_q <= ram_rdata[ram_bank_q];
+      ram_valid_q    <= rd_valid_q || st_valid_q;
+      ram_store_q    <= st_valid_q;
+      ram_bank_q     <= st_valid_q ? st_loc_q.bank : rd_loc_q.bank;
+      rd_out_valid_q <= ram_valid_q && !ram_store_q;
+      st_out_valid_q <= ram_valid_q && ram_store_q;
     end
   end
 
   // Decode and correct
-  word_t             fixed;
-  logic  [Lanes-1:0] lane_corrected;
-  logic  [Lanes-1:0] lane_fatal;
+  // The macro's access time is under a tenth of the period, so decode
+  // follows the RAM output in the same cycle.
+  code_word_t             ram_code;
+  word_t                  fixed;
+  logic       [Lanes-1:0] lane_corrected;
+  logic       [Lanes-1:0] lane_fatal;
+
+  assign ram_code = ram_rdata[ram_bank_q];
 
   for (genvar l = 0; l < Lanes; l++) begin : g_dec
     mk_secded_dec u_dec (
-        .code_i     (hold_code_q[l]),
+        .code_i     (ram_code[l]),
         .data_o     (fixed[l]),
         .corrected_o(lane_corrected[l]),
         .fatal_o    (lane_fatal[l])
@@ -168,7 +206,7 @@ module mk_spm
   logic                   out_fatal_q;
 
   always_ff @(posedge clk_i) begin
-    if (hold_valid_q) begin
+    if (ram_valid_q) begin
       out_data_q <= fixed;
     end
   end
@@ -180,31 +218,60 @@ module mk_spm
       out_corrected_q <= '0;
       out_fatal_q     <= 1'b0;
     end else begin
-      out_corrected_q <= hold_valid_q ? corrected_count : '0;
-      out_fatal_q     <= hold_valid_q && (|lane_fatal);
+      out_corrected_q <= ram_valid_q ? corrected_count : '0;
+      out_fatal_q     <= ram_valid_q && (|lane_fatal);
     end
   end
 
-  assign rd_valid_o      = rd_valid_q;
+  assign rd_valid_o      = rd_out_valid_q;
   assign rd_data_o       = out_data_q;
-  assign st_valid_o      = st_valid_q;
+  assign st_valid_o      = st_out_valid_q;
   assign st_data_o       = out_data_q;
   assign ecc_corrected_o = out_corrected_q;
   assign ecc_fatal_o     = out_fatal_q;
 
 `ifndef SYNTHESIS
   // Testbench backdoor
-  // Generate blocks take only constant indices, so each bank is named here.
+  // A flip stands for an upset of the stored word as the ports see it. The
+  // banks run one cycle behind the ports, so a flip waits for the next rising
+  // edge, where the accesses issued before it reach the RAM, and is applied at
+  // the falling edge after it, before any later access.
+  typedef struct {
+    int          bank;
+    int          addr;
+    int unsigned position;
+  } flip_t;
+
+  flip_t flips_waiting[$];
+  flip_t flips_due[$];
+
   function automatic void flip_bit(input int bank, input int addr, input int lane,
                                    input int bit_idx);
-    int unsigned position;
-    position = unsigned'(lane * CodeWidth + bit_idx);
-    if (bank == 0) begin
-      g_bank[0].u_ram.flip(unsigned'(addr), position);
-    end else begin
-      g_bank[1].u_ram.flip(unsigned'(addr), position);
-    end
+    flip_t request;
+    request.bank     = bank;
+    request.addr     = addr;
+    request.position = unsigned'(lane * CodeWidth + bit_idx);
+    flips_waiting.push_back(request);
   endfunction
+
+  always @(posedge clk_i) begin
+    foreach (flips_waiting[i]) begin
+      flips_due.push_back(flips_waiting[i]);
+    end
+    flips_waiting.delete();
+  end
+
+  // Generate blocks take only constant indices, so each bank is named here
+  always @(negedge clk_i) begin
+    foreach (flips_due[i]) begin
+      if (flips_due[i].bank == 0) begin
+        g_bank[0].u_ram.flip(unsigned'(flips_due[i].addr), flips_due[i].position);
+      end else begin
+        g_bank[1].u_ram.flip(unsigned'(flips_due[i].addr), flips_due[i].position);
+      end
+    end
+    flips_due.delete();
+  end
 `endif
 
   // Helpers for the checks
@@ -225,7 +292,7 @@ module mk_spm
 
   // Bank ownership
   for (genvar b = 0; b < Banks; b++) begin : g_check
-    `MK_ASSERT(OneAccessPerBank, $onehot0({rd_hit[b], st_hit[b], wr_hit[b], ld_valid_i[b]}), clk_i,
+    `MK_ASSERT(OneAccessPerBank, $onehot0({rd_hit[b], st_hit[b], wr_hit[b], ld_valid_q[b]}), clk_i,
                rst_ni)
   end
 
