@@ -34,5 +34,17 @@ export CORE_MARGIN = 2
 export HOLD_SLACK_MARGIN ?= 20
 export SETUP_SLACK_MARGIN ?= 0
 
+# The scratchpad's clock tree drives 36 RAM macros and reaches its registers
+# after about 290 ps at the slow corner, twice the delay of the other units,
+# so each of its 3,137 registered inputs needs close to 200 ps of hold buffers
+# against the 100 ps early input delay. The stock repair stops at 20 % added
+# buffers, well short of that, so the scratchpad repairs hold once more after
+# the clock tree and after global routing with the cap lifted.
+ifeq ($(PNR_TOP),mk_spm)
+export HOLD_BUFFER_PERCENT = 100
+export POST_CTS_TCL = $(abspath $(SYN_DIR)hold_cts.tcl)
+export POST_GLOBAL_ROUTE_TCL = $(abspath $(SYN_DIR)hold_grt.tcl)
+endif
+
 # Sign-off figures read by the report script
 export POST_FINAL_REPORT_TCL = $(abspath $(SYN_DIR)signoff.tcl)
