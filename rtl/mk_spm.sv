@@ -232,46 +232,20 @@ module mk_spm
 
 `ifndef SYNTHESIS
   // Testbench backdoor
-  // A flip stands for an upset of the stored word as the ports see it. The
-  // banks run one cycle behind the ports, so a flip waits for the next rising
-  // edge, where the accesses issued before it reach the RAM, and is applied at
-  // the falling edge after it, before any later access.
-  typedef struct {
-    int          bank;
-    int          addr;
-    int unsigned position;
-  } flip_t;
-
-  flip_t flips_waiting[$];
-  flip_t flips_due[$];
-
+  // The flip is immediate, while the banks take each access one cycle after
+  // the ports, so a testbench that models the word as the ports see it flips
+  // one cycle later. Generate blocks take only constant indices, so each bank
+  // is named here.
   function automatic void flip_bit(input int bank, input int addr, input int lane,
                                    input int bit_idx);
-    flip_t request;
-    request.bank     = bank;
-    request.addr     = addr;
-    request.position = unsigned'(lane * CodeWidth + bit_idx);
-    flips_waiting.push_back(request);
+    int unsigned position;
+    position = unsigned'(lane * CodeWidth + bit_idx);
+    if (bank == 0) begin
+      g_bank[0].u_ram.flip(unsigned'(addr), position);
+    end else begin
+      g_bank[1].u_ram.flip(unsigned'(addr), position);
+    end
   endfunction
-
-  always @(posedge clk_i) begin
-    foreach (flips_waiting[i]) begin
-      flips_due.push_back(flips_waiting[i]);
-    end
-    flips_waiting.delete();
-  end
-
-  // Generate blocks take only constant indices, so each bank is named here
-  always @(negedge clk_i) begin
-    foreach (flips_due[i]) begin
-      if (flips_due[i].bank == 0) begin
-        g_bank[0].u_ram.flip(unsigned'(flips_due[i].addr), flips_due[i].position);
-      end else begin
-        g_bank[1].u_ram.flip(unsigned'(flips_due[i].addr), flips_due[i].position);
-      end
-    end
-    flips_due.delete();
-  end
 `endif
 
   // Helpers for the checks

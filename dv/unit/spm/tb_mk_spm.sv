@@ -222,9 +222,22 @@ module tb_mk_spm
     ref_flips[bank][addr] = '0;
   endfunction
 
+  // The banks take each access one cycle after the ports, so the flip waits
+  // for the next falling edge after the next rising one. By then every access
+  // issued before it has reached the RAM, and none issued after it has.
   function automatic void inject(input int unsigned bank, input int unsigned addr,
                                  input int unsigned lane, input int unsigned bit_idx);
-    dut.flip_bit(int'(bank), int'(addr), int'(lane), int'(bit_idx));
+    fork
+      begin
+        automatic int flip_bank = int'(bank);
+        automatic int flip_addr = int'(addr);
+        automatic int flip_lane = int'(lane);
+        automatic int flip_position = int'(bit_idx);
+        @(posedge clk);
+        @(negedge clk);
+        dut.flip_bit(flip_bank, flip_addr, flip_lane, flip_position);
+      end
+    join_none
     ref_flips[bank][addr][lane][bit_idx] = ~ref_flips[bank][addr][lane][bit_idx];
   endfunction
 
