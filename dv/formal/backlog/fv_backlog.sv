@@ -222,6 +222,45 @@ module fv_backlog
   always_comb begin
     assume (rst_ni == started_q);
   end
+`else
+  // The same properties as concurrent assertions for the event simulator
+  localparam int unsigned FifoDepth = 32;
+
+  int unsigned failures = 0;
+  int unsigned peak_backlog;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      peak_backlog <= 0;
+    end else if (32'(u_swr.backlog) > peak_backlog) begin
+      peak_backlog <= 32'(u_swr.backlog);
+    end
+  end
+
+  ReadsHonourRoomSva :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid |-> $past(room))
+  else begin
+    failures++;
+    $error("%m: stage read on bank %0d without room", rd_loc.bank);
+  end
+
+  BacklogWithinDepthSva :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(u_swr.backlog) <= FifoDepth)
+  else begin
+    failures++;
+    $error("%m: backlog of %0d words", u_swr.backlog);
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_check
+    NoOverflowSva :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        u_swr.g_bank[b].u_fifo.push_i |-> u_swr.g_bank[b].u_fifo.bypass
+        || 32'(u_swr.g_bank[b].u_fifo.ram_count_q) < FifoDepth)
+    else begin
+      failures++;
+      $error("%m: push into the full RAM of bank %0d", b);
+    end
+  end
 `endif
 
 endmodule
