@@ -48,7 +48,7 @@ top-event-%: $(BUILD)/venv/.done
 	  --jobs $(TOP_JOBS) --files rtl/build_$*.f
 
 # The proof harnesses' properties as concurrent assertions, one run per harness
-FORMAL_SIMS := agu jobq swr
+FORMAL_SIMS := agu backlog jobq swr
 
 formal-sim: $(addprefix formal-sim-,$(FORMAL_SIMS))
 
