@@ -39,7 +39,9 @@ module fv_mk_jobq
     output logic [    NumQueues-1:0] completed_o
 );
 
-  localparam int unsigned SeqWidth = 8;
+  // A queue holds at most JobSlots + 1 open jobs, so four bits of
+  // acceptance number tell them apart
+  localparam int unsigned SeqWidth = 4;
   localparam int unsigned Slots = JobSlots;
   localparam int unsigned SlotIdxWidth = $clog2(Slots);
   localparam int unsigned SlotCountWidth = $clog2(Slots + 1);
@@ -344,15 +346,36 @@ module fv_mk_jobq
     assume (rst_ni == started_q);
   end
 
-  JobMatches :
-  assert property (@(posedge clk_i) !rst_ni || job_matches);
-  CompletionOrder :
-  assert property (@(posedge clk_i) !rst_ni || completion_order);
-  NothingLost :
-  assert property (@(posedge clk_i) !rst_ni || nothing_lost);
-  ModelRoom :
-  assert property (@(posedge clk_i) !rst_ni || model_room);
+  // Host writes that cannot change what the checks see are left out. A base
+  // address write clears the ring pointers as rewriting the size does, and
+  // the base, interrupt and read-only registers feed only outputs the harness
+  // leaves open. Data bits that no kept register uses are zero, and the
+  // write response is taken at once, since a host that waits is the same as
+  // a later write.
+  localparam logic [AxilDataWidth-1:0] HostDataUsed = 32'h0000_0F03;
 
+  always_comb begin
+    assume (host_bready_i);
+    if (host_valid_i) begin
+      assume (host_offset inside {QregSqSize, QregSqTail, QregCqSize, QregCqHead, QregControl,
+                                  QregAbort});
+      assume ((host_data_i & ~HostDataUsed) == '0);
+    end
+  end
+
+  // Immediate assertions check the state of their own cycle, so an induction
+  // of depth k assumes them in k whole cycles. A clocked assertion samples
+  // the cycle before and would leave the first cycle of the step free.
+  always_comb begin
+    if (rst_ni) begin
+      JobMatches : assert (job_matches);
+      CompletionOrder : assert (completion_order);
+      NothingLost : assert (nothing_lost);
+      ModelRoom : assert (model_room);
+    end
+  end
+
+`ifndef FV_JOBQ_BOUNDED
   // Strengthening invariants for the induction proof. Every open job sits
   // in exactly one place, and the places in age order are: the record being
   // sent, the queue's completion slot, the sequencer model, the job register
@@ -458,16 +481,40 @@ module fv_mk_jobq
     end
   end
 
-  InvPipeline :
-  assert property (@(posedge clk_i) !rst_ni || pipeline_ok);
-  InvLists :
-  assert property (@(posedge clk_i) !rst_ni || fifos_ok);
+  always_comb begin
+    if (rst_ni) begin
+      InvPipeline : assert (pipeline_ok);
+      InvLists : assert (fifos_ok);
+    end
+  end
+`endif
+
+  // Reachability: a second completion of every queue, a record written
+  // after an abort, a retired job and an error response of each kind
+  logic desc_error_seen_q;
+  logic record_error_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_error_seen_q   <= 1'b0;
+      record_error_seen_q <= 1'b0;
+    end else begin
+      desc_error_seen_q   <= desc_error_seen_q || (desc_rsp_valid && desc_rsp_error_i);
+      record_error_seen_q <= record_error_seen_q || (cpl_rsp_valid && cpl_rsp_error_i);
+    end
+  end
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
       cover (completed_o != '0);
+      cover (record_sent[0] && completed_q[0] == seq_t'(1));
+      cover (record_sent[1] && completed_q[1] == seq_t'(1));
+      cover (record_sent[2] && completed_q[2] == seq_t'(1));
+      cover (record_sent[3] && completed_q[3] == seq_t'(1));
       cover (record_sent[3] && completed_q[3] == seq_t'(1) && abort[3]);
       cover (retire[1]);
+      cover (completed_o[2] && desc_error_seen_q);
+      cover (completed_o[0] && completed_q[0] == seq_t'(1) && record_error_seen_q);
     end
   end
 `else

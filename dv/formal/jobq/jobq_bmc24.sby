@@ -8,7 +8,7 @@ timeout 1500
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D MK_NO_ASSERT -I rtl rtl/mk_pkg.sv rtl/mk_fifo.sv rtl/mk_jobq_queue.sv rtl/mk_jobq.sv fv_mk_jobq.sv --top fv_mk_jobq
+read_slang -D FORMAL -D FV_JOBQ_BOUNDED -D MK_NO_ASSERT -I rtl rtl/mk_pkg.sv rtl/mk_fifo.sv rtl/mk_jobq_queue.sv rtl/mk_jobq.sv fv_mk_jobq.sv --top fv_mk_jobq
 prep -top fv_mk_jobq
 flatten
 opt -full

@@ -1,4 +1,5 @@
-# Reachability within 24 cycles: a first completion, a second record of queue 3 written while it is aborted, and a retired job
+# Reachability within 24 cycles: a second completion of every queue, a second record of queue 3
+# written while it is aborted, a retired job and completions after a descriptor and a record error
 [options]
 mode cover
 depth 24
@@ -8,7 +9,7 @@ timeout 1800
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D MK_NO_ASSERT -I rtl rtl/mk_pkg.sv rtl/mk_fifo.sv rtl/mk_jobq_queue.sv rtl/mk_jobq.sv fv_mk_jobq.sv --top fv_mk_jobq
+read_slang -D FORMAL -D FV_JOBQ_BOUNDED -D MK_NO_ASSERT -I rtl rtl/mk_pkg.sv rtl/mk_fifo.sv rtl/mk_jobq_queue.sv rtl/mk_jobq.sv fv_mk_jobq.sv --top fv_mk_jobq
 prep -top fv_mk_jobq
 flatten
 opt -full

@@ -1,7 +1,7 @@
-# Induction proof of the mk_jobq completion checks, four queues, rings of up to 4 entries, k = 2
+# Induction proof of the mk_jobq completion checks, four queues, rings of up to 4 entries, k = 1
 [options]
 mode prove
-depth 2
+depth 1
 timeout 1800
 
 [engines]

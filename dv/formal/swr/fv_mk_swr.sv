@@ -182,7 +182,7 @@ module fv_mk_swr
 
   // Strengthening invariants: where the probed location waits. It is in the
   // group being filled once its row came in, in a full buffer until the
-  // drain passes its row, or in the FIFO of its bank.
+  // drain passes its row, in the read stage, or in the FIFO of its bank.
   logic      [3:0]      probe_row;
   logic                 probe_bank;
   spm_addr_t            probe_addr;
@@ -238,7 +238,14 @@ module fv_mk_swr
     assign bank_held[b] = in_ram + in_head + 8'(in_read);
   end
 
-  assign held = 8'(held_fill) + 8'(held_ready[0]) + 8'(held_ready[1]) + bank_held[probe_bank];
+  // The read stage between the drain and the bank FIFOs
+  logic held_out;
+
+  assign held_out = dut.out_valid_q && dut.out_bank_q == probe_bank
+                  && dut.out_tag_q[SpmAddrWidth-1:0] == probe_addr;
+
+  assign held = 8'(held_fill) + 8'(held_ready[0]) + 8'(held_ready[1]) + 8'(held_out)
+              + bank_held[probe_bank];
 
   InvGroup :
   assert property (@(posedge clk_i) !rst_ni || (group_count_q == dut.fill_count_q && $countones(

@@ -3,10 +3,10 @@
 [options]
 mode prove
 depth 2
-timeout 3600
+timeout 1800
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -D MK_NO_ASSERT -D MK_SWR_DEPTH_CONTRACT -I rtl rtl/mk_pkg.sv rtl/mk_fifo.sv rtl/mk_ram_2p.sv rtl/mk_swr_fifo.sv rtl/mk_swr.sv fv_mk_swr.sv --top fv_mk_swr
