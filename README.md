@@ -124,21 +124,24 @@ machine (load average 30 to 60). On the final RTL every proof of the CI set
 passed: nine in one `make formal` run, and `agu_n4096_ind` (185 s) and
 `swr_counts_ind` (199 s) run again on their own after they reached the
 15-minute limit of that run under a load of 30; their limit is now 30
-minutes.
+minutes. The queue and switcher proofs below were run again on their own,
+two at a time under a load average of 35 to 57, after their harnesses
+changed. The address generator and backlog proofs read nothing that changed
+and were not run again.
 
 | proof | property | size | engine | depth | last result |
 |---|---|---|---|---|---|
 | agu_n16_full | address generator: every bank address read once per stage pass, no bank read and written in one cycle, store reads of points 0 to N − 1 in order | N = 16 | abc pdr | unbounded | PASS, 90 s |
 | agu_n16_ind to agu_n4096_ind | the same | N = 16, 64, 256, 512 (radix-2 last stage), 2,048 (radix-8 last stage), 4,096 | smtbmc yices | induction, k = 2 | PASS, 16 to 200 s each |
 | backlog_n512, backlog_n4096 | write-back: stage reads only with room, at most 32 words waiting in a switcher's bank FIFOs, no FIFO overflow, with free twiddle stalls and aborts | N = 512, 4,096 | smtbmc | induction, k = 12 | PASS, 108 to 143 s each |
-| jobq_bmc16 | job queues: one completion per accepted descriptor, in order per queue, across aborts and DMA errors | four queues, rings of up to 4 entries | smtbmc yices | 16 cycles | PASS, 34 s; the first completion needs 20 cycles, so this checks the hand-over to the sequencer only |
+| jobq_bmc16 | job queues: one completion per accepted descriptor, in order per queue, across aborts and DMA errors | four queues, rings of up to 4 entries | smtbmc yices | 16 cycles | PASS, 28 s; the first completion needs 20 cycles, so this checks the hand-over to the sequencer only |
+| jobq_ind | job queues, as above | as above | smtbmc bitwuzla | induction, k = 1 | PASS, 159 s |
+| jobq_cover24 | reachability of a second completion of every queue, a second record of an aborted queue, a retired job, and completions after a descriptor and a record error | as above | smtbmc yices | 24 cycles | PASS, 123 s: reached at cycles 20 to 23 |
 | swr_counts_ind | switcher: word count conserved, no write-back to the bank being read | every mode | smtbmc yices | induction, k = 4 | PASS, 193 s |
+| swr_ind_fifo32 | switcher: every location written back exactly once | every mode, 32-entry bank FIFOs | smtbmc bitwuzla | induction, k = 2 | PASS, 292 s |
 | agu_n64_full | address generator, as above, with a read bitmap | N = 64 | abc pdr | unbounded | PASS, 1,370 s, before the write-back model was changed; not rerun |
 | agu_n64_bmc40, agu_n64_cover40 | as above, with the backlog bound of 4; reachability of a whole stage and store pass | N = 64 | smtbmc bitwuzla | 40 cycles | PASS, 717 s; both passes reached, at cycles 29 and 9 |
-| jobq_bmc24 | job queues, as above | as above | smtbmc yices | 24 cycles | TIMEOUT at 1,501 s with cycles 0 to 22 clean |
-| jobq_cover24 | reachability of a first completion, a retired job and a second record of an aborted queue | as above | smtbmc yices | 24 cycles | PASS, 145 s: reached at cycles 20, 22 and 23 |
-| jobq_ind | job queues, as above | as above | smtbmc bitwuzla | induction, k = 2 | undecided: stopped after 12 minutes (yices at k = 4 and 2 stopped after 10 and 8) |
-| swr_ind_fifo32 | switcher: every location written back exactly once | every mode, 32-entry bank FIFOs | smtbmc yices | induction, k = 2 | undecided: timeout at 900 s (also at k = 4) |
+| jobq_bmc24 | job queues, as above | four queues, rings of up to 4 entries | smtbmc yices | 24 cycles | PASS, 1,073 s, run on its own |
 
 ## Known issues
 
@@ -164,14 +167,6 @@ What stands between main and release 1.0 is marked (release).
   test and reset check (`make gate-top`, `make gate-reset`) passed on the
   layout build's netlist from before the third round of timing fixes and
   have not been run again since.
-- (release) Two proofs are undecided (`make formal-deep`): the induction
-  proof of the job queues and the per-location induction proof of the
-  switcher. The queue proof in CI holds for 16 cycles, which is before the
-  first completion (cycle 20). The 24-cycle proof outside CI timed out after
-  25 minutes with cycles 0 to 22 clean, so the queue ordering is proved for
-  23 cycles from reset only. The switcher's CI proof covers the word count
-  only. Both properties are checked in the event simulator
-  (`make formal-sim`).
 - Twenty cover points of the test plan are missed and listed with their
   reasons in dv/coverage/known_issues.txt: jobs at N = 65,536 and most job
   types at 16,384 and 32,768 (these sizes run in the performance list, in
