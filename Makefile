@@ -14,9 +14,12 @@ VERILATOR ?= verilator
 SLANG ?= slang
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall +define+MK_LINT dv/lint/waivers.vlt
 # Simulation binaries count line, branch and cover-point coverage, so the test
-# run leaves the coverage files that make coverage merges
+# run leaves the coverage files that make coverage merges. They are compiled
+# without C++ optimization, which takes a fraction of the compile time and
+# costs less run time than it saves.
 VERILATOR_SIM := $(VERILATOR) --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O1 --build-jobs $(JOBS) \
+  -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
   --coverage-line --coverage-user $(VERILATOR_SIM_EXTRA)
 COVERAGE_DIR := $(BUILD)/coverage
 
@@ -37,16 +40,18 @@ lint-%:
 	$(SLANG) --quiet -f rtl/build_$*.f --top mk_engine
 
 # ---------------------------------------------------------------------------
-# Tests: reference model self-check, unit testbenches, top-level tests of the
-# default and reduced builds under Verilator and of the default build in the
-# event simulator (rules in tools/flow.mk), each from a random initial state,
-# and the performance tests in the event simulator, which is far faster on the
-# whole engine. make top-event-dp1 and top-event-nocarry run the reduced builds
-# in the event simulator too, outside CI.
+# Tests: reference model self-check, unit testbenches, the top-level tests of
+# every build in the event simulator (rules in tools/flow.mk) and under
+# Verilator for coverage, each from a random initial state, and the
+# performance tests in the event simulator, which is far faster on the whole
+# engine. Under Verilator the default build runs the whole list and the
+# reduced builds the shorter list of dv/tests/reduced_tests.txt, which reaches
+# the code that only they have.
 TOP_BUILDS := default dp1 nocarry
 TOP_JOBS ?= 4
+REDUCED_TESTS := $(shell cat dv/tests/reduced_tests.txt 2>/dev/null)
 
-test: model unit top-verilator top-event perf-event
+test: model unit top-verilator top-event top-event-dp1 top-event-nocarry perf-event
 	mkdir -p $(COVERAGE_DIR)
 	touch $(COVERAGE_DIR)/tests.done
 
@@ -102,18 +107,17 @@ top-verilator:
 	$(MAKE) -j$(TOP_PARALLEL) $(addprefix top-verilator-,$(TOP_BUILDS)) \
 	  JOBS=$$(( $(JOBS) / $(TOP_PARALLEL) > 0 ? $(JOBS) / $(TOP_PARALLEL) : 1 ))
 
+# A test list given on the command line applies to every build
+verilator_tests = $(if $(filter default,$*)$(filter command line,$(origin TOP_TESTS)),$(TOP_TESTS),$(REDUCED_TESTS))
+
 top-verilator-%: $(BUILD)/venv/.done $(BUILD)/top/%/Vtb_top
 	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --seed $(SEED) --jobs $(TOP_JOBS) \
-	  --files rtl/build_$*.f --coverage $(COVERAGE_DIR)/top-$* $(TOP_TESTS)
-
-# The whole engine is compiled without C++ optimization: that takes a fraction
-# of the compile time and costs less run time than it saves over the list
-TOP_CXX_OPT := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
+	  --files rtl/build_$*.f --coverage $(COVERAGE_DIR)/top-$* $(verilator_tests)
 
 $(BUILD)/top/%/Vtb_top: FORCE | $(BUILD)
 	mkdir -p $(BUILD)/top/$*
 	@start=$$(date +%s); \
-	$(VERILATOR_SIM) $(TOP_CXX_OPT) -f rtl/build_$*.f -f dv/tb/files.f --top-module tb_top \
+	$(VERILATOR_SIM) -f rtl/build_$*.f -f dv/tb/files.f --top-module tb_top \
 	  -Mdir $(BUILD)/top/$* -o Vtb_top >$(BUILD)/top/$*.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/top/$*.build.log; exit 1; }; \
 	echo "top-verilator-$*: built in $$(( $$(date +%s) - start )) s"
@@ -126,7 +130,7 @@ COVERAGE_SOURCES := $(wildcard rtl/*.sv rtl/*.f dv/tb/* dv/unit/*/* dv/model/*.p
 
 coverage: $(COVERAGE_DIR)/tests.done
 	$(PYTHON) dv/coverage/report.py --build $(BUILD) --builds "$(TOP_BUILDS)" --units "$(UNITS)" \
-	  --tests "$(TOP_TESTS)"
+	  --tests "$(TOP_TESTS)" --reduced-tests "$(REDUCED_TESTS)"
 
 $(COVERAGE_DIR)/tests.done: $(COVERAGE_SOURCES)
 	$(MAKE) unit top-verilator
