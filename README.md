@@ -157,8 +157,8 @@ What stands between main and release 1.0 is marked (release).
   the best figure is that −113.4 ps. The one-datapath, no-carry and layout
   builds were last synthesized before this round (−140.9, −235.8 and
   −340.4 ps).
-- (release) Only six units have been laid out (`make pnr`), each on the
-  current RTL of its unit and with every check met. `mk_bu`, `mk_swr`,
+- (release) Only six units have been laid out (`make pnr`), each with every
+  check met on the commit that syn/README.rst gives for it. `mk_bu`, `mk_swr`,
   `mk_dma`, `mk_twg` and the whole engine have not been laid out: the larger
   ones take more than an hour each on this machine. `mk_spm` meets hold only
   with about 25,400 hold buffers, because its clock tree to 36 RAM macros
