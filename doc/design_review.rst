@@ -10,7 +10,7 @@ serious finding and every finding that changed the design or the
 specification, with the case that fails, the fix, and the test or run that
 covers it. An empty last column means no test
 covers the case yet. The known-issues list in the README names what is still
-open.
+open. Rows from R20 on were found later by reading the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -185,3 +185,17 @@ open.
        register stages on the room signal.
      - ``make unit-agu`` (one-datapath pair with write-back holds),
        assertion ``ReadOnlyWithRoom`` in every top-level test
+   * - R20
+     - A twisted load is stopped by a read error while its next word waits
+       for a twist factor. The DMA withdraws the offered word at once, but
+       the load pass only ends when the DMA has drained, and the address
+       generator's checks required the word to stay offered until then.
+     - minor
+     - A load word may be withdrawn while the pass runs. The job has failed
+       and writes no result, so the specification asks for no further
+       operand word, and the load stops at its next safe point. Once
+       withdrawn, nothing is offered until the pass ends
+       (``Ld0StaysWithdrawn``, ``Ld1StaysWithdrawn``). A word still offered
+       must not change (``Ld0Hold``, ``Ld1Hold``).
+     - ``make unit-agu`` (withdrawal during a twisted load, which fails
+       the old checks)

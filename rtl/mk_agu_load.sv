@@ -203,11 +203,36 @@ module mk_agu_load
     end
   end
 
-  // The unpacker holds each presented word while the load runs, and an abort may flush it
-  `MK_ASSERT(Ld0Hold, ld_valid_i[0] && !ld_ready_o && go_i |=> !go_i || ld_valid_i[0] && $stable
+  // Load words
+  // The unpacker holds an offered word unchanged while the load runs, except
+  // that the DMA withdraws it when it stops the load on a read error or a
+  // noncanonical point. The pass only learns of that when the DMA has
+  // drained, so after a withdrawal no word may be offered until the pass ends.
+  logic [Slots-1:0] offered_q;
+  logic [Slots-1:0] withdrawn_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offered_q   <= '0;
+      withdrawn_q <= '0;
+    end else begin
+      offered_q <= ld_valid_i & {Slots{!ld_ready_o && go_i}};
+      for (int s = 0; s < Slots; s++) begin
+        if (!go_i) begin
+          withdrawn_q[s] <= 1'b0;
+        end else if (offered_q[s] && !ld_valid_i[s]) begin
+          withdrawn_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  `MK_ASSERT(Ld0Hold, offered_q[0] && go_i && ld_valid_i[0] |-> $stable
                       ({ld_index_i[0], ld_data_i[0]}), clk_i, rst_ni)
-  `MK_ASSERT(Ld1Hold, ld_valid_i[1] && !ld_ready_o && go_i |=> !go_i || ld_valid_i[1] && $stable
+  `MK_ASSERT(Ld1Hold, offered_q[1] && go_i && ld_valid_i[1] |-> $stable
                       ({ld_index_i[1], ld_data_i[1]}), clk_i, rst_ni)
+  `MK_ASSERT(Ld0StaysWithdrawn, withdrawn_q[0] && go_i |-> !ld_valid_i[0], clk_i, rst_ni)
+  `MK_ASSERT(Ld1StaysWithdrawn, withdrawn_q[1] && go_i |-> !ld_valid_i[1], clk_i, rst_ni)
   // An abort stops the load and flushes the twist channel, so a request may be withdrawn then
   `MK_ASSERT(
       TwLdReqHold,

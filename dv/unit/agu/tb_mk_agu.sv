@@ -415,6 +415,10 @@ module tb_mk_agu;
   int      done_count  [Agus];
   int      ld_next     [Agus];
   logic    ld_pending  [Agus];
+  // Withdrawal of an offered word, as the DMA does when a load stops on an error
+  logic    ld_armed    [Agus];
+  logic    ld_drop     [Agus];
+  logic    ld_gone     [Agus];
   logic    lockstep;
   int      tw_leader;
   int      max_reorder;
@@ -523,7 +527,13 @@ module tb_mk_agu;
         wr_done[d] = (wr_pick[d] >= 0);
 
         // Unpacker: words in location order, in pairs or alone
-        if (!ld_pending[d]) begin
+        if (ld_drop[d]) begin
+          ld_valid[d] = 2'b00;
+          ld_pending[d] = 1'b0;
+          ld_drop[d] = 1'b0;
+          ld_gone[d] = 1'b1;
+        end
+        if (!ld_pending[d] && !ld_gone[d]) begin
           ld_valid[d] = 2'b00;
           if (pass_q[d].size() != 0 && pass_q[d][0] == PassLoad && ld_next[d] < job_words
               && ($urandom % 5 != 0)) begin
@@ -667,6 +677,9 @@ module tb_mk_agu;
         if (ld_pending[d] && ld_ready[d]) begin
           ld_next[d] += int'(ld_valid[d][0]) + int'(ld_valid[d][1]);
           ld_pending[d] = 1'b0;
+        end else if (ld_pending[d] && ld_armed[d] && ld_next[d] >= 2) begin
+          ld_drop[d]  = 1'b1;
+          ld_armed[d] = 1'b0;
         end
 
         // Words at the multiplier outputs
@@ -1010,6 +1023,63 @@ module tb_mk_agu;
     aborting = 1'b0;
   endtask
 
+  // A twisted load whose unpacker withdraws a word it has offered, then sends
+  // nothing more until the pass is aborted, as after a read error
+  task automatic withdraw_test(input string dir);
+    pass_cmd_t c;
+    int start;
+    job_m = 8;
+    job_kind = "mulneg";
+    job_words = 1 << 4;
+    job_stages = 2;
+    job_data = 1'b0;
+    read_job(dir, 8, "mulneg");
+    for (int d = 0; d < Agus; d++) begin
+      twist_idx[d] = 0;
+      tl_next[d]   = 0;
+      ld_next[d]   = 0;
+    end
+    c = '0;
+    c.log_n = log_n_t'(8);
+    c.negacyclic = 1'b1;
+    c.xform = XformMulForward;
+    c.op = AguLoad;
+    c.twist = 1'b1;
+    ld_armed[0] = 1'b1;
+    send(2'b01, c, PassLoad);
+    start = cycle;
+    while (!ld_gone[0]) begin
+      watchdog(start, "withdrawal of a load word");
+      @(posedge clk);
+    end
+    repeat (24) @(posedge clk);
+    check(pass_q[0].size() == 1, "load pass waits after the withdrawal");
+    @(negedge clk);
+    abort[0] = 1'b1;
+    aborting = 1'b1;
+    abort_cycle = cycle + 1;
+    @(negedge clk);
+    abort[0] = 1'b0;
+    wait_idle();
+    @(negedge clk);
+    for (int d = 0; d < Agus; d++) begin
+      inflight[d].delete();
+      group[d].delete();
+      reorder[d].delete();
+      twl_q[d].delete();
+      twl_claimed[d] = 0;
+      ld_pop_due[d].delete();
+      ld_factor_q[d].delete();
+      wr_pick[d] = -1;
+      wr_done[d] = 1'b0;
+      ld_pending[d] = 1'b0;
+      ld_valid[d] = '0;
+      ld_gone[d] = 1'b0;
+      ld_armed[d] = 1'b0;
+    end
+    aborting = 1'b0;
+  endtask
+
   initial begin
     string dir;
     static int sizes[7] = '{4, 6, 8, 9, 11, 12, 16};
@@ -1043,6 +1113,9 @@ module tb_mk_agu;
       ld_index[d] = '0;
       ld_data[d] = '0;
       ld_pending[d] = 1'b0;
+      ld_armed[d] = 1'b0;
+      ld_drop[d] = 1'b0;
+      ld_gone[d] = 1'b0;
       wr_done[d] = 1'b0;
       wr_pick[d] = -1;
       twl_claimed[d] = 0;
@@ -1066,6 +1139,7 @@ module tb_mk_agu;
     end
     abort_test(dir, 1'b0);
     abort_test(dir, 1'b1);
+    withdraw_test(dir);
     run_job(dir, 8, "mul", 1'b1);
     $display("abort tests done at cycle %0d", cycle);
     one_dp = 1'b1;
