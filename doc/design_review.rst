@@ -199,3 +199,17 @@ open. Rows from R20 on were found later by reading the RTL.
        must not change (``Ld0Hold``, ``Ld1Hold``).
      - ``make unit-agu`` (withdrawal during a twisted load, which fails
        the old checks)
+   * - R21
+     - Job 1's record write is outstanding and job 2 is in flight. A host
+       that found job 1's record by its phase writes ``CQ_HEAD`` one past
+       ``CQ_TAIL``. The free-entry count wrapped to a full ring and the
+       reservation check of the queue failed. A head written beyond every
+       record with a job in flight failed the same check.
+     - minor
+     - The occupied span reaches one past ``CQ_TAIL`` while a record write
+       is outstanding, and the free-entry count is taken from there. A head
+       outside that span is taken as written, as the specification allows,
+       and the reservation check holds from the first cycle in which the
+       ring again covers the jobs in flight.
+     - ``make unit-jobq`` (head past the tail with jobs in flight, which
+       fails the old check)

@@ -328,7 +328,8 @@ Queues
 A ring of 2^k entries holds at most 2^k − 1 valid entries. The submission
 ring holds the descriptors from ``SQ_HEAD`` up to, not including,
 ``SQ_TAIL``. The completion ring holds the records from ``CQ_HEAD`` up to
-``CQ_TAIL``.
+``CQ_TAIL``. Its occupied span reaches one entry further while a record
+write is outstanding, because that record can already be in memory.
 
 Queue states
 ~~~~~~~~~~~~
@@ -706,7 +707,9 @@ Requests that meet
    * - ``CQ_HEAD`` written while a record write is outstanding
      - The write is to the entry reserved at acceptance, which the host has
        not been given, so both proceed. The free-entry count uses the new head
-       from the next cycle on.
+       from the next cycle on. A host that finds the record by its phase
+       before the response can consume it and write ``CQ_HEAD`` one past
+       ``CQ_TAIL``, which is still inside the occupied span.
    * - ABORT racing a completion
      - A record already issued keeps its status. Every job not yet issued
        completes as ``ABORTED`` unless it already has an error status.
@@ -723,5 +726,9 @@ Requests that meet
    * - A register access in the first cycle after reset
      - Served normally.
    * - ``CQ_HEAD`` written with a value outside the occupied span
-     - The ring of that queue is corrupted (records may be overwritten).
-       Other queues are unaffected.
+     - The value is taken, and the ring of that queue is corrupted. The
+       queue accepts no job while its accepted jobs need more entries than
+       the ring has free from the new head. Jobs already accepted still
+       complete and write their records at ``CQ_TAIL``, over records the host
+       may not have read, and the queue resumes once a later ``CQ_HEAD``
+       write or its own records free an entry. Other queues are unaffected.

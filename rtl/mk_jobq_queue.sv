@@ -103,15 +103,18 @@ module mk_jobq_queue
   assign cq_mask = ring_mask(cq_size_q);
 
   // Completion ring space
-  // A record whose write is outstanding is in neither the host's span nor the
-  // in-flight count, so it is added here to keep its entry reserved.
-  span_t cq_used;
-  span_t cq_reserved;
-  span_t cq_capacity;
-  logic  cq_room;
+  // The occupied span runs from the head to the record whose write was issued
+  // last, one past CQ_TAIL while a write is outstanding. A host that finds
+  // that record by its phase may consume it before the response comes back.
+  index_t cq_issued;
+  span_t  cq_used;
+  span_t  cq_reserved;
+  span_t  cq_capacity;
+  logic   cq_room;
 
-  assign cq_used = span_t'(index_t'((cq_tail_q - cq_head_q) & cq_mask));
-  assign cq_reserved = cq_used + span_t'(inflight_q) + span_t'(outstanding_q);
+  assign cq_issued = (cq_tail_q + index_t'(outstanding_q)) & cq_mask;
+  assign cq_used = span_t'(index_t'((cq_issued - cq_head_q) & cq_mask));
+  assign cq_reserved = cq_used + span_t'(inflight_q);
   assign cq_capacity = span_t'(cq_mask);
   assign cq_room = (cq_reserved < cq_capacity);
 
@@ -394,8 +397,33 @@ module mk_jobq_queue
   end
 
   // Assertions
-  `MK_ASSERT(InflightWithinReservation, inflight_q != '0 |-> cq_reserved <= cq_capacity, clk_i,
+  // A CQ_HEAD written outside the occupied span is taken as written and may
+  // leave more entries reserved than the ring holds, and so may a failed
+  // record write that the host had already consumed. The queue then accepts
+  // nothing until its records bring the reservation back within the ring,
+  // and from there on it must stay within.
+  logic head_write;
+  logic head_in_span;
+  logic reservation_kept_q;
+
+  assign head_write = reg_write_i && reg_offset_i == QregCqHead && !write_cq_config
+                    && span_t'(reg_wdata_i[RingIdxWidth-1:0]) <= span_t'(cq_mask);
+  assign head_in_span = span_t'(index_t'((reg_wdata_i[RingIdxWidth-1:0] - cq_head_q) & cq_mask))
+                      <= cq_used;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reservation_kept_q <= 1'b1;
+    end else if ((head_write && !head_in_span) || record_error_i) begin
+      reservation_kept_q <= 1'b0;
+    end else if (cq_reserved <= cq_capacity) begin
+      reservation_kept_q <= 1'b1;
+    end
+  end
+
+  `MK_ASSERT(InflightWithinReservation, reservation_kept_q |-> cq_reserved <= cq_capacity, clk_i,
              rst_ni)
+  `MK_ASSERT(AcceptWithRoom, accept_i |-> cq_reserved < cq_capacity, clk_i, rst_ni)
   `MK_ASSERT(InflightWithinSlots, 32'(inflight_q) <= JobSlots, clk_i, rst_ni)
   `MK_ASSERT(AcceptEligible, accept_i |-> eligible_o, clk_i, rst_ni)
   `MK_ASSERT(CompleteInflight, complete |-> inflight_q != '0, clk_i, rst_ni)

@@ -159,6 +159,8 @@ module tb_mk_jobq
   int unsigned desc_latency = 8;
   int unsigned cpl_ready_pct = 80;
   int unsigned cpl_latency = 12;
+  int unsigned cpl_delay = 0;
+  bit          cpl_early = 1'b0;
   int unsigned seq_latency = 10;
   int unsigned done_ready_seen = 0;
 
@@ -230,8 +232,12 @@ module tb_mk_jobq
         write_t request;
         request.addr = cpl_req_addr;
         request.data = cpl_req_data;
-        request.due  = now + 1 + $urandom_range(cpl_latency);
+        request.due  = now + 1 + cpl_delay + $urandom_range(cpl_latency);
         writes.push_back(request);
+        // The record can land in memory long before its response
+        if (cpl_early && !cpl_error_at.exists(request.addr)) begin
+          cpl_mem[request.addr] = request.data;
+        end
       end
       cpl_req_ready <= ($urandom_range(99) < cpl_ready_pct);
       cpl_rsp_valid <= 1'b0;
@@ -896,6 +902,55 @@ module tb_mk_jobq
     seq_latency = 10;
   endtask
 
+  // CQ_HEAD written past CQ_TAIL while jobs are in flight. A host that polls
+  // the phase may consume a record before its write's response, which is
+  // inside the occupied span. A head beyond that corrupts the ring, but the
+  // jobs in flight still complete with their records and the queue goes on.
+  task automatic test_head_past_tail();
+    int unsigned q;
+    int unsigned cycles;
+    logic [31:0] tail;
+    q = 0;
+    cq_error_free();
+    seq_latency = 3;
+    cpl_delay = 300;
+    cpl_early = 1'b1;
+    setup_queue(q, 3, 2, 1);
+    setup_queue(3, 3, 2, 1);
+    submit(3, 4);
+    submit(q, 2);
+    reg_read(qreg(q, QregCqTail), tail);
+    cycles = 0;
+    while (!cpl_mem.exists(cq_base(q) + 16 * tail[15:0]) && cycles < 2000) begin
+      @(posedge clk);
+      cycles++;
+    end
+    reg_read(qreg(q, QregStatus), value);
+    check(value[8+:JobIdxWidth+1] != 0, "a job in flight while the first record is outstanding");
+    reg_expect(qreg(q, QregCqTail), tail, "CQ_TAIL before the response");
+    reg_write(qreg(q, QregCqHead), (tail[15:0] + 1) % 4);
+    reg_expect(qreg(q, QregCqHead), (tail[15:0] + 1) % 4, "CQ_HEAD past a record in flight");
+    cpl_delay = 0;
+    drain(4'b1001);
+
+    // A head beyond every written record, with jobs in flight
+    seq_latency = 200;
+    submit(q, 2);
+    wait_state(q, QueueRunning);
+    do begin
+      reg_read(qreg(q, QregStatus), value);
+    end while (value[8+:JobIdxWidth+1] == 0);
+    reg_read(qreg(q, QregCqTail), tail);
+    reg_write(qreg(q, QregCqHead), (tail[15:0] + 2) % 4);
+    reg_expect(qreg(q, QregCqHead), (tail[15:0] + 2) % 4, "CQ_HEAD beyond the records");
+    submit(3, 3);
+    seq_latency = 10;
+    drain(4'b1001);
+    submit(q, 5);
+    drain(4'b0001);
+    cpl_early = 1'b0;
+  endtask
+
   task automatic test_desc_error();
     int unsigned q;
     q = 0;
@@ -966,6 +1021,7 @@ module tb_mk_jobq
     test_abort();
     test_record_error();
     test_desc_error();
+    test_head_past_tail();
     test_first_cycle();
 
     $display("jobq: %0d records checked in %0d cycles, %0d chosen during an abort",
