@@ -437,3 +437,28 @@ the result does not depend on how the rows split T.
 With these stages ``make synth-unit-bu`` gives a worst setup slack of
 +500 ps (stage 4) and ``make synth-unit-mulmod`` +293 ps (stage 1, from the
 select input) on the netlist report.
+
+Store reads
+-----------
+
+A store pass reads one word per cycle while its consumer is ready: carry
+resolution for an ``INT_MUL``, the DMA's point packer for a point job. The
+address generator registers each read (``st_valid_o``), and the word leaves
+the scratchpad ``SpmReadLatency`` (3) cycles later, so it arrives four cycles
+after the ready it was read on.
+
+The address generator ends a store pass two cycles after its last read,
+while up to two of its words are still on their way. In normal operation the
+store waits for its consumer, which needs every word, but a write error can
+end the store at once, and the words left over then reached whatever the
+next job's store uses, for example an idle carry resolution. The sequencer
+therefore counts the reads between the address generator's register and the
+scratchpad output, and a store ends only when none is left. The assertion
+``StoreWordInItsStore`` checks that every store word arrives while its store
+runs (``store_error_late`` in ``make top-event`` ends stores in that window).
+
+Scratchpad 0 is released as soon as the store pass ends, so the next job's
+load can start on address generator 0 while the store still waits for its B
+responses. A store that drains after an error therefore aborts its pass only
+while that pass is running.
+

@@ -213,3 +213,19 @@ open. Rows from R20 on were found later by reading the RTL.
        ring again covers the jobs in flight.
      - ``make unit-jobq`` (head past the tail with jobs in flight, which
        fails the old check)
+   * - R22
+     - A point job's result write fails just as its store pass issues its
+       last reads. The DMA ends the store at once, and the store ends two
+       cycles after the last read, before the last two words leave the
+       scratchpad. They were routed by the next job's type, and an
+       ``INT_MUL`` behind the failed job received them in its idle carry
+       resolution.
+     - minor
+     - A store ends only when no store read is between the address
+       generator and the scratchpad output (``StoreWordInItsStore``). A
+       draining store aborts its pass only while the pass runs, because the
+       next job's load can already use address generator 0. With the first
+       change alone, a drain that began after the pass had ended aborted
+       that load and the test hung.
+     - ``store_error_late`` (fails the carry resolution's
+       ``InputExpected`` without the fix)

@@ -270,6 +270,7 @@ module mk_engine
       .crr_out_bytes_o (crr_out_bytes),
       .crr_done_i      (crr_done),
       .crr_overflow_i  (crr_overflow),
+      .spm_st_issue_i  (st_valid[0]),
       .spm_st_valid_i  (spm_st_valid[0]),
       .crr_in_ready_i  (crr_in_ready),
       .dma_pts_ready_i (pts_ready),

@@ -54,6 +54,7 @@ module mk_seq
     input  logic                             crr_done_i,
     input  logic                             crr_overflow_i,
     // Store read routing: scratchpad 0 to carry resolution or straight to the DMA
+    input  logic                             spm_st_issue_i,
     input  logic                             spm_st_valid_i,
     input  logic                             crr_in_ready_i,
     input  logic                             dma_pts_ready_i,
@@ -72,6 +73,7 @@ module mk_seq
   localparam int unsigned SlotCountWidth = JobIdxWidth + 1;
   localparam int unsigned EccJobWidth = EccCountWidth;
   localparam int unsigned EndWidth = 66;
+  localparam int unsigned StoreReadCountWidth = $clog2(SpmReadLatency + 2) + 1;
   localparam bit Solo = (NumDatapaths == 1);
   // Job table
   typedef struct packed {
@@ -585,6 +587,25 @@ module mk_seq
   assign store_skip = store_has_job && (status_q[store_ptr_q] != StOk);
   assign store_is_int = store_job.opcode == OpIntMul;
 
+  // Store reads in flight
+  // The address generator ends a store pass two cycles after its last read,
+  // before that read's word leaves the scratchpad. A store that a write error
+  // ends at once therefore waits for its words, which would otherwise be
+  // routed and counted for the next job's store.
+  logic [StoreReadCountWidth-1:0] store_reads_q;
+  logic store_reads_idle;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_reads_q <= '0;
+    end else begin
+      store_reads_q <= store_reads_q + StoreReadCountWidth'(spm_st_issue_i)
+                     - StoreReadCountWidth'(spm_st_valid_i);
+    end
+  end
+
+  assign store_reads_idle = (store_reads_q == '0) && !spm_st_issue_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       store_state_q <= StoreIdle;
@@ -630,7 +651,7 @@ module mk_seq
             store_state_q <= StoreDrain;
           end else if ((store_dma_done_q || store_done_i) &&
                        (store_pass_done_q || store_pass_end) &&
-                       (store_crr_done_q || crr_done_i)) begin
+                       (store_crr_done_q || crr_done_i) && store_reads_idle) begin
             store_state_q <= StoreIdle;
             store_ptr_q   <= store_ptr_q + 1'b1;
           end
@@ -643,7 +664,7 @@ module mk_seq
             store_pass_done_q <= 1'b1;
           end
           if ((store_dma_done_q || store_done_i || !store_cmd_sent_q) &&
-              (store_pass_done_q || store_pass_end || !store_pass_sent_q)) begin
+              (store_pass_done_q || store_pass_end || !store_pass_sent_q) && store_reads_idle) begin
             store_state_q <= StoreIdle;
             store_ptr_q   <= store_ptr_q + 1'b1;
           end
@@ -668,12 +689,12 @@ module mk_seq
     if ((store_state_q == StoreIssue || store_state_q == StoreRun) &&
         (status_q[store_ptr_q] == StOk) && (store_dma_done_q || store_done_i) &&
         (store_pass_done_q || store_pass_end) &&
-        (store_crr_done_q || crr_done_i)) begin
+        (store_crr_done_q || crr_done_i) && store_reads_idle) begin
       store_done_set[store_ptr_q] = 1'b1;
     end
     if ((store_state_q == StoreDrain) &&
         (store_dma_done_q || store_done_i || !store_cmd_sent_q) &&
-        (store_pass_done_q || store_pass_end || !store_pass_sent_q)) begin
+        (store_pass_done_q || store_pass_end || !store_pass_sent_q) && store_reads_idle) begin
       store_done_set[store_ptr_q] = 1'b1;
     end
   end
@@ -803,7 +824,9 @@ module mk_seq
         default: pass_cmd_o[0].xform = XformMulInverse;
       endcase
     end
-    if (store_state_q == StoreDrain && store_pass_sent_q) begin
+    // Scratchpad 0 is released when the store pass ends, so the next job's
+    // load may already run on address generator 0 while the store drains
+    if (store_state_q == StoreDrain && store_pass_sent_q && !store_pass_done_q) begin
       pass_abort_o[0] = 1'b1;
     end
   end
@@ -872,5 +895,7 @@ module mk_seq
   `MK_ASSERT(DatapathFreeForTwist, (dp_load_busy != '0) |-> !comp_active && dp_load_busy != 2'b11,
              clk_i, rst_ni)
   `MK_ASSERT(OneComputeUser, comp_active |-> valid_q[compute_ptr_q], clk_i, rst_ni)
+  `MK_ASSERT(StoreWordInItsStore, spm_st_valid_i |-> store_state_q != StoreIdle, clk_i, rst_ni)
+  `MK_ASSERT(StoreReadsCounted, spm_st_valid_i |-> store_reads_q != '0, clk_i, rst_ni)
 
 endmodule

@@ -1007,6 +1007,27 @@ def test_load_errors(s, case):
     s.wait_done(0)
 
 
+# A result write fails while the store still has reads to issue. The DMA drops
+# the rest of the result and the address generator sends its last reads at
+# full rate, so the store can end just as its last words leave the
+# scratchpad. Every failing point job is followed by an INT_MUL, whose store
+# comes next, and the failing burst and the B latency are swept.
+def test_store_error_late(s, case):
+    s.setup_queue(0, sq_log=5, cq_log=5)
+    log_n = 10
+    n = 1 << log_n
+    for b_latency in (0, 3, 8, 20):
+        s.cfg(rd_latency=20, b_latency=b_latency)
+        jobs = []
+        for burst in range(8):
+            tag = 0x6000 + 0x10 * b_latency + burst
+            desc = s.point_job(m.NTT_FWD, log_n, s.points(n), b"", tag)
+            s.error_range(desc.r_addr // 64 * 64 + 1024 * burst, 64, WR_SLVERR)
+            jobs += [desc, s.random_int_mul(8, 16, tag | 0x100)]
+        s.submit(0, jobs)
+        s.wait_done(0)
+
+
 class RandomMix:
     """Rounds of jobs on all four queues, each round with at most one event:
     an abort, a cleared ENABLE, a failed record write or a reset.
@@ -1350,6 +1371,7 @@ TESTS = {
     "abort_phases": test_abort_phases,
     "store_stall": test_store_stall,
     "load_errors": test_load_errors,
+    "store_error_late": test_store_error_late,
     **{f"ones_{1 << log_n}": ones_test(log_n) for log_n in (10, 12, 14, 15, 16)},
     "mixed_512": mixed_test(9),
     "mixed_2048": mixed_test(11),
