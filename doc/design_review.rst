@@ -10,7 +10,7 @@ serious finding and every finding that changed the design or the
 specification, with the case that fails, the fix, and the test or run that
 covers it. An empty last column means no test
 covers the case yet. The known-issues list in the README names what is still
-open.
+open. Rows from R20 on were found later by reading the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -185,3 +185,47 @@ open.
        register stages on the room signal.
      - ``make unit-agu`` (one-datapath pair with write-back holds),
        assertion ``ReadOnlyWithRoom`` in every top-level test
+   * - R20
+     - A twisted load is stopped by a read error while its next word waits
+       for a twist factor. The DMA withdraws the offered word at once, but
+       the load pass only ends when the DMA has drained, and the address
+       generator's checks required the word to stay offered until then.
+     - minor
+     - A load word may be withdrawn while the pass runs. The job has failed
+       and writes no result, so the specification asks for no further
+       operand word, and the load stops at its next safe point. Once
+       withdrawn, nothing is offered until the pass ends
+       (``Ld0StaysWithdrawn``, ``Ld1StaysWithdrawn``). A word still offered
+       must not change (``Ld0Hold``, ``Ld1Hold``).
+     - ``make unit-agu`` (withdrawal during a twisted load, which fails
+       the old checks)
+   * - R21
+     - Job 1's record write is outstanding and job 2 is in flight. A host
+       that found job 1's record by its phase writes ``CQ_HEAD`` one past
+       ``CQ_TAIL``. The free-entry count wrapped to a full ring and the
+       reservation check of the queue failed. A head written beyond every
+       record with a job in flight failed the same check.
+     - minor
+     - The occupied span reaches one past ``CQ_TAIL`` while a record write
+       is outstanding, and the free-entry count is taken from there. A head
+       outside that span is taken as written, as the specification allows,
+       and the reservation check holds from the first cycle in which the
+       ring again covers the jobs in flight.
+     - ``make unit-jobq`` (head past the tail with jobs in flight, which
+       fails the old check)
+   * - R22
+     - A point job's result write fails just as its store pass issues its
+       last reads. The DMA ends the store at once, and the store ends two
+       cycles after the last read, before the last two words leave the
+       scratchpad. They were routed by the next job's type, and an
+       ``INT_MUL`` behind the failed job received them in its idle carry
+       resolution.
+     - minor
+     - A store ends only when no store read is between the address
+       generator and the scratchpad output (``StoreWordInItsStore``). A
+       draining store aborts its pass only while the pass runs, because the
+       next job's load can already use address generator 0. With the first
+       change alone, a drain that began after the pass had ended aborted
+       that load and the test hung.
+     - ``store_error_late`` (fails the carry resolution's
+       ``InputExpected`` without the fix)
