@@ -229,3 +229,16 @@ open. Rows from R20 on were found later by reading the RTL.
        that load and the test hung.
      - ``store_error_late`` (fails the carry resolution's
        ``InputExpected`` without the fix)
+   * - R23
+     - The DMA's point packer gave its ready on the assumption that a word
+       arrives exactly four cycles after it (the address generator's read
+       register and three cycles of scratchpad). With six more cycles of
+       latency and write stalls, more words were in flight than its FIFO
+       holds.
+     - minor
+     - The packer counts the reads in flight from the address generator's
+       read register to their arrival and gives its ready only while the
+       FIFO has room for all of them and one more. Carry resolution keeps its
+       fixed charge, which the assertion ``StoreReadLatency`` guards.
+     - ``make unit-dma`` (point stores with one and six more cycles of read
+       latency, one of them ending in a write error)

@@ -85,6 +85,7 @@ module mk_dma
     output logic       store_done_o,
     output status_e    store_status_o,
 
+    input  logic          pts_issue_i,
     input  logic          pts_valid_i,
     input  word_t         pts_data_i,
     output logic          pts_ready_o,
@@ -278,6 +279,7 @@ module mk_dma
       .store_abort_i  (store_abort_i),
       .store_done_o   (store_done_o),
       .store_status_o (store_status_o),
+      .pts_issue_i    (pts_issue_i),
       .pts_valid_i    (pts_valid_i),
       .pts_data_i     (pts_data_i),
       .pts_ready_o    (pts_ready_o),

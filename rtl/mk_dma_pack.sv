@@ -28,6 +28,7 @@ module mk_dma_pack
     output logic       packed_o,
 
     // Point words and result bytes
+    input  logic          pts_issue_i,
     input  logic          pts_valid_i,
     input  word_t         pts_data_i,
     output logic          pts_ready_o,
@@ -47,8 +48,8 @@ module mk_dma_pack
     output logic [              3:0] beat_burst_len_o
 );
 
-  // A store read is registered in the address generator before the scratchpad, so a point word
-  // arrives one cycle after the scratchpad latency. The ready credit must cover that cycle.
+  // The point FIFO is sized for the usual read latency (the address generator's read register
+  // and the scratchpad), which keeps the store at full rate. The credit does not rely on it.
   localparam int unsigned StoreReadLatency = SpmReadLatency + 1;
   localparam int unsigned PointFifoDepth = StoreReadLatency + 3;
   localparam int unsigned PointFifoCountWidth = $clog2(PointFifoDepth + 1);
@@ -88,8 +89,25 @@ module mk_dma_pack
       .count_o(point_count)
   );
 
-  assign pts_ready_o = run_q && (discard_i ||
-      32'(point_count) + StoreReadLatency + 1 <= PointFifoDepth);
+  // Point credit
+  // A read is charged from its ready until its word arrives. The address generator shows it on
+  // pts_issue_i one cycle after the ready, and that cycle's read is charged in advance, so the
+  // FIFO takes every word whatever the scratchpad latency. A discarding store keeps its FIFO
+  // empty, so its remaining reads still go at full rate, and the words of a discarded or
+  // finished store are counted out as they arrive.
+  logic [PointFifoCountWidth-1:0] point_flight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      point_flight_q <= '0;
+    end else begin
+      point_flight_q <= point_flight_q + PointFifoCountWidth'(pts_issue_i)
+                      - PointFifoCountWidth'(pts_valid_i);
+    end
+  end
+
+  assign pts_ready_o = run_q &&
+      (32'(point_count) + 32'(point_flight_q) + 32'(pts_issue_i) + 1 <= PointFifoDepth);
 
   // Chunk selection
   logic chunk_valid;
@@ -231,6 +249,11 @@ module mk_dma_pack
   end
 
   // Assertions
+  `MK_ASSERT(PointIssuedOnReady, pts_issue_i |-> $past(pts_ready_o), clk_i, rst_ni)
+  `MK_ASSERT(PointArrivalIssued, pts_valid_i |-> point_flight_q != '0, clk_i, rst_ni)
+  `MK_ASSERT(PointCommittedBound,
+             32'(point_count) + 32'(point_flight_q) + 32'(pts_issue_i) <= PointFifoDepth, clk_i,
+             rst_ni)
   `MK_ASSERT(PointNoOverflow,
              pts_valid_i && run_q && !discard_i |-> 32'(point_count) < PointFifoDepth || point_pop,
              clk_i, rst_ni)

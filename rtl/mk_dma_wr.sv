@@ -57,6 +57,7 @@ module mk_dma_wr
     output logic       store_done_o,
     output status_e    store_status_o,
 
+    input  logic          pts_issue_i,
     input  logic          pts_valid_i,
     input  word_t         pts_data_i,
     output logic          pts_ready_o,
@@ -129,6 +130,7 @@ module mk_dma_wr
       .discard_i        (stopping),
       .finish_i         (store_done_o),
       .packed_o         (pack_done),
+      .pts_issue_i      (pts_issue_i),
       .pts_valid_i      (pts_valid_i),
       .pts_data_i       (pts_data_i),
       .pts_ready_o      (pts_ready_o),

@@ -98,7 +98,7 @@ module mk_engine
   logic store_valid, store_ready, store_abort, store_done;
   store_cmd_t store_cmd;
   status_e store_status;
-  logic pts_valid, pts_ready;
+  logic pts_issue, pts_valid, pts_ready;
   logic res_valid, res_ready, res_last;
   logic [AxiDataWidth-1:0] res_data;
   logic [6:0] res_bytes;
@@ -275,6 +275,7 @@ module mk_engine
       .crr_in_ready_i  (crr_in_ready),
       .dma_pts_ready_i (pts_ready),
       .crr_in_valid_o  (crr_in_valid),
+      .dma_pts_issue_o (pts_issue),
       .dma_pts_valid_o (pts_valid),
       .st_ready_o      (st_ready_route),
       .ecc_fatal_i     (ecc_fatal),
@@ -347,6 +348,7 @@ module mk_engine
       .store_abort_i   (store_abort),
       .store_done_o    (store_done),
       .store_status_o  (store_status),
+      .pts_issue_i     (pts_issue),
       .pts_valid_i     (pts_valid),
       .pts_data_i      (spm_st_data[0]),
       .pts_ready_o     (pts_ready),

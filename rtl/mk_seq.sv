@@ -59,6 +59,7 @@ module mk_seq
     input  logic                             crr_in_ready_i,
     input  logic                             dma_pts_ready_i,
     output logic                             crr_in_valid_o,
+    output logic                             dma_pts_issue_o,
     output logic                             dma_pts_valid_o,
     output logic                             st_ready_o,
     // Scratchpad errors, aligned with read data
@@ -714,6 +715,7 @@ module mk_seq
 
   // Store reads go to carry resolution for integers, to the DMA for points
   assign crr_in_valid_o = spm_st_valid_i && store_is_int;
+  assign dma_pts_issue_o = spm_st_issue_i && !store_is_int;
   assign dma_pts_valid_o = spm_st_valid_i && !store_is_int;
   assign st_ready_o = store_is_int ? crr_in_ready_i : dma_pts_ready_i;
 
@@ -897,5 +899,8 @@ module mk_seq
   `MK_ASSERT(OneComputeUser, comp_active |-> valid_q[compute_ptr_q], clk_i, rst_ni)
   `MK_ASSERT(StoreWordInItsStore, spm_st_valid_i |-> store_state_q != StoreIdle, clk_i, rst_ni)
   `MK_ASSERT(StoreReadsCounted, spm_st_valid_i |-> store_reads_q != '0, clk_i, rst_ni)
+  // Carry resolution charges its input credit for exactly this latency
+  `MK_ASSERT(StoreReadLatency, spm_st_valid_i == $past(spm_st_issue_i, SpmReadLatency), clk_i,
+             rst_ni)
 
 endmodule

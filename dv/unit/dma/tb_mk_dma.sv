@@ -41,7 +41,7 @@ module tb_mk_dma;
   logic store_valid, store_ready, store_abort, store_done;
   store_cmd_t store_cmd;
   status_e store_status;
-  logic pts_valid, pts_ready;
+  logic pts_issue, pts_valid, pts_ready;
   word_t pts_data;
   logic res_valid, res_ready, res_last;
   logic [511:0] res_data;
@@ -111,6 +111,7 @@ module tb_mk_dma;
       .store_abort_i   (store_abort),
       .store_done_o    (store_done),
       .store_status_o  (store_status),
+      .pts_issue_i     (pts_issue),
       .pts_valid_i     (pts_valid),
       .pts_data_i      (pts_data),
       .pts_ready_o     (pts_ready),
@@ -487,17 +488,20 @@ module tb_mk_dma;
     wait_load(s, StOk, $sformatf("point load N=%0d count=%0d", 1 << m, count));
   endtask
 
-  // Store drivers. A point word read while pts_ready_o is high arrives SpmReadLatency + 1 cycles
-  // later, as the address generator registers the read.
+  // Store drivers. A point word read while pts_ready_o is high shows on pts_issue_i in the next
+  // cycle, as the address generator registers the read, and arrives SpmReadLatency + 1 cycles
+  // after the ready, or pts_extra cycles later still.
   byte unsigned store_bytes[];
   int unsigned pts_sent;
   word_t pts_pipe[$];
   int unsigned pts_due[$];
   int unsigned pts_rate = 100;
+  int unsigned pts_extra = 0;
   bit pts_on = 0;
 
   always @(posedge clk) begin
     pts_valid <= 1'b0;
+    pts_issue <= 1'b0;
     if (pts_on) begin
       if (pts_due.size() > 0 && pts_due[0] == 0) begin
         void'(pts_due.pop_front());
@@ -509,7 +513,8 @@ module tb_mk_dma;
         word_t w;
         for (int k = 0; k < 128; k++) w[k/8][8*(k%8)+:8] = store_bytes[128*pts_sent+k];
         pts_pipe.push_back(w);
-        pts_due.push_back(SpmReadLatency - 1);
+        pts_due.push_back(SpmReadLatency - 1 + pts_extra);
+        pts_issue <= 1'b1;
         pts_sent++;
       end
     end
@@ -571,6 +576,8 @@ module tb_mk_dma;
     do @(negedge clk); while (!(store_done));
     store_running = 0;
     @(posedge clk);
+    // Reads issued before the store ended still deliver their words
+    while (pts_due.size() > 0) @(posedge clk);
     pts_on = 0;
     pts_due.delete();
     pts_pipe.delete();
@@ -814,6 +821,18 @@ module tb_mk_dma;
     // Point stores
     run_store(64'h6000_0000, 8 * 256, 0, 8, StOk, "point store N=256");
     run_store(64'h6100_0008, 8 * 4096, 0, 12, StOk, "point store N=4096 unaligned");
+    for (int extra = 1; extra <= 6; extra += 5) begin
+      pts_extra = extra;
+      run_store(64'h6180_0018, 8 * 4096, 0, 12, StOk, $sformatf(
+                "point store N=4096, %0d more cycles of read latency", extra));
+    end
+    write_err_lo = 64'h6190_2400;
+    write_err_hi = 64'h6190_2440;
+    run_store(64'h6190_0018, 8 * 4096, 0, 12, StWriteError,
+              "point store N=4096 with a write error, 6 more cycles of read latency");
+    write_err_lo = 0;
+    write_err_hi = 0;
+    pts_extra = 0;
 
     // Error paths
     fill_points(64'h3400_0000, 4096);
