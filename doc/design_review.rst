@@ -224,11 +224,14 @@ open. Rows from R20 on were found later by reading the RTL.
      - A store ends only when no store read is between the address
        generator and the scratchpad output (``StoreWordInItsStore``). A
        draining store aborts its pass only while the pass runs, because the
-       next job's load can already use address generator 0. With the first
-       change alone, a drain that began after the pass had ended aborted
-       that load and the test hung.
+       next job's load can already use address generator 0. A drain that
+       began after the pass had ended, on an abort or a late write error,
+       aborted that load, which then never finished. A job of another queue
+       that waited for the aborted job's result hung that way.
      - ``store_error_late`` (fails the carry resolution's
-       ``InputExpected`` without the fix)
+       ``InputExpected`` without the fix); the hang was reproduced in the
+       event simulator with an abort 150 cycles after the first result
+       burst and 300-cycle B responses, and no top-level test covers it yet
    * - R23
      - The DMA's point packer gave its ready on the assumption that a word
        arrives exactly four cycles after it (the address generator's read
