@@ -24,7 +24,7 @@ END, WR32, RD32, POLL, POLL_GE, LOAD, CHECK, ALLOW, ALLOW_CLEAR = range(9)
 ERR_RANGE, WAIT, CFG, RESET, IRQ_EXPECT, WAIT_TRAFFIC, RESET_ACCESS = range(9, 16)
 FLIP, ERR_CLEAR, BUDGET = 16, 17, 18
 RD32_GE, MEM_GE, SKIP_UNLESS, ARM, WAIT_BEATS, FLIP_ALL, PERF, NO_STORE, BYTE_IN = range(19, 28)
-WAIT_COMPUTE, IN_COMPUTE, WORD_IN = range(28, 31)
+WAIT_COMPUTE, IN_COMPUTE, WORD_IN, WAIT_STORE, WAIT_RECORD, COMPARE, CHECK_EITHER = range(28, 35)
 
 # Measurements
 PERF_DOORBELL, PERF_PHASES, PERF_READ, PERF_STORE = range(4)
@@ -1007,6 +1007,211 @@ def test_load_errors(s, case):
     s.wait_done(0)
 
 
+def canonical_result(s, desc):
+    """Fills a point job's result range with canonical points, so that a later job can read it, and returns them."""
+    old = s.points(1 << desc.log_n)
+    s.load(desc.r_addr, old)
+    return old
+
+
+def take_result(s, q):
+    """Removes the newest result check of queue q and returns its entry."""
+    queue = s.queues[q]
+    entry = [item for item in queue.unchecked if item[0] == "result"][-1]
+    queue.unchecked.remove(entry)
+    return entry
+
+
+# Abort of queue 0 during its store while a job of queue 1 waits on the result
+# range. Writes commit at their B response. The waiting job multiplies the
+# range by the unit polynomial, which copies it, so its result must equal what
+# the range holds once the aborted job's writes have drained, and every byte of
+# the range must be either its old or its new value. The abort comes at the
+# first result burst, during the store and after the last W beat.
+def test_abort_store_wait(s, case):
+    log_n = 10
+    n = 1 << log_n
+    s.cfg(rd_latency=20, w_stall=40, b_latency=300, commit_at_b=1, lite_delay=0)
+    s.setup_queue(0, irq_enable=2)
+    s.setup_queue(1, weight=11)
+    unit = (1).to_bytes(8, "little")
+    for index, delay in enumerate((0, 150, 400)):
+        first = s.point_job(m.POLY_CYCLIC, log_n, s.points(n), s.points(n), 0xA5000 + index)
+        old = canonical_result(s, first)
+        s.cmd(ARM)
+        s.submit(0, [first])
+        new = s.mem.read(first.r_addr, 8 * n)
+        s.expect_status(0, [m.ABORTED])
+        s.poll(qreg(0, SQ_HEAD), s.queues[0].sq_tail, 0xFFFF)
+
+        unit_addr = s.operand(unit, 8)
+        if index % 2:
+            a_addr, a_len, b_addr, b_len = unit_addr, 8, first.r_addr, 8 * n
+        else:
+            a_addr, a_len, b_addr, b_len = first.r_addr, 8 * n, unit_addr, 8
+        second = m.Desc(m.POLY_CYCLIC, 0, log_n, 0, 0xA5100 + index, a_addr, b_addr,
+                        s.result_buffer(8 * n, 8 * index), a_len, b_len)
+        s.submit(1, [second])
+        take_result(s, 1)
+
+        s.cmd(WAIT_STORE, 1, 200_000)
+        s.cmd(WAIT, delay)
+        s.wr32(qreg(0, ABORT), 1)
+        s.poll(qreg(0, STATUS), 2, 0x703)
+        s.rd32(qreg(0, IRQ_STATUS), 2, 2)
+        s.rd32(qreg(0, CQ_TAIL), s.cq_tail_value(0))
+        s.check_deferred(0)
+        s.wr32(qreg(0, CQ_HEAD), s.queues[0].cq_tail)
+        s.wait_done(1)
+        s.cmd(CHECK_EITHER, first.r_addr, s.staged(old), s.staged(new), 8 * n)
+        s.cmd(COMPARE, second.r_addr, first.r_addr, 8 * n)
+        s.check(second.r_addr - 64, 64)
+        s.check(second.r_addr + 8 * n, 64)
+        s.wr32(qreg(0, IRQ_STATUS), 7)
+        s.wr32(qreg(0, CONTROL), 1)
+    s.submit(0, [s.product(10, 27, 0xA5200)])
+    s.wait_done(0)
+
+
+# A job enters the job table while the job whose result it reads is in its
+# store, so its load could start at once. Operand reads take one cycle and
+# writes commit at their B response, so a load that ran before the hazard
+# flags were in place would read the old contents. The dependent doorbell is
+# swept over the store, on the same queue and on another, after one pair
+# submitted with a single doorbell.
+def test_hazard_entry(s, case):
+    log_n = 9
+    n = 1 << log_n
+    s.cfg(rd_latency=1, w_stall=30, b_latency=40, commit_at_b=1, lite_delay=0)
+    s.setup_queue(0, sq_log=3, cq_log=3, weight=5)
+    s.setup_queue(1, sq_log=3, cq_log=3, weight=11)
+
+    def pair(tag):
+        first = s.point_job(m.NTT_FWD, log_n, s.points(n), b"", tag)
+        canonical_result(s, first)
+        second = m.Desc(m.NTT_INV, 0, log_n, 0, tag + 1, first.r_addr, 0, s.result_buffer(8 * n), 8 * n, 0)
+        return first, second
+
+    first, second = pair(0x4A000)
+    s.submit(0, [first, second])
+    s.wait_done(0)
+    for index, delay in enumerate(range(0, 260, 13)):
+        q = index % 2
+        first, second = pair(0x4A100 + 2 * index)
+        s.cmd(ARM)
+        s.submit(0, [first])
+        s.cmd(WAIT_STORE, 1, 100_000)
+        s.cmd(WAIT, delay)
+        s.submit(q, [second])
+        s.wait_done(0)
+        if q:
+            s.wait_done(1)
+
+
+# An INT_MUL store ended by a write error on one of its last lines while the
+# next INT_MUL, already transformed, waits for the store. Writes are slow, so
+# the next job is ready well before the error. The jobs behind must match the
+# model.
+def test_store_write_error(s, case):
+    s.cfg(rd_latency=20, w_stall=50, b_latency=0, interleave=1, lite_delay=0)
+    s.setup_queue(0)
+    cases = [(0, WR_SLVERR), (1, WR_SLVERR), (2, WR_SLVERR), (0, WR_DECERR), (4, WR_SLVERR)]
+    for index, (from_end, kind) in enumerate(cases):
+        full = 2048 * 26 // 8
+        big = s.int_mul(12, 26, s.rng.randbytes(full), s.rng.randbytes(full - 3 * index), 0x5E000 + index,
+                        offsets=(0, 0, 7 * index))
+        lo, hi = m.lines_of(*m.result_range(big))
+        s.error_range(hi - 64 * (from_end + 1), 64, kind)
+        s.submit(0, [big, s.random_int_mul(8, 24, 0x5E100 + index), s.random_int_mul(10, 20, 0x5E200 + index)])
+        s.wait_done(0)
+        s.cmd(ERR_CLEAR)
+        s.write_errors = []
+    s.rd32(qreg(0, STATUS), 1, 0x703)
+
+
+# Read errors during the twisted load of negacyclic products: SLVERR and
+# DECERR on the first, a middle and the last line of A or B, each job followed
+# by a good negacyclic product
+def test_twist_read_errors(s, case):
+    s.cfg(rd_latency=12, ar_stall=5, r_gap=5, interleave=1, lite_delay=2)
+    s.setup_queue(0, sq_log=5, cq_log=5)
+    jobs = []
+    for log_n in (10, 11):
+        n = 1 << log_n
+        lines = 8 * n // 64
+        for operand, line, kind in [("a", 0, RD_SLVERR), ("a", lines // 4, RD_DECERR), ("a", lines // 2, RD_SLVERR),
+                                    ("a", lines - 1, RD_DECERR), ("b", 0, RD_DECERR), ("b", lines // 2, RD_SLVERR),
+                                    ("b", lines - 1, RD_SLVERR)]:
+            tag = 0x7E0000 | log_n << 12 | line
+            desc = s.point_job(m.POLY_NEGACYCLIC, log_n, s.points(n), s.points(n), tag)
+            base = desc.a_addr if operand == "a" else desc.b_addr
+            s.error_range(base // 64 * 64 + 64 * line, 64, kind)
+            jobs.append(desc)
+            jobs.append(s.point_job(m.POLY_NEGACYCLIC, log_n, s.points(n), s.points(n - 5), tag | 0x100))
+    s.submit(0, jobs)
+    s.wait_done(0)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
+
+
+# CQ_HEAD written past CQ_TAIL while a job of the queue is in flight, at every
+# distance from the tail. The ring of that queue is then corrupted and the
+# other queues must be unaffected. We also expect the job in flight to write
+# its record to the entry reserved at its acceptance, no write outside the ring
+# (the memory model refuses it), no hang, and the queue to run normally once
+# CQ_HEAD is back at CQ_TAIL.
+def test_cq_head_past_tail(s, case):
+    s.cfg(rd_latency=40, lite_delay=0)
+    s.setup_queue(0, sq_log=3, cq_log=3)
+    s.setup_queue(1, weight=5)
+    s.submit(0, [s.random_int_mul(8, 16, 0xC000)])
+    s.wait_done(0)
+    for distance in range(1, 8):
+        queue = s.queues[0]
+        s.submit(0, [s.product(10, 27, 0xC010 + distance)])
+        s.submit(1, [s.random_int_mul(10, 24, 0xC020 + distance)])
+        s.poll(qreg(0, SQ_HEAD), queue.sq_tail, 0xFFFF)
+        s.wr32(qreg(0, CQ_HEAD), (queue.cq_tail + distance - 1) % 8)
+        s.wait_done(0, consume=False)
+        s.wait_done(1)
+        s.wr32(qreg(0, CQ_HEAD), queue.cq_tail)
+    s.submit(0, [s.random_int_mul(10, 27, 0xC030), s.product(8, 28, 0xC031)])
+    s.wait_done(0)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
+    s.rd32(qreg(1, STATUS), 1, 0x703)
+
+
+# Abort while a completion record waits for its delayed B response. The job
+# counts as completed once its record write was issued, so it keeps OK and its
+# result, and the job behind it ends ABORTED.
+def test_abort_record(s, case):
+    s.cfg(rd_latency=20, b_latency=600, lite_delay=0)
+    s.setup_queue(0, irq_enable=2)
+    s.submit(0, [s.random_int_mul(8, 16, 0xAE00), s.product(12, 26, 0xAE01)])
+    s.expect_status(0, [m.ABORTED])
+    s.cmd(WAIT_RECORD, 200_000)
+    s.wr32(qreg(0, ABORT), 1)
+    s.poll(qreg(0, STATUS), 2, 0x703)
+    s.rd32(qreg(0, IRQ_STATUS), 2, 2)
+    s.rd32(qreg(0, CQ_TAIL), s.cq_tail_value(0))
+    s.check_queue(0)
+    s.check_deferred(0)
+    s.wr32(qreg(0, CQ_HEAD), s.queues[0].cq_tail)
+    s.wr32(qreg(0, IRQ_STATUS), 7)
+    s.cfg(b_latency=0)
+    s.wr32(qreg(0, CONTROL), 1)
+    s.submit(0, [s.random_int_mul(9, 28, 0xAE02)])
+    s.wait_done(0)
+
+
+# A store with slow B responses must reach 16 writes outstanding
+def test_store_depth(s, case):
+    s.cfg(rd_latency=20, b_latency=400, lite_delay=0)
+    s.setup_queue(0)
+    s.submit(0, [s.point_job(m.NTT_FWD, 11, s.points(2048), b"", 0x5D00)])
+    s.cmd(WAIT_TRAFFIC, 0, 16, 100_000)
+    s.wait_done(0)
+
+
 class RandomMix:
     """Rounds of jobs on all four queues, each round with at most one event:
     an abort, a cleared ENABLE, a failed record write or a reset.
@@ -1017,12 +1222,14 @@ class RandomMix:
     IRQ_STATUS.COMPLETION does not depend on the timing either.
     """
 
-    def __init__(self, s, rounds, max_log_n):
+    def __init__(self, s, rounds, max_log_n, chain=False):
         self.s = s
         self.rng = s.rng
         self.rounds = rounds
         self.max_log_n = min(max_log_n, s.build.max_log_n)
         self.large = 0
+        self.chain = chain
+        self.sources = {q: [] for q in range(4)}
 
     def run(self):
         s = self.s
@@ -1094,6 +1301,38 @@ class RandomMix:
         if choice < 0.6:
             return step * rng.randint(1, min(4, limit // step))
         return step * rng.randint(1, limit // step)
+
+    def chained_job(self, q, tag, flags):
+        """A job of queue q that reads an older job's result of the same queue as one operand.
+
+        A point result feeds a point job of the same size, in full or in part.
+        An integer result feeds an INT_MUL of the same size and digit width,
+        up to the N/2 digits that the job takes.
+        """
+        s, rng = self.s, self.rng
+        source = rng.choice(self.sources[q])
+        log_n = source.log_n
+        n = 1 << log_n
+        if source.opcode == m.INT_MUL:
+            bits = source.digit_bits
+            limit = min(source.a_len + source.b_len, (n // 2) * bits // 8)
+            length = limit if rng.random() < 0.5 else rng.randint(1, limit)
+            other = self.digits(self.length((n // 2) * bits // 8, 1))
+            other_addr = s.operand(other, self.offset(1))
+            r_addr = s.result_buffer(length + len(other), self.offset(1))
+            if rng.random() < 0.5:
+                return m.Desc(m.INT_MUL, flags, log_n, bits, tag, source.r_addr, other_addr, r_addr, length, len(other))
+            return m.Desc(m.INT_MUL, flags, log_n, bits, tag, other_addr, source.r_addr, r_addr, len(other), length)
+        opcode = rng.choice(m.POINT_JOBS)
+        length = 8 * n if rng.random() < 0.5 else 8 * rng.randint(1, n)
+        r_addr = s.result_buffer(8 * n, self.offset(8) - 64 if rng.random() < 0.5 else 0)
+        if opcode in m.NTT_JOBS:
+            return m.Desc(opcode, flags, log_n, 0, tag, source.r_addr, 0, r_addr, length, 0)
+        other = self.points(self.length(n, 1))
+        other_addr = s.operand(other, self.offset(8))
+        if rng.random() < 0.5:
+            return m.Desc(opcode, flags, log_n, 0, tag, source.r_addr, other_addr, r_addr, length, len(other))
+        return m.Desc(opcode, flags, log_n, 0, tag, other_addr, source.r_addr, r_addr, len(other), length)
 
     def job(self, tag, flags):
         s, rng = self.s, self.rng
@@ -1171,6 +1410,7 @@ class RandomMix:
         s.log.append(f"round: queues {active}, event {event}" + (f" on queue {target}\n" if event != "reset" else "\n"))
         jobs = {q: [] for q in active}
         parts = {}
+        self.sources = {q: [] for q in range(4)}
         for q in active:
             queue = s.queues[q]
             capacity = min(1 << queue.sq_log, 1 << queue.cq_log) - 1
@@ -1181,6 +1421,8 @@ class RandomMix:
             if rng.random() < 0.3:
                 queue.weight = rng.randint(1, 16)
                 s.wr32(qreg(q, CONTROL), 1 | (queue.weight - 1) << 8)
+            # An aborted job leaves its result undefined, so no job of that queue reads one
+            self.chainable = not (event == "abort" and q == target)
             for index in range(count):
                 error_slot = event == "record_error" and q == target and index == count - 1
                 jobs[q].append(self.add_job(q, flags=event == "abort" and q == target, record_error=error_slot))
@@ -1252,8 +1494,11 @@ class RandomMix:
         slot = queue.sq_base + 64 * queue.sq_tail
         cq_slot = queue.cq_base + 16 * queue.cq_tail
         kind = rng.random()
+        chained = self.chain and self.sources[q] and rng.random() < 0.4
         if kind < 0.06:
             desc = self.bad_job(tag, flags)
+        elif chained:
+            desc = self.chained_job(q, tag, flags)
         else:
             desc = self.job(tag, flags)
         if 0.06 <= kind < 0.09:
@@ -1272,6 +1517,8 @@ class RandomMix:
         if record_error:
             s.error_range(cq_slot, 16, rng.choice([WR_SLVERR, WR_DECERR]))
             s.mem.write(cq_slot, old_record)
+        if self.chain and job.status == m.OK and self.chainable:
+            self.sources[q].append(desc)
         return job
 
     def finish_aborted(self, q, jobs):
@@ -1318,10 +1565,10 @@ class RandomMix:
         self.setup_queues()
 
 
-def random_test(seed, rounds=8, max_log_n=16):
+def random_test(seed, rounds=8, max_log_n=16, chain=False):
     def run(s, case):
         s.rng = random.Random(seed)
-        RandomMix(s, rounds, max_log_n).run()
+        RandomMix(s, rounds, max_log_n, chain).run()
     return run
 
 
@@ -1350,6 +1597,13 @@ TESTS = {
     "abort_phases": test_abort_phases,
     "store_stall": test_store_stall,
     "load_errors": test_load_errors,
+    "abort_store_wait": test_abort_store_wait,
+    "hazard_entry": test_hazard_entry,
+    "store_write_error": test_store_write_error,
+    "twist_read_errors": test_twist_read_errors,
+    "cq_head_past_tail": test_cq_head_past_tail,
+    "abort_record": test_abort_record,
+    "store_depth": test_store_depth,
     **{f"ones_{1 << log_n}": ones_test(log_n) for log_n in (10, 12, 14, 15, 16)},
     "mixed_512": mixed_test(9),
     "mixed_2048": mixed_test(11),
@@ -1379,6 +1633,8 @@ def main():
         scenario = Scenario(name, int(case.get("seed", ["1"])[0]), build)
         if name.startswith("random_") and name[7:].isdigit():
             test = random_test(int(name[7:]))
+        elif name.startswith("chain_") and name[6:].isdigit():
+            test = random_test(int(name[6:]), rounds=6, max_log_n=12, chain=True)
         elif name in TESTS:
             test = TESTS[name]
         else:

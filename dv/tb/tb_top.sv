@@ -58,7 +58,11 @@ module tb_top
     CmdByteIn = 8'd27,
     CmdWaitCompute = 8'd28,
     CmdInCompute = 8'd29,
-    CmdWordIn = 8'd30
+    CmdWordIn = 8'd30,
+    CmdWaitStore = 8'd31,
+    CmdWaitRecord = 8'd32,
+    CmdCompare = 8'd33,
+    CmdCheckEither = 8'd34
   } cmd_e;
 
   // Measurements that CmdPerf prints
@@ -379,8 +383,20 @@ module tb_top
   longint unsigned result_last = 0;
   longint unsigned write_beats = 0;
   longint unsigned write_beats_window = 0;
+  int records_in_flight = 0;
   logic [AxiIdWidth-1:0] write_ids[$];
   bit armed = 1'b0;
+
+  // Record writes between their AW and B handshakes
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      records_in_flight <= 0;
+    end else begin
+      records_in_flight <= records_in_flight +
+          int'(axi_awvalid && axi_awready && axi_awid == AxiIdWidth'(WrIdCompletion)) -
+          int'(axi_bvalid && axi_bready && axi_bid == AxiIdWidth'(WrIdCompletion));
+    end
+  end
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -538,6 +554,45 @@ module tb_top
       end
     end
     report(mismatches == 0, $sformatf("%0d of %0d bytes differ at %h", mismatches, length, addr));
+  endfunction
+
+  // Two memory ranges of the same length must hold the same bytes
+  function automatic void compare_memory(input logic [63:0] addr, input logic [63:0] other,
+                                         input logic [63:0] length);
+    int mismatches = 0;
+    for (longint unsigned i = 0; i < length; i++) begin
+      logic [7:0] actual, expected;
+      actual   = u_mem.read_byte(addr + i);
+      expected = u_mem.read_byte(other + i);
+      if (actual !== expected) begin
+        if (mismatches < 8) begin
+          $display("  byte %h: expected %h (from %h), got %h", addr + i, expected, other + i, actual);
+        end
+        mismatches++;
+      end
+    end
+    report(mismatches == 0, $sformatf(
+           "%0d of %0d bytes at %h differ from %h", mismatches, length, addr, other));
+  endfunction
+
+  // Every byte must hold either of two staged values
+  function automatic void check_either(input logic [63:0] addr, input logic [63:0] first,
+                                       input logic [63:0] second, input logic [63:0] length);
+    int mismatches = 0;
+    for (longint unsigned i = 0; i < length; i++) begin
+      logic [7:0] actual;
+      actual = u_mem.read_byte(addr + i);
+      if (actual !== stage[StageIndexWidth'(first+i)] &&
+          actual !== stage[StageIndexWidth'(second+i)]) begin
+        if (mismatches < 8) begin
+          $display("  byte %h: expected %h or %h, got %h", addr + i,
+                   stage[StageIndexWidth'(first+i)], stage[StageIndexWidth'(second+i)], actual);
+        end
+        mismatches++;
+      end
+    end
+    report(mismatches == 0, $sformatf(
+           "%0d of %0d bytes at %h hold neither value", mismatches, length, addr));
   endfunction
 
   task automatic configure(input logic [63:0] key, input logic [63:0] value);
@@ -723,6 +778,24 @@ module tb_top
           report(data == b[31:0] || data == c[31:0], $sformatf(
                  "memory %h holds %h, expected %h or %h", a, data, b[31:0], c[31:0]));
         end
+        CmdWaitStore: begin
+          longint unsigned waited = 0;
+          while (result_bursts < a && waited < b) begin
+            @(posedge clk);
+            waited++;
+          end
+          report(waited < b, $sformatf("%0d of %0d result bursts issued", result_bursts, a));
+        end
+        CmdWaitRecord: begin
+          longint unsigned waited = 0;
+          while (records_in_flight == 0 && waited < a) begin
+            @(posedge clk);
+            waited++;
+          end
+          report(waited < a, "no record write outstanding");
+        end
+        CmdCompare: compare_memory(a, b, c);
+        CmdCheckEither: check_either(a, b, c, d);
         default: begin
           report(1'b0, $sformatf("unknown command %0d", op));
           return;
