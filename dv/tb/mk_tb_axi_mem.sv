@@ -178,6 +178,19 @@ module mk_tb_axi_mem
     return 0;
   endfunction
 
+  // A write error range answers a beat only where the beat writes into it, so
+  // a record that shares its 64-byte line with a failing one is not failed too
+  function automatic int unsigned write_kind(input logic [63:0] addr,
+                                             input logic [AxiStrbWidth-1:0] strb);
+    for (int i = 0; i < BeatBytes; i++) begin
+      int unsigned kind;
+      if (!strb[i]) continue;
+      kind = range_kind(addr + 64'(i), 64'd1, 1'b1);
+      if (kind != 0) return kind;
+    end
+    return 0;
+  endfunction
+
   function automatic bit allowed(input logic [63:0] addr);
     for (int i = 0; i < allow_lo.size(); i++) begin
       if (addr >= allow_lo[i] && addr < allow_hi[i]) return 1'b1;
@@ -290,8 +303,8 @@ module mk_tb_axi_mem
           break;
         end
       end
-      if (range_kind(addr, 64'(BeatBytes), 1'b1) == WriteSlvErr) building.resp = AxiRespSlvErr;
-      if (range_kind(addr, 64'(BeatBytes), 1'b1) == WriteDecErr) building.resp = AxiRespDecErr;
+      if (write_kind(addr, w.strb) == WriteSlvErr) building.resp = AxiRespSlvErr;
+      if (write_kind(addr, w.strb) == WriteDecErr) building.resp = AxiRespDecErr;
       building.data[w_beat] = w.data;
       building.strb[w_beat] = w.strb;
       if (w_beat == int'(aw.len)) begin
