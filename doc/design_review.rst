@@ -157,8 +157,8 @@ open.
      - An older job counts as writing until its store has drained, whatever
        its status. A job that fails before its store releases the wait at
        once. The specification states both.
-     - ``chained`` (release without abort); no test yet aborts in the store
-       with a dependent job waiting
+     - ``chained`` (release without abort), ``abort_store_wait`` (abort in
+       the store with a job of another queue waiting)
    * - R17
      - The specification gave no outcome for a younger result range over an
        older job's operands or result, nor whether one operand may load while

@@ -210,23 +210,27 @@ What stands between main and release 1.0 is marked (release).
   not have, so layout would place them on 64 × 64 register files with half
   of each unused. Synthesis does not time paths into and out of the RAM
   wrappers.
+- Two top-level tests fail and are listed in dv/tests/known_failures.txt.
+  Both were found by review first, and in both every record, result and
+  register check passes while one of the design's assertions fails:
+  - `twist_read_errors`: a read error during the twisted load of a
+    negacyclic product at N = 2,048 trips the load address generator's
+    `Ld0Hold` and `Ld1Hold`, because the DMA withdraws a load word when it
+    stops on the error while the address generator expects it to stay
+    offered;
+  - `cq_head_past_tail`: `CQ_HEAD` written one entry past `CQ_TAIL` with a job
+    of the queue in flight trips the job queue's `InflightWithinReservation`
+    until `CQ_HEAD` is written back. Two to seven entries past the tail do
+    not.
 - Found by review or by reading the code, without a failing test yet:
   - a store pass that has issued all its reads and is ended at once by a
     write error could give the next integer job a late scratchpad word
-    within about three cycles;
+    within about three cycles. `store_write_error` ends N = 4,096 integer
+    stores with a write error on each of their last five lines, with the
+    next integer jobs queued, and passes;
   - the DMA's point packer counts on exactly four cycles from its ready to
     the point word (the address generator's read register and three cycles
     of scratchpad); a register added on that path would bring back an
     overflow;
-  - the load address generator's `Ld0Hold`/`Ld1Hold` checks expect a load
-    word to stay offered until an abort, while the DMA withdraws it when it
-    stops on an error during a twisted load (not seen in any run);
-  - a `CQ_HEAD` written past the tail with a job in flight trips the
-    assertion `InflightWithinReservation` instead of being ignored;
-  - no test aborts a job in its store while a job of another queue waits on
-    its result range (design review row R16), and the one-cycle wait of a
-    job entering the job table before its hazard flags are used has no
-    directed test;
-  - the random job mix never chains one job's result into another's
-    operand, and `abort_inverse` places its abort in the inverse phase by the
-    forward phase's cycle count, as no port shows the phase.
+  - `abort_inverse` places its abort in the inverse phase by the forward
+    phase's cycle count, as no port shows the phase.
