@@ -1073,12 +1073,12 @@ def test_abort_store_wait(s, case):
     s.wait_done(0)
 
 
-# A job enters the job table while the job whose result it reads is in its
-# store, so its load could start at once. Operand reads take one cycle and
-# writes commit at their B response, so a load that ran before the hazard
+# A job enters the job table while the job whose result it reads transforms
+# or stores, so its load could start at once. Operand reads take one cycle
+# and writes commit at their B response, so a load that ran before the hazard
 # flags were in place would read the old contents. The dependent doorbell is
-# swept over the store, on the same queue and on another, after one pair
-# submitted with a single doorbell.
+# swept over the forward transform and the store, on the same queue and on
+# another, after one pair submitted with a single doorbell.
 def test_hazard_entry(s, case):
     log_n = 9
     n = 1 << log_n
@@ -1095,13 +1095,18 @@ def test_hazard_entry(s, case):
     first, second = pair(0x4A000)
     s.submit(0, [first, second])
     s.wait_done(0)
-    for index, delay in enumerate(range(0, 260, 13)):
+    points = [(WAIT_COMPUTE, cycles) for cycles in range(1, 240, 40)]
+    points += [(WAIT_STORE, delay) for delay in range(0, 260, 13)]
+    for index, (event, delay) in enumerate(points):
         q = index % 2
         first, second = pair(0x4A100 + 2 * index)
         s.cmd(ARM)
         s.submit(0, [first])
-        s.cmd(WAIT_STORE, 1, 100_000)
-        s.cmd(WAIT, delay)
+        if event == WAIT_COMPUTE:
+            s.cmd(WAIT_COMPUTE, delay, 100_000)
+        else:
+            s.cmd(WAIT_STORE, 1, 100_000)
+            s.cmd(WAIT, delay)
         s.submit(q, [second])
         s.wait_done(0)
         if q:

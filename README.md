@@ -177,12 +177,18 @@ What stands between main and release 1.0 is marked (release).
   types at 16,384 and 32,768 (these sizes run in the performance list, in
   the event simulator, which counts no coverage), an abort during the record
   write, 16 writes outstanding, backpressure on B and R, and queue weights 5
-  and 11 (`make coverage`).
-- The random job mix runs seeds 1 to 3 in CI. Of the longer list
-  (`make random-long`, seeds 4 to 33), seeds 4 to 13 were run before the
-  latest DMA and abort fixes and seed 13 then failed on the switcher's
-  assertion `LastEndsGroup`; the list has not been run whole since the
-  fixes.
+  and 11 (`make coverage`). The tests `abort_record`, `store_depth`,
+  `hazard_entry`, `abort_store_wait` and `cq_head_past_tail` now aim at the
+  record abort, the 16 writes and the two weights, and the event simulator
+  shows 16 writes outstanding in `store_depth`, but `make coverage` has not
+  been run since they were added. No run has shown the engine holding
+  `bready` or `rready` low, and the memory model cannot make it do so.
+- The random job mix runs seeds 1 to 3 and the chained mix seeds 1 and 2 in
+  CI. The longer list (`make random-long`, seeds 4 to 33) runs outside CI in
+  the event simulator only, so it adds no coverage. Its last whole run, on
+  the present RTL, passed 29 seeds including 13. Seed 15 failed on a fault of
+  the memory model, which failed every record sharing a 64-byte line with
+  the record it was told to fail, and passes with the model fixed.
 - CI has not been timed whole on a quiet machine. On this machine under the
   load of other runs, lint, elab, test and coverage took about 40 minutes,
   so CI is expected to take longer than the 30 minutes aimed at.
@@ -210,9 +216,15 @@ What stands between main and release 1.0 is marked (release).
   not have, so layout would place them on 64 × 64 register files with half
   of each unused. Synthesis does not time paths into and out of the RAM
   wrappers.
-- Two top-level tests fail and are listed in dv/tests/known_failures.txt.
-  Both were found by review first, and in both every record, result and
-  register check passes while one of the design's assertions fails:
+- (release) `abort_store_wait` hangs in the one-datapath build
+  (dv/tests/known_failures.txt). After queue 0 is aborted during its store,
+  queue 1's job, whose operand B waited on that store, reads both operands
+  and then never stores or completes. The default and no-carry builds pass,
+  and so does the same pair of jobs without the abort.
+- Two more top-level tests fail and are listed in
+  dv/tests/known_failures.txt. Both were found by review first, and in both
+  every record, result and register check passes while one of the design's
+  assertions fails:
   - `twist_read_errors`: a read error during the twisted load of a
     negacyclic product at N = 2,048 trips the load address generator's
     `Ld0Hold` and `Ld1Hold`, because the DMA withdraws a load word when it
