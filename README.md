@@ -184,11 +184,13 @@ What stands between main and release 1.0 is marked (release).
   been run since they were added. No run has shown the engine holding
   `bready` or `rready` low, and the memory model cannot make it do so.
 - The random job mix runs seeds 1 to 3 and the chained mix seeds 1 and 2 in
-  CI. The longer list (`make random-long`, seeds 4 to 33) runs outside CI in
-  the event simulator only, so it adds no coverage. Its last whole run, on
-  the present RTL, passed 29 seeds including 13. Seed 15 failed on a fault of
-  the memory model, which failed every record sharing a 64-byte line with
-  the record it was told to fail, and passes with the model fixed.
+  CI. The longer list (`make random-long`, seeds 4 to 33 of the mix and 3 to
+  12 of the chained mix) runs outside CI in the event simulator only, so it
+  adds no coverage. On the present RTL, seeds 4 to 33 of the mix passed
+  except 15, which failed on a fault of the memory model (it failed every
+  record sharing a 64-byte line with the record it was told to fail) and
+  passes with the model fixed. Seed 13 passes. The chained seeds 3 to 12 were
+  run on their own and passed.
 - CI has not been timed whole on a quiet machine. On this machine under the
   load of other runs, lint, elab, test and coverage took about 40 minutes,
   so CI is expected to take longer than the 30 minutes aimed at.
