@@ -218,11 +218,12 @@ What stands between main and release 1.0 is marked (release).
   not have, so layout would place them on 64 × 64 register files with half
   of each unused. Synthesis does not time paths into and out of the RAM
   wrappers.
-- (release) `abort_store_wait` hangs in the one-datapath build
-  (dv/tests/known_failures.txt). After queue 0 is aborted during its store,
-  queue 1's job, whose operand B waited on that store, reads both operands
-  and then never stores or completes. The default and no-carry builds pass,
-  and so does the same pair of jobs without the abort.
+- (release) `abort_store_wait` hangs on some seeds
+  (dv/tests/known_failures.txt): the default build with seeds 2 and 3 and
+  the one-datapath build with seed 1, in the event simulator. After queue 0
+  is aborted during its store, queue 1's job, whose operand B waited on that
+  store, reads both operands and then never stores or completes. The same
+  pair of jobs without the abort completes.
 - Two more top-level tests fail and are listed in
   dv/tests/known_failures.txt. Both were found by review first, and in both
   every record, result and register check passes while one of the design's
