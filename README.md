@@ -179,9 +179,10 @@ What stands between main and release 1.0 is marked (release).
   write, 16 writes outstanding, backpressure on B and R, and queue weights 5
   and 11 (`make coverage`). The tests `abort_record`, `store_depth`,
   `hazard_entry`, `abort_store_wait` and `cq_head_past_tail` now aim at the
-  record abort, the 16 writes and the two weights, and the event simulator
-  shows 16 writes outstanding in `store_depth`, but `make coverage` has not
-  been run since they were added. No run has shown the engine holding
+  record abort, the 16 writes and the two weights, and the coverage files
+  of `make top-verilator-default` for `abort_record`, `store_depth` and
+  `hazard_entry` count them, but `make coverage` has not been run since they
+  were added. No run has shown the engine holding
   `bready` or `rready` low, and the memory model cannot make it do so.
 - The random job mix runs seeds 1 to 3 and the chained mix seeds 1 and 2 in
   CI. The longer list (`make random-long`, seeds 4 to 33 of the mix and 3 to
