@@ -221,7 +221,9 @@ What stands between main and release 1.0 is marked (release).
   wrappers.
 - (release) `abort_store_wait` hangs on some seeds
   (dv/tests/known_failures.txt): the default build with seeds 2 and 3 and
-  the one-datapath build with seed 1, in the event simulator. After queue 0
+  the one-datapath build with seed 1, in the event simulator, and the
+  default build with seed 1 under Verilator, stopped unfinished after
+  90 minutes (`make top-verilator-default`). After queue 0
   is aborted during its store, queue 1's job, whose operand B waited on that
   store, reads both operands and then never stores or completes. The same
   pair of jobs without the abort completes.
