@@ -171,12 +171,21 @@ What stands between main and release 1.0 is marked (release).
   types at 16,384 and 32,768 (these sizes run in the performance list, in
   the event simulator, which counts no coverage), an abort during the record
   write, 16 writes outstanding, backpressure on B and R, and queue weights 5
-  and 11 (`make coverage`).
-- The random job mix runs seeds 1 to 3 in CI. Of the longer list
-  (`make random-long`, seeds 4 to 33), seeds 4 to 13 were run before the
-  latest DMA and abort fixes and seed 13 then failed on the switcher's
-  assertion `LastEndsGroup`; the list has not been run whole since the
-  fixes.
+  and 11 (`make coverage`). The tests `abort_record`, `store_depth`,
+  `hazard_entry`, `abort_store_wait` and `cq_head_past_tail` now aim at the
+  record abort, the 16 writes and the two weights, and the coverage files
+  of `make top-verilator-default` for `abort_record`, `store_depth` and
+  `hazard_entry` count them, but `make coverage` has not been run since they
+  were added. No run has shown the engine holding
+  `bready` or `rready` low, and the memory model cannot make it do so.
+- The random job mix runs seeds 1 to 3 and the chained mix seeds 1 and 2 in
+  CI. The longer list (`make random-long`, seeds 4 to 33 of the mix and 3 to
+  12 of the chained mix) runs outside CI in the event simulator only, so it
+  adds no coverage. On the present RTL, seeds 4 to 33 of the mix passed
+  except 15, which failed on a fault of the memory model (it failed every
+  record sharing a 64-byte line with the record it was told to fail) and
+  passes with the model fixed. Seed 13 passes. The chained seeds 3 to 12 were
+  run on their own and passed.
 - CI has not been timed whole on a quiet machine. On this machine under the
   load of other runs, lint, elab, test and coverage took about 40 minutes,
   so CI is expected to take longer than the 30 minutes aimed at.
@@ -204,23 +213,36 @@ What stands between main and release 1.0 is marked (release).
   not have, so layout would place them on 64 × 64 register files with half
   of each unused. Synthesis does not time paths into and out of the RAM
   wrappers.
+- (release) `abort_store_wait` hangs on some seeds
+  (dv/tests/known_failures.txt): the default build with seeds 2 and 3 and
+  the one-datapath build with seed 1, in the event simulator, and the
+  default build with seed 1 under Verilator, stopped unfinished after
+  90 minutes (`make top-verilator-default`). After queue 0
+  is aborted during its store, queue 1's job, whose operand B waited on that
+  store, reads both operands and then never stores or completes. The same
+  pair of jobs without the abort completes.
+- Two more top-level tests fail and are listed in
+  dv/tests/known_failures.txt. Both were found by review first, and in both
+  every record, result and register check passes while one of the design's
+  assertions fails:
+  - `twist_read_errors`: a read error during the twisted load of a
+    negacyclic product at N = 2,048 trips the load address generator's
+    `Ld0Hold` and `Ld1Hold`, because the DMA withdraws a load word when it
+    stops on the error while the address generator expects it to stay
+    offered;
+  - `cq_head_past_tail`: `CQ_HEAD` written one entry past `CQ_TAIL` with a job
+    of the queue in flight trips the job queue's `InflightWithinReservation`
+    until `CQ_HEAD` is written back. Two to seven entries past the tail do
+    not.
 - Found by review or by reading the code, without a failing test yet:
   - a store pass that has issued all its reads and is ended at once by a
     write error could give the next integer job a late scratchpad word
-    within about three cycles;
+    within about three cycles. `store_write_error` ends N = 4,096 integer
+    stores with a write error on each of their last five lines, with the
+    next integer jobs queued, and passes;
   - the DMA's point packer counts on exactly four cycles from its ready to
     the point word (the address generator's read register and three cycles
     of scratchpad); a register added on that path would bring back an
     overflow;
-  - the load address generator's `Ld0Hold`/`Ld1Hold` checks expect a load
-    word to stay offered until an abort, while the DMA withdraws it when it
-    stops on an error during a twisted load (not seen in any run);
-  - a `CQ_HEAD` written past the tail with a job in flight trips the
-    assertion `InflightWithinReservation` instead of being ignored;
-  - no test aborts a job in its store while a job of another queue waits on
-    its result range (design review row R16), and the one-cycle wait of a
-    job entering the job table before its hazard flags are used has no
-    directed test;
-  - the random job mix never chains one job's result into another's
-    operand, and `abort_inverse` places its abort in the inverse phase by the
-    forward phase's cycle count, as no port shows the phase.
+  - `abort_inverse` places its abort in the inverse phase by the forward
+    phase's cycle count, as no port shows the phase.
