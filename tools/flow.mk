@@ -101,7 +101,7 @@ synth-unit-%: | $(BUILD)
 # the equivalence checker, then the stock flow on the router with syn/config.mk.
 LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
-PNR_UNITS ?= agu jobq seq mulmod spm crr
+PNR_UNITS ?= agu jobq seq mulmod spm crr swr
 PNR_JOBS ?= $(JOBS)
 PNR_DIR = $(abspath $(BUILD))/pnr/mk_$*
 # The flow up to its final report; PNR_TARGET=finish also merges the GDS
@@ -109,6 +109,9 @@ PNR_TARGET ?= $(PNR_DIR)/logs/asap7/mk_$*/base/6_report.log
 # Units with RAMs take their wrappers on the PDK's macros, and these macros
 PNR_MACROS_spm := fakeram7_128x64
 PNR_MACROS_crr := fakeregfile_32x46
+PNR_MACROS_swr := fakeregfile_32x46
+PNR_MACROS_twg := fakeregfile_32x46 fakeregfile_64x64
+PNR_MACROS_dma := fakeregfile_32x46 fakeregfile_128x64
 PNR_MACRO_LIBS = $(foreach m,$(PNR_MACROS_$*),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 # Units without the MaxLogN parameter read the sources without the build's setting
 PNR_PLAIN_UNITS := mulmod bu crr swr
