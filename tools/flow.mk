@@ -114,7 +114,7 @@ PNR_MACROS_twg := fakeregfile_32x46 fakeregfile_64x64
 PNR_MACROS_dma := fakeregfile_32x46 fakeregfile_128x64
 PNR_MACRO_LIBS = $(foreach m,$(PNR_MACROS_$*),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 # Units without the MaxLogN parameter read the sources without the build's setting
-PNR_PLAIN_UNITS := mulmod bu crr swr
+PNR_PLAIN_UNITS := mulmod bu crr swr twg
 PNR_FILES = $(if $(filter $*,$(PNR_PLAIN_UNITS)),rtl/mk_engine,rtl/build_layout)$(if $(PNR_MACROS_$*),_macros).f
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(PNR_DIR) OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_JOBS) \
