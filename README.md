@@ -106,7 +106,7 @@ figure says so.
 | worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | −113.4 ps (layout estimate +96 ps), at a commit of this round before the carry-resolution change and the last DMA and abort fixes; the final RTL's run did not finish in time | `make synth BUILD_SEL=default` |
 | worst setup slack, one-datapath, no-carry and layout builds | ≥ 0 ps | −140.9 / −235.8 / −340.4 ps, measured before the third round of timing fixes and not run again since | `make synth BUILD_SEL=dp1`, `nocarry`, `layout` |
 | worst setup slack of each unit on its own | ≥ 0 ps | +10.8 ps (mk_crr) to +634.9 ps (mk_spm), every unit met (syn/README.rst) | `make synth-unit-<unit>` |
-| units laid out at 2,500 ps, every net routed, no DRC, WC and BC corners | every unit | 8 of 10 units laid out (mk_agu, mk_jobq, mk_seq, mk_mulmod, mk_crr, mk_spm, mk_swr, mk_bu), every net routed and no DRC; mk_spm misses hold (−83.4 ps at WC, −48.1 ps at BC); four of the eight are from RTL before the third round; mk_dma and mk_twg not laid out (syn/README.rst) | `make pnr` |
+| units laid out at 2,500 ps, every net routed, no DRC, WC and BC corners | every unit | 9 of 10 units laid out (mk_agu, mk_jobq, mk_seq, mk_mulmod, mk_crr, mk_spm, mk_swr, mk_bu, mk_twg), every net routed and no DRC; mk_spm misses hold (−83.4 ps at WC, −48.1 ps at BC); four of the nine are from RTL before the third round; mk_dma not laid out (syn/README.rst) | `make pnr` |
 | routed netlists equal to their RTL | every laid-out unit | the eight laid-out units proved equal | `make equiv` |
 | top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist from before the third round of timing fixes | `make gate-top`, `make gate-reset` |
 | line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % / 98.9 % over rtl/, every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt | `make coverage` |
@@ -154,12 +154,12 @@ What stands between main and release 1.0 is marked (release).
   the best figure is that −113.4 ps. The one-datapath, no-carry and layout
   builds were last synthesized before this round (−140.9, −235.8 and
   −340.4 ps).
-- (release) Eight of the ten units have been laid out (`make pnr`). `mk_spm` misses
+- (release) Nine of the ten units have been laid out (`make pnr`). `mk_spm` misses
   hold after layout by 83 ps at WC and 48 ps at BC, because the flow's hold
   repair stops at its buffer limit on its 3,137 input bits. `mk_agu`,
   `mk_jobq`, `mk_seq` and `mk_crr` pass on RTL from before the third round
-  of timing fixes and have not been laid out again. `mk_dma`, `mk_twg` and
-  the whole engine have not been laid out. The gate-level
+  of timing fixes and have not been laid out again. `mk_dma` and the whole
+  engine have not been laid out. The gate-level
   test and reset check (`make gate-top`, `make gate-reset`) passed on the
   layout build's netlist from before the third round of timing fixes and
   have not been run again since.
