@@ -101,7 +101,7 @@ synth-unit-%: | $(BUILD)
 # the equivalence checker, then the stock flow on the router with syn/config.mk.
 LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
-PNR_UNITS ?= agu jobq seq mulmod spm crr swr bu
+PNR_UNITS ?= agu jobq seq mulmod spm crr swr bu twg
 PNR_JOBS ?= $(JOBS)
 PNR_DIR = $(abspath $(BUILD))/pnr/mk_$*
 # The flow up to its final report; PNR_TARGET=finish also merges the GDS
