@@ -106,8 +106,8 @@ figure says so.
 | worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | −113.4 ps (layout estimate +96 ps), at a commit of this round before the carry-resolution change and the last DMA and abort fixes; the final RTL's run did not finish in time | `make synth BUILD_SEL=default` |
 | worst setup slack, one-datapath, no-carry and layout builds | ≥ 0 ps | −140.9 / −235.8 / −340.4 ps, measured before the third round of timing fixes and not run again since | `make synth BUILD_SEL=dp1`, `nocarry`, `layout` |
 | worst setup slack of each unit on its own | ≥ 0 ps | +10.8 ps (mk_crr) to +634.9 ps (mk_spm), every unit met (syn/README.rst) | `make synth-unit-<unit>` |
-| units laid out at 2,500 ps, every net routed, no DRC, WC and BC corners | every unit | 9 of 10 units laid out (mk_agu, mk_jobq, mk_seq, mk_mulmod, mk_crr, mk_spm, mk_swr, mk_bu, mk_twg), every net routed and no DRC; mk_spm misses hold (−83.4 ps at WC, −48.1 ps at BC); four of the nine are from RTL before the third round; mk_dma not laid out (syn/README.rst) | `make pnr` |
-| routed netlists equal to their RTL | every laid-out unit | the eight laid-out units proved equal | `make equiv` |
+| units laid out at 2,500 ps, every net routed, no DRC, WC and BC corners | every unit | 9 of 10 units laid out (mk_agu, mk_jobq, mk_seq, mk_mulmod, mk_crr, mk_spm, mk_swr, mk_bu, mk_twg), every net routed and no DRC; mk_spm misses hold (−83.4 ps at WC, −48.1 ps at BC); four of the nine are from RTL before the third round; mk_dma did not reach routing, missing hold on its inputs (syn/README.rst) | `make pnr` |
+| routed netlists equal to their RTL | every laid-out unit | eight of the nine laid-out units proved equal; the proof of mk_twg was stopped unfinished after 22 minutes | `make equiv` |
 | top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist from before the third round of timing fixes | `make gate-top`, `make gate-reset` |
 | line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % / 98.9 % over rtl/, every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt | `make coverage` |
 | cover points of the test plan | all hit | 148 of 168 hit; the 20 missed are in dv/coverage/known_issues.txt | `make coverage` |
@@ -158,8 +158,12 @@ What stands between main and release 1.0 is marked (release).
   hold after layout by 83 ps at WC and 48 ps at BC, because the flow's hold
   repair stops at its buffer limit on its 3,137 input bits. `mk_agu`,
   `mk_jobq`, `mk_seq` and `mk_crr` pass on RTL from before the third round
-  of timing fixes and have not been laid out again. `mk_dma` and the whole
-  engine have not been laid out. The gate-level
+  of timing fixes and have not been laid out again. The whole engine has
+  not been laid out, and `mk_dma` did not reach routing in two hours: its
+  clock tree has an insertion delay of 343 to 652 ps, four times that of
+  the small units for which the 100 ps early input delay of the constraints
+  was chosen, and the flow's hold repair did not close its input paths
+  (worst −597 ps). The gate-level
   test and reset check (`make gate-top`, `make gate-reset`) passed on the
   layout build's netlist from before the third round of timing fixes and
   have not been run again since.
