@@ -107,7 +107,7 @@ figure says so.
 | worst setup slack, one-datapath, no-carry and layout builds | ≥ 0 ps | −140.9 / −235.8 / −340.4 ps, measured before the third round of timing fixes and not run again since | `make synth BUILD_SEL=dp1`, `nocarry`, `layout` |
 | worst setup slack of each unit on its own | ≥ 0 ps | +10.8 ps (mk_crr) to +634.9 ps (mk_spm), every unit met (syn/README.rst) | `make synth-unit-<unit>` |
 | units laid out at 2,500 ps, every net routed, no DRC, WC and BC corners | every unit | 9 of 10 units laid out (mk_agu, mk_jobq, mk_seq, mk_mulmod, mk_crr, mk_spm, mk_swr, mk_bu, mk_twg), every net routed and no DRC; mk_spm misses hold (−83.4 ps at WC, −48.1 ps at BC); four of the nine are from RTL before the third round; mk_dma did not reach routing, missing hold on its inputs (syn/README.rst) | `make pnr` |
-| routed netlists equal to their RTL | every laid-out unit | eight of the nine laid-out units proved equal; the proof of mk_twg was stopped unfinished after 22 minutes | `make equiv` |
+| routed netlists equal to their RTL | every laid-out unit | eight of the nine laid-out units proved equal; the proof of mk_twg was stopped unfinished after 24 minutes | `make equiv` |
 | top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist from before the third round of timing fixes | `make gate-top`, `make gate-reset` |
 | line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % / 98.9 % over rtl/, every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt | `make coverage` |
 | cover points of the test plan | all hit | 148 of 168 hit; the 20 missed are in dv/coverage/known_issues.txt | `make coverage` |
