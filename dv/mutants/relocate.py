@@ -6,7 +6,10 @@ row's line number still holds the row's old text, through diff to the working
 tree: a line that diff keeps unchanged moves with its neighbours, and a line
 that was edited or deleted is gone, unless its text stands exactly once in
 both versions (a line put back elsewhere when its block was rewritten). Rows whose line moved get the new number; rows whose line is gone are
-listed and left for the table's owner to take out. Usage: relocate.py [--write]
+listed and left for the table's owner to take out. A row whose text now
+stands more than once in its file is left where it is when the move is
+ambiguous, and the script fails until that line is set by hand in the table.
+Usage: relocate.py [--write]
 """
 import difflib
 import subprocess
@@ -24,7 +27,8 @@ def anchor(path, line, old):
 
     Rows drawn before the run applied them exactly may name a line that never
     held their text in a commit. They are anchored where the earlier run put
-    them: the occurrence of the text nearest to the named line in HEAD.
+    them: the one occurrence of the text in HEAD, or line None when there are
+    several.
     """
     for commit in git("log", "--format=%H", "--", path).split():
         text = git("show", f"{commit}:{path}")
@@ -33,9 +37,9 @@ def anchor(path, line, old):
             return text, line
     text = git("show", f"HEAD:{path}")
     hits = [n + 1 for n, body in enumerate(text.splitlines()) if body == old]
-    if not hits:
-        return None
-    return text, min(hits, key=lambda n: abs(n - line))
+    if len(hits) != 1:
+        return None if not hits else (text, None)
+    return text, hits[0]
 
 
 def line_map(old_text, new_text):
@@ -49,10 +53,27 @@ def line_map(old_text, new_text):
     return mapping
 
 
+def ambiguous(old_text, line, new_lines, at, old):
+    """Diff pairs equal lines by their neighbours, so a copy of the row's text
+    added nearby (an abort clear of the same register, say) can take the row.
+    With several copies, a move is trusted only if they are as many as before
+    and the row keeps its rank among them.
+    """
+    if line is None:
+        return True
+    after = [n + 1 for n, body in enumerate(new_lines) if body == old]
+    if len(after) < 2:
+        return False
+    if at is None:
+        return True
+    before = [n + 1 for n, body in enumerate(old_text.splitlines()) if body == old]
+    return len(before) != len(after) or before.index(line) != after.index(at)
+
+
 def main():
     write = "--write" in sys.argv[1:]
     lines = open(TABLE).read().splitlines()
-    out, moved, gone = [], [], []
+    out, moved, gone, by_hand = [], [], [], []
     for text in lines:
         if text.startswith("#") or not text.strip():
             out.append(text)
@@ -65,7 +86,11 @@ def main():
             out.append(text)
             continue
         base = anchor(path, line, old)
-        at = None if base is None else line_map(base[0], current_text).get(base[1])
+        at = None if base is None or base[1] is None else line_map(base[0], current_text).get(base[1])
+        if base is not None and ambiguous(base[0], base[1], current, at, old):
+            by_hand.append(row_id)
+            out.append(text)
+            continue
         note = ""
         if at is None and base is not None:
             # Diff shows a line as deleted when the block around it was
@@ -85,9 +110,12 @@ def main():
         out.append("\t".join(fields))
     print("moved:", " ".join(moved) or "none")
     print("gone:", " ".join(gone) or "none")
+    if by_hand:
+        print("ambiguous, set the line by hand:", " ".join(by_hand))
     if write:
         open(TABLE, "w").write("\n".join(out) + "\n")
+    return 1 if by_hand else 0
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())
