@@ -111,7 +111,7 @@ figure says so.
 | top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist from before the third round of timing fixes | `make gate-top`, `make gate-reset` |
 | line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % / 98.9 % over rtl/, every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt | `make coverage` |
 | cover points of the test plan | all hit | 148 of 168 hit; the 20 missed are in dv/coverage/known_issues.txt | `make coverage` |
-| mutation table, 30 rows | every survivor killed, proved or waived (two waivers at most) | not run whole on the final RTL: of the 19 rows run on it, 15 killed, 1 waived (17), 3 proved (23, 24, 32) | `make mutants` |
+| mutation table, 30 rows | every survivor killed, proved or waived (two waivers at most) | not run whole on the final RTL (stopped under load, see dv/mutants/README.rst): killed 1 to 3, 5, 7 to 16, 20, 21, 26, 28, 30, 31, 33, 34; waived 6, 17; proved 18, 22, 23, 24, 25; open 32; 10, 11, 26 and 28 not yet run after the latest fixes | `make mutants` |
 
 ## Proofs
 
@@ -182,15 +182,16 @@ What stands between main and release 1.0 is marked (release).
   load of other runs, lint, elab, test and coverage took about 40 minutes,
   so CI is expected to take longer than the 30 minutes aimed at.
 - The mutation table (`make mutants`, 30 rows, dv/mutants/) has not been
-  run whole on the final RTL. The rows run on it so far were killed (1, 2,
-  3, 5, 7, 12, 13, 16, 20, 21, 26, 30, 31, 33, 34), waived (17) or proved
-  equivalent (23, 24, 32). Rows 6, 8 to 11, 14, 15, 18, 22, 25 and 28 have
-  not run on it. The equivalence proofs of rows 18, 22 and 25 in
-  dv/mutants/proved.tsv date from before the RTL changes of this round and
-  have not been run again, and `make mutants` does not rerun them. Row 3
-  had been relocated onto a new line with the same text (an abort clear
-  added beside its reset clear), where it survived; it is back on the line
-  it was drawn on, where it is killed.
+  run whole on the final RTL. Under a load average of 40 to 60 the
+  butterfly and address generator baselines took longer than the 1800 s
+  limit of one row, so the whole run was stopped and the rows without a
+  result were run on their own with a 3,600 s limit. Every row run so far is
+  killed, waived (6, 17) or proved (18, 22, 23, 24, 25), except row 32,
+  whose proof on the sequencer was not decided within 30 minutes after the
+  store-read fix (106 s before it) and which is listed in
+  dv/mutants/open.tsv. After the latest sequencer, job queue, load address
+  generator and engine changes, rows 2, 7 and 25 were run again and held;
+  rows 10, 11, 26 and 28 and the proof of row 24 were not finished in time.
 - The mixed-radix cycle figure read literally, 2·log16 N·(N/16 + 48) with
   log16 N = m/4, is below the time needed to stream N points through a stage
   at 16 points per cycle (at N = 32,768 it allows 15,720 cycles for 16,384
