@@ -111,7 +111,7 @@ figure says so.
 | top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist from before the third round of timing fixes | `make gate-top`, `make gate-reset` |
 | line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % / 98.9 % over rtl/, every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt | `make coverage` |
 | cover points of the test plan | all hit | 148 of 168 hit; the 20 missed are in dv/coverage/known_issues.txt | `make coverage` |
-| mutation table, 30 rows | every survivor killed, proved or waived (two waivers at most) | not run whole on the final RTL (stopped under load, see dv/mutants/README.rst): killed 1 to 3, 5, 7 to 16, 20, 21, 26, 28, 30, 31, 33, 34; waived 6, 17; proved 18, 22, 23, 24, 25; open 32; 11, 26 and 28 not yet run after the latest fixes | `make mutants` |
+| mutation table, 30 rows | every survivor killed, proved or waived (two waivers at most) | not run whole on the final RTL (stopped under load, see dv/mutants/README.rst): killed 1 to 3, 5, 7 to 16, 20, 21, 26, 28, 30, 31, 33, 34; waived 6, 17; proved 18, 22, 23, 24, 25; open 32 | `make mutants` |
 
 ## Proofs
 
@@ -190,8 +190,8 @@ What stands between main and release 1.0 is marked (release).
   whose proof on the sequencer was not decided within 30 minutes after the
   store-read fix (106 s before it) and which is listed in
   dv/mutants/open.tsv. After the latest sequencer, job queue, load address
-  generator and engine changes, rows 2, 7, 10, 24 and 25 were run again
-  and held, and rows 11, 26 and 28 were not finished in time.
+  generator and engine changes, the rows of the changed files (2, 7, 10,
+  11, 26, 28) were killed again and rows 24 and 25 proved again.
 - The mixed-radix cycle figure read literally, 2·log16 N·(N/16 + 48) with
   log16 N = m/4, is below the time needed to stream N points through a stage
   at 16 points per cycle (at N = 32,768 it allows 15,720 cycles for 16,384
