@@ -34,9 +34,27 @@ module mk_seq_check
     end
   end
 
+  // The result end of an integer job adds three operands. They are compressed
+  // to two rows here, so that stage 2 holds a single two-operand add like the
+  // other ends.
+  localparam int unsigned LowWidth = 32;
+
+  typedef logic [LowWidth:0] low_sum_t;
+  typedef logic [LowWidth+1:0] low_sum2_t;
+
+  logic     [LowWidth-1:0] r_int_sum_q;
+  low_sum_t                r_int_carry_q;
+
   always_ff @(posedge clk_i) begin
     if (job_valid_i) begin
       job_in_q <= job_i;
+      r_int_sum_q <= job_i.desc.r_addr[LowWidth-1:0] ^ job_i.desc.a_len ^ job_i.desc.b_len;
+      r_int_carry_q <= {
+        (job_i.desc.r_addr[LowWidth-1:0] & job_i.desc.a_len)
+            | (job_i.desc.r_addr[LowWidth-1:0] & job_i.desc.b_len)
+            | (job_i.desc.a_len & job_i.desc.b_len),
+        1'b0
+      };
     end
   end
 
@@ -44,11 +62,8 @@ module mk_seq_check
   // lengths. The low halves are summed here with their carries, and the high
   // half of the address is formed for every carry beside them, so that stage 3
   // only picks one and no carry runs through 66 bits in one cycle.
-  localparam int unsigned LowWidth = 32;
   localparam int unsigned HighWidth = RangeWidth - LowWidth;
 
-  typedef logic [LowWidth:0] low_sum_t;
-  typedef logic [LowWidth+1:0] low_sum2_t;
   typedef logic [HighWidth-1:0] high_t;
 
   logic job_valid_q;
@@ -75,8 +90,7 @@ module mk_seq_check
       job_q <= job_in_q;
       a_low_q <= low_sum_t'(job_in_q.desc.a_addr[LowWidth-1:0]) + low_sum_t'(job_in_q.desc.a_len);
       b_low_q <= low_sum_t'(job_in_q.desc.b_addr[LowWidth-1:0]) + low_sum_t'(job_in_q.desc.b_len);
-      r_int_low_q <= low_sum2_t'(job_in_q.desc.r_addr[LowWidth-1:0]) +
-          low_sum2_t'(job_in_q.desc.a_len) + low_sum2_t'(job_in_q.desc.b_len);
+      r_int_low_q <= low_sum2_t'(r_int_sum_q) + low_sum2_t'(r_int_carry_q);
       r_point_low_q <= low_sum_t'(job_in_q.desc.r_addr[LowWidth-1:0]) + low_sum_t'(point_len);
       a_high_next_q <= high_t'(job_in_q.desc.a_addr[63:LowWidth]) + high_t'(1);
       b_high_next_q <= high_t'(job_in_q.desc.b_addr[63:LowWidth]) + high_t'(1);
