@@ -11,7 +11,7 @@ VLSI Design of Large Integer Multipliers for Fully Homomorphic Encryption"
 (Ye and Shieh), sections II to IV.
 
 This is not yet release 1.0. The section "Known issues" lists what stands
-between main and the release: the clock of the whole engine, the layout of
+between main and the release: the clock of the reduced builds, the layout of
 the larger units, two undecided proofs, the coverage figures and the test
 failures listed there.
 
@@ -103,12 +103,13 @@ figure says so.
 | operand read bus use, two point operands, N = 65,536, 200-cycle reads | 90 % | 95.5 % | `make perf-event` (perf_ntt_65536), `make unit-dma` |
 | operand read bus use, two integer operands, b = 24, N = 65,536 | none given | 86.6 % | `make unit-dma` |
 | result write bus use, N = 65,536 points | 90 % | 94.1 % | `make perf-event` (perf_ntt_65536) |
-| worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | −113.4 ps (layout estimate +96 ps), at a commit of this round before the carry-resolution change and the last DMA and abort fixes; the final RTL's run did not finish in time | `make synth BUILD_SEL=default` |
-| worst setup slack, one-datapath, no-carry and layout builds | ≥ 0 ps | −140.9 / −235.8 / −340.4 ps, measured before the third round of timing fixes and not run again since | `make synth BUILD_SEL=dp1`, `nocarry`, `layout` |
+| worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +105.3 ps (layout estimate +135 ps), RTL of commit 2eccb75 | `make synth BUILD_SEL=default` |
+| worst setup slack, layout build | ≥ 0 ps | −17.5 ps on one endpoint, RTL of commit d620091, before the descriptor-check change of 2eccb75; not run again since | `make synth BUILD_SEL=layout` |
+| worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | −140.9 / −235.8 ps, measured before the third round of timing fixes and not run again since | `make synth BUILD_SEL=dp1`, `nocarry` |
 | worst setup slack of each unit on its own | ≥ 0 ps | +10.8 ps (mk_crr) to +634.9 ps (mk_spm), every unit met (syn/README.rst) | `make synth-unit-<unit>` |
 | units laid out at 2,500 ps, every net routed, no DRC, WC and BC corners | every unit | 6 of 10 units laid out (mk_agu, mk_jobq, mk_seq, mk_mulmod, mk_crr, mk_spm), every net routed and no DRC; mk_spm misses hold (−83.4 ps at WC, −48.1 ps at BC); four of the six are from RTL before the third round (syn/README.rst) | `make pnr` |
 | routed netlists equal to their RTL | every laid-out unit | the six laid-out units proved equal | `make equiv` |
-| top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist from before the third round of timing fixes | `make gate-top`, `make gate-reset` |
+| top-level test and reset from X on the synthesized layout build | pass | pass, on the layout build's netlist of commit d620091 | `make gate-top`, `make gate-reset` |
 | line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % / 98.9 % over rtl/, every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt | `make coverage` |
 | cover points of the test plan | all hit | 148 of 168 hit; the 20 missed are in dv/coverage/known_issues.txt | `make coverage` |
 | mutation table, 30 rows | every survivor killed, proved or waived (two waivers at most) | not run whole on the final RTL: of the 19 rows run on it, 15 killed, 1 waived (17), 3 proved (23, 24, 32) | `make mutants` |
@@ -144,16 +145,13 @@ minutes.
 
 What stands between main and release 1.0 is marked (release).
 
-- (release) 400 MHz is not met by the whole default build in synthesis at
-  the slow corner. After three rounds of fixes every unit meets the clock on
-  its own (`make synth-unit-<unit>`, syn/README.rst), but inside the whole
-  engine the four-operand sums of carry resolution missed by 113.4 ps
-  (`make synth BUILD_SEL=default`, with the synthesis tool's layout estimate
-  meeting the clock by 96 ps). Their row adder then got 16-bit chunks, and
-  the whole engine has not been synthesized again since that change, so
-  the best figure is that −113.4 ps. The one-datapath, no-carry and layout
-  builds were last synthesized before this round (−140.9, −235.8 and
-  −340.4 ps).
+- (release) 400 MHz is met in synthesis at the slow corner by the whole
+  default build (+105.3 ps, `make synth BUILD_SEL=default`, commit 2eccb75),
+  but not yet shown for the other builds. The layout build missed by 17.5 ps
+  on the RTL just before that commit, in the descriptor checks' result end,
+  which 2eccb75 restructured, and it has not been synthesized again. The one-datapath
+  and no-carry builds were last synthesized before the third round of timing
+  fixes (−140.9 and −235.8 ps).
 - (release) Only six units have been laid out (`make pnr`). `mk_spm` misses
   hold after layout by 83 ps at WC and 48 ps at BC, because the flow's hold
   repair stops at its buffer limit on its 3,137 input bits. `mk_agu`,
@@ -161,9 +159,9 @@ What stands between main and release 1.0 is marked (release).
   of timing fixes and have not been laid out again. `mk_bu`, `mk_swr`,
   `mk_dma`, `mk_twg` and the whole engine have not been laid out: the larger
   ones take more than an hour each on this machine. The gate-level
-  test and reset check (`make gate-top`, `make gate-reset`) passed on the
-  layout build's netlist from before the third round of timing fixes and
-  have not been run again since.
+  test and reset check (`make gate-top`, `make gate-reset`) pass on the
+  layout build's netlist of commit d620091, one commit before the last RTL
+  change.
 - (release) Two proofs are undecided (`make formal-deep`): the induction
   proof of the job queues and the per-location induction proof of the
   switcher. The queue proof in CI holds for 16 cycles, which is before the
