@@ -215,7 +215,9 @@ module mk_crr
     end
     high = shifted[HighWidth-1:0];
     low_part = group_sum[SumWidth-1:0] & split_mask;
-    {low_carry, low_sum} = {1'b0, low_part[HighWidth-1:0]} + {1'b0, high_prev_q};
+    // The split is at 16*b >= 128 bits, so the low add takes the group sum
+    // unmasked and keeps the mask's compare off its carry chain.
+    {low_carry, low_sum} = {1'b0, group_sum[HighWidth-1:0]} + {1'b0, high_prev_q};
     for (int j = 2; j < int'(SumChunks); j++) begin
       upper_ones[j-2] = &low_part[j*ChunkWidth+:ChunkWidth];
     end
