@@ -103,13 +103,13 @@ figure says so.
 | operand read bus use, two point operands, N = 65,536, 200-cycle reads | 90 % | 95.5 % | `make perf-event` (perf_ntt_65536), `make unit-dma` |
 | operand read bus use, two integer operands, b = 24, N = 65,536 | none given | 86.6 % | `make unit-dma` |
 | result write bus use, N = 65,536 points | 90 % | 94.1 % | `make perf-event` (perf_ntt_65536) |
-| worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +105.3 ps (layout estimate +135 ps), RTL of commit 2eccb75 | `make synth BUILD_SEL=default` |
-| worst setup slack, layout build | ≥ 0 ps | −17.5 ps on one endpoint, RTL of commit d620091, before the descriptor-check change of 2eccb75; not run again since | `make synth BUILD_SEL=layout` |
+| worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +105.3 ps (layout estimate +135 ps), RTL of commit 2eccb75; not run on the carry-resolution change of dba50a0 | `make synth BUILD_SEL=default` |
+| worst setup slack, layout build | ≥ 0 ps | −98.8 ps in carry resolution's low add, RTL of commit 2eccb75 (−17.5 ps on d620091); not run on dba50a0, which changes that add | `make synth BUILD_SEL=layout` |
 | worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | −140.9 / −235.8 ps, measured before the third round of timing fixes and not run again since | `make synth BUILD_SEL=dp1`, `nocarry` |
 | worst setup slack of each unit on its own | ≥ 0 ps | +10.8 ps (mk_crr) to +634.9 ps (mk_spm), every unit met (syn/README.rst) | `make synth-unit-<unit>` |
 | units laid out at 2,500 ps, every net routed, no DRC, WC and BC corners | every unit | 6 of 10 units laid out (mk_agu, mk_jobq, mk_seq, mk_mulmod, mk_crr, mk_spm), every net routed and no DRC; mk_spm misses hold (−83.4 ps at WC, −48.1 ps at BC); four of the six are from RTL before the third round (syn/README.rst) | `make pnr` |
 | routed netlists equal to their RTL | every laid-out unit | the six laid-out units proved equal | `make equiv` |
-| top-level test and reset from X on the synthesized layout build | pass | pass, on the layout build's netlist of commit d620091 | `make gate-top`, `make gate-reset` |
+| top-level test and reset from X on the synthesized layout build | pass | pass, on the layout build's netlists of commits 2eccb75 and d620091 | `make gate-top`, `make gate-reset` |
 | line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % / 98.9 % over rtl/, every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt | `make coverage` |
 | cover points of the test plan | all hit | 148 of 168 hit; the 20 missed are in dv/coverage/known_issues.txt | `make coverage` |
 | mutation table, 30 rows | every survivor killed, proved or waived (two waivers at most) | not run whole on the final RTL: of the 19 rows run on it, 15 killed, 1 waived (17), 3 proved (23, 24, 32) | `make mutants` |
@@ -147,11 +147,11 @@ What stands between main and release 1.0 is marked (release).
 
 - (release) 400 MHz is met in synthesis at the slow corner by the whole
   default build (+105.3 ps, `make synth BUILD_SEL=default`, commit 2eccb75),
-  but not yet shown for the other builds. The layout build missed by 17.5 ps
-  on the RTL just before that commit, in the descriptor checks' result end,
-  which 2eccb75 restructured, and it has not been synthesized again. The one-datapath
-  and no-carry builds were last synthesized before the third round of timing
-  fixes (−140.9 and −235.8 ps).
+  but not by the layout build on the same commit, which misses by 98.8 ps in
+  carry resolution's low add after the split mask. Commit dba50a0 takes the
+  mask off that add, and neither build has been synthesized on it. The
+  one-datapath and no-carry builds were last synthesized before the third
+  round of timing fixes (−140.9 and −235.8 ps).
 - (release) Only six units have been laid out (`make pnr`). `mk_spm` misses
   hold after layout by 83 ps at WC and 48 ps at BC, because the flow's hold
   repair stops at its buffer limit on its 3,137 input bits. `mk_agu`,
@@ -160,8 +160,7 @@ What stands between main and release 1.0 is marked (release).
   `mk_dma`, `mk_twg` and the whole engine have not been laid out: the larger
   ones take more than an hour each on this machine. The gate-level
   test and reset check (`make gate-top`, `make gate-reset`) pass on the
-  layout build's netlist of commit d620091, one commit before the last RTL
-  change.
+  layout build's netlist of commit 2eccb75, before the last RTL change.
 - (release) Two proofs are undecided (`make formal-deep`): the induction
   proof of the job queues and the per-location induction proof of the
   switcher. The queue proof in CI holds for 16 cycles, which is before the
