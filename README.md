@@ -104,7 +104,7 @@ figure says so.
 | operand read bus use, two integer operands, b = 24, N = 65,536 | none given | 86.6 % | `make unit-dma` |
 | result write bus use, N = 65,536 points | 90 % | 94.1 % | `make perf-event` (perf_ntt_65536) |
 | worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +105.3 ps (layout estimate +135 ps), RTL of commit 2eccb75; not run on the carry-resolution change of dba50a0 | `make synth BUILD_SEL=default` |
-| worst setup slack, layout build | ≥ 0 ps | −98.8 ps in carry resolution's low add, RTL of commit 2eccb75 (−17.5 ps on d620091); not run on dba50a0, which changes that add | `make synth BUILD_SEL=layout` |
+| worst setup slack, layout build | ≥ 0 ps | +70.5 ps (layout estimate +37 ps), RTL of commit dba50a0 (−98.8 ps on 2eccb75, −17.5 ps on d620091) | `make synth BUILD_SEL=layout` |
 | worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | −140.9 / −235.8 ps, measured before the third round of timing fixes and not run again since | `make synth BUILD_SEL=dp1`, `nocarry` |
 | worst setup slack of each unit on its own | ≥ 0 ps | +10.8 ps (mk_crr) to +634.9 ps (mk_spm), every unit met (syn/README.rst) | `make synth-unit-<unit>` |
 | units laid out at 2,500 ps, every net routed, no DRC, WC and BC corners | every unit | 6 of 10 units laid out (mk_agu, mk_jobq, mk_seq, mk_mulmod, mk_crr, mk_spm), every net routed and no DRC; mk_spm misses hold (−83.4 ps at WC, −48.1 ps at BC); four of the six are from RTL before the third round (syn/README.rst) | `make pnr` |
@@ -146,12 +146,12 @@ minutes.
 What stands between main and release 1.0 is marked (release).
 
 - (release) 400 MHz is met in synthesis at the slow corner by the whole
-  default build (+105.3 ps, `make synth BUILD_SEL=default`, commit 2eccb75),
-  but not by the layout build on the same commit, which misses by 98.8 ps in
-  carry resolution's low add after the split mask. Commit dba50a0 takes the
-  mask off that add, and neither build has been synthesized on it. The
-  one-datapath and no-carry builds were last synthesized before the third
-  round of timing fixes (−140.9 and −235.8 ps).
+  layout build on the final RTL (+70.5 ps, `make synth BUILD_SEL=layout`,
+  commit dba50a0) and by the default build one commit earlier (+105.3 ps,
+  2eccb75). The default build has not been synthesized on dba50a0, which
+  takes the split mask off carry resolution's low add. The one-datapath and
+  no-carry builds were last synthesized before the third round of timing
+  fixes (−140.9 and −235.8 ps).
 - (release) Only six units have been laid out (`make pnr`). `mk_spm` misses
   hold after layout by 83 ps at WC and 48 ps at BC, because the flow's hold
   repair stops at its buffer limit on its 3,137 input bits. `mk_agu`,
