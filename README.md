@@ -109,7 +109,7 @@ figure says so.
 | worst setup slack of each unit on its own | ≥ 0 ps | +10.8 ps (mk_crr) to +634.9 ps (mk_spm), every unit met (syn/README.rst) | `make synth-unit-<unit>` |
 | units laid out at 2,500 ps, every net routed, no DRC, WC and BC corners | every unit | 6 of 10 units laid out (mk_agu, mk_jobq, mk_seq, mk_mulmod, mk_crr, mk_spm), every net routed and no DRC; mk_spm misses hold (−83.4 ps at WC, −48.1 ps at BC); four of the six are from RTL before the third round (syn/README.rst) | `make pnr` |
 | routed netlists equal to their RTL | every laid-out unit | the six laid-out units proved equal | `make equiv` |
-| top-level test and reset from X on the synthesized layout build | pass | pass, on the layout build's netlists of commits 2eccb75 and d620091 | `make gate-top`, `make gate-reset` |
+| top-level test and reset from X on the synthesized layout build | pass | pass, on the layout build's netlist of commit dba50a0 (and of 2eccb75 and d620091) | `make gate-top`, `make gate-reset` |
 | line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % / 98.9 % over rtl/, every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt | `make coverage` |
 | cover points of the test plan | all hit | 148 of 168 hit; the 20 missed are in dv/coverage/known_issues.txt | `make coverage` |
 | mutation table, 30 rows | every survivor killed, proved or waived (two waivers at most) | not run whole on the final RTL: of the 19 rows run on it, 15 killed, 1 waived (17), 3 proved (23, 24, 32) | `make mutants` |
@@ -160,7 +160,7 @@ What stands between main and release 1.0 is marked (release).
   `mk_dma`, `mk_twg` and the whole engine have not been laid out: the larger
   ones take more than an hour each on this machine. The gate-level
   test and reset check (`make gate-top`, `make gate-reset`) pass on the
-  layout build's netlist of commit 2eccb75, before the last RTL change.
+  layout build's netlist of the final RTL (commit dba50a0).
 - (release) Two proofs are undecided (`make formal-deep`): the induction
   proof of the job queues and the per-location induction proof of the
   switcher. The queue proof in CI holds for 16 cycles, which is before the
