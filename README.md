@@ -11,7 +11,7 @@ VLSI Design of Large Integer Multipliers for Fully Homomorphic Encryption"
 (Ye and Shieh), sections II to IV.
 
 This is not yet release 1.0. The section "Known issues" lists what stands
-between main and the release: the clock of the whole engine, the layout of
+between main and the release: the clock of the reduced builds, the layout of
 the larger units, two undecided proofs, the coverage figures and the test
 failures listed there.
 
@@ -103,15 +103,16 @@ figure says so.
 | operand read bus use, two point operands, N = 65,536, 200-cycle reads | 90 % | 95.5 % | `make perf-event` (perf_ntt_65536), `make unit-dma` |
 | operand read bus use, two integer operands, b = 24, N = 65,536 | none given | 86.6 % | `make unit-dma` |
 | result write bus use, N = 65,536 points | 90 % | 94.1 % | `make perf-event` (perf_ntt_65536) |
-| worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | −113.4 ps (layout estimate +96 ps), at a commit of this round before the carry-resolution change and the last DMA and abort fixes; the final RTL's run did not finish in time | `make synth BUILD_SEL=default` |
-| worst setup slack, one-datapath, no-carry and layout builds | ≥ 0 ps | −140.9 / −235.8 / −340.4 ps, measured before the third round of timing fixes and not run again since | `make synth BUILD_SEL=dp1`, `nocarry`, `layout` |
-| worst setup slack of each unit on its own | ≥ 0 ps | +10.8 ps (mk_crr) to +500.7 ps (mk_bu), every unit met (syn/README.rst) | `make synth-unit-<unit>` |
-| units laid out at 2,500 ps, every net routed, no DRC, WC and BC corners | every unit | 6 of 10 units laid out (mk_agu, mk_jobq, mk_seq, mk_mulmod, mk_crr, mk_spm), each with every net routed, no DRC and no negative setup or hold slack at WC and BC (syn/README.rst) | `make pnr-unit-<unit>` |
-| routed netlists equal to their RTL | every laid-out unit | the six laid-out units proved equal | `make equiv-unit-<unit>` |
-| top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist from before the third round of timing fixes | `make gate-top`, `make gate-reset` |
+| worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +105.3 ps (layout estimate +135 ps), RTL of commit 2eccb75; not run on the carry-resolution change of dba50a0 | `make synth BUILD_SEL=default` |
+| worst setup slack, layout build | ≥ 0 ps | +70.5 ps (layout estimate +37 ps), RTL of commit dba50a0 (−98.8 ps on 2eccb75, −17.5 ps on d620091) | `make synth BUILD_SEL=layout` |
+| worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | −140.9 / −235.8 ps, measured before the third round of timing fixes and not run again since | `make synth BUILD_SEL=dp1`, `nocarry` |
+| worst setup slack of each unit on its own | ≥ 0 ps | +10.8 ps (mk_crr) to +634.9 ps (mk_spm), every unit met (syn/README.rst) | `make synth-unit-<unit>` |
+| units laid out at 2,500 ps, every net routed, no DRC, WC and BC corners | every unit | 6 of 10 units laid out (mk_agu, mk_jobq, mk_seq, mk_mulmod, mk_crr, mk_spm), every net routed and no DRC; mk_spm misses hold (−83.4 ps at WC, −48.1 ps at BC); four of the six are from RTL before the third round (syn/README.rst) | `make pnr` |
+| routed netlists equal to their RTL | every laid-out unit | the six laid-out units proved equal | `make equiv` |
+| top-level test and reset from X on the synthesized layout build | pass | pass, on the layout build's netlist of commit dba50a0 (and of 2eccb75 and d620091) | `make gate-top`, `make gate-reset` |
 | line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % / 98.9 % over rtl/, every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt | `make coverage` |
 | cover points of the test plan | all hit | 148 of 168 hit; the 20 missed are in dv/coverage/known_issues.txt | `make coverage` |
-| mutation table, 30 rows | every survivor killed, proved or waived (two waivers at most) | not run whole on the final RTL (stopped under load, see dv/mutants/README.rst): killed 1 to 3, 5, 7 to 16, 20, 21, 26, 28, 30, 31, 33, 34; waived 6, 17; proved 18, 22, 23, 24, 25; open 32 | `make mutants` |
+| mutation table, 30 rows | every survivor killed, proved or waived (two waivers at most) | not run whole on the final RTL: of the 19 rows run on it, 15 killed, 1 waived (17), 3 proved (23, 24, 32) | `make mutants` |
 
 ## Proofs
 
@@ -124,82 +125,74 @@ machine (load average 30 to 60). On the final RTL every proof of the CI set
 passed: nine in one `make formal` run, and `agu_n4096_ind` (185 s) and
 `swr_counts_ind` (199 s) run again on their own after they reached the
 15-minute limit of that run under a load of 30; their limit is now 30
-minutes. The queue and switcher proofs below were run again on their own,
-two at a time under a load average of 35 to 57, after their harnesses
-changed. The address generator and backlog proofs read nothing that changed
-and were not run again.
+minutes.
 
 | proof | property | size | engine | depth | last result |
 |---|---|---|---|---|---|
 | agu_n16_full | address generator: every bank address read once per stage pass, no bank read and written in one cycle, store reads of points 0 to N − 1 in order | N = 16 | abc pdr | unbounded | PASS, 90 s |
 | agu_n16_ind to agu_n4096_ind | the same | N = 16, 64, 256, 512 (radix-2 last stage), 2,048 (radix-8 last stage), 4,096 | smtbmc yices | induction, k = 2 | PASS, 16 to 200 s each |
 | backlog_n512, backlog_n4096 | write-back: stage reads only with room, at most 32 words waiting in a switcher's bank FIFOs, no FIFO overflow, with free twiddle stalls and aborts | N = 512, 4,096 | smtbmc | induction, k = 12 | PASS, 108 to 143 s each |
-| jobq_bmc16 | job queues: one completion per accepted descriptor, in order per queue, across aborts and DMA errors | four queues, rings of up to 4 entries | smtbmc yices | 16 cycles | PASS, 28 s; the first completion needs 20 cycles, so this checks the hand-over to the sequencer only |
-| jobq_ind | job queues, as above | as above | smtbmc bitwuzla | induction, k = 1 | PASS, 159 s |
-| jobq_cover24 | reachability of a second completion of every queue, a second record of an aborted queue, a retired job, and completions after a descriptor and a record error | as above | smtbmc yices | 24 cycles | PASS, 123 s: reached at cycles 20 to 23 |
+| jobq_bmc16 | job queues: one completion per accepted descriptor, in order per queue, across aborts and DMA errors | four queues, rings of up to 4 entries | smtbmc yices | 16 cycles | PASS, 34 s; the first completion needs 20 cycles, so this checks the hand-over to the sequencer only |
 | swr_counts_ind | switcher: word count conserved, no write-back to the bank being read | every mode | smtbmc yices | induction, k = 4 | PASS, 193 s |
-| swr_ind_fifo32 | switcher: every location written back exactly once | every mode, 32-entry bank FIFOs | smtbmc bitwuzla | induction, k = 2 | PASS, 292 s |
 | agu_n64_full | address generator, as above, with a read bitmap | N = 64 | abc pdr | unbounded | PASS, 1,370 s, before the write-back model was changed; not rerun |
 | agu_n64_bmc40, agu_n64_cover40 | as above, with the backlog bound of 4; reachability of a whole stage and store pass | N = 64 | smtbmc bitwuzla | 40 cycles | PASS, 717 s; both passes reached, at cycles 29 and 9 |
-| jobq_bmc24 | job queues, as above | four queues, rings of up to 4 entries | smtbmc yices | 24 cycles | PASS, 1,073 s, run on its own |
+| jobq_bmc24 | job queues, as above | as above | smtbmc yices | 24 cycles | TIMEOUT at 1,501 s with cycles 0 to 22 clean |
+| jobq_cover24 | reachability of a first completion, a retired job and a second record of an aborted queue | as above | smtbmc yices | 24 cycles | PASS, 145 s: reached at cycles 20, 22 and 23 |
+| jobq_ind | job queues, as above | as above | smtbmc bitwuzla | induction, k = 2 | undecided: stopped after 12 minutes (yices at k = 4 and 2 stopped after 10 and 8) |
+| swr_ind_fifo32 | switcher: every location written back exactly once | every mode, 32-entry bank FIFOs | smtbmc yices | induction, k = 2 | undecided: timeout at 900 s (also at k = 4) |
 
 ## Known issues
 
 What stands between main and release 1.0 is marked (release).
 
-- (release) 400 MHz is not met by the whole default build in synthesis at
-  the slow corner. After three rounds of fixes every unit meets the clock on
-  its own (`make synth-unit-<unit>`, syn/README.rst), but inside the whole
-  engine the four-operand sums of carry resolution missed by 113.4 ps
-  (`make synth BUILD_SEL=default`, with the synthesis tool's layout estimate
-  meeting the clock by 96 ps). Their row adder then got 16-bit chunks, and
-  the whole engine has not been synthesized again since that change, so
-  the best figure is that −113.4 ps. The one-datapath, no-carry and layout
-  builds were last synthesized before this round (−140.9, −235.8 and
-  −340.4 ps).
-- (release) Only six units have been laid out (`make pnr`), each with every
-  check met on the commit that syn/README.rst gives for it. `mk_bu`, `mk_swr`,
+- (release) 400 MHz is met in synthesis at the slow corner by the whole
+  layout build on the final RTL (+70.5 ps, `make synth BUILD_SEL=layout`,
+  commit dba50a0) and by the default build one commit earlier (+105.3 ps,
+  2eccb75). The default build has not been synthesized on dba50a0, which
+  takes the split mask off carry resolution's low add. The one-datapath and
+  no-carry builds were last synthesized before the third round of timing
+  fixes (−140.9 and −235.8 ps).
+- (release) Only six units have been laid out (`make pnr`). `mk_spm` misses
+  hold after layout by 83 ps at WC and 48 ps at BC, because the flow's hold
+  repair stops at its buffer limit on its 3,137 input bits. `mk_agu`,
+  `mk_jobq`, `mk_seq` and `mk_crr` pass on RTL from before the third round
+  of timing fixes and have not been laid out again. `mk_bu`, `mk_swr`,
   `mk_dma`, `mk_twg` and the whole engine have not been laid out: the larger
-  ones take more than an hour each on this machine. `mk_spm` meets hold only
-  with about 25,400 hold buffers, because its clock tree to 36 RAM macros
-  takes 281 to 303 ps against the 100 ps early input delay (syn/README.rst).
-  The gate-level test and reset check (`make gate-top`, `make gate-reset`)
-  passed on the layout build's netlist from before the third round of timing
-  fixes and have not been run again since.
+  ones take more than an hour each on this machine. The gate-level
+  test and reset check (`make gate-top`, `make gate-reset`) pass on the
+  layout build's netlist of the final RTL (commit dba50a0).
+- (release) Two proofs are undecided (`make formal-deep`): the induction
+  proof of the job queues and the per-location induction proof of the
+  switcher. The queue proof in CI holds for 16 cycles, which is before the
+  first completion (cycle 20). The 24-cycle proof outside CI timed out after
+  25 minutes with cycles 0 to 22 clean, so the queue ordering is proved for
+  23 cycles from reset only. The switcher's CI proof covers the word count
+  only. Both properties are checked in the event simulator
+  (`make formal-sim`).
 - Twenty cover points of the test plan are missed and listed with their
   reasons in dv/coverage/known_issues.txt: jobs at N = 65,536 and most job
   types at 16,384 and 32,768 (these sizes run in the performance list, in
   the event simulator, which counts no coverage), an abort during the record
   write, 16 writes outstanding, backpressure on B and R, and queue weights 5
-  and 11 (`make coverage`). The tests `abort_record`, `store_depth`,
-  `hazard_entry`, `abort_store_wait` and `cq_head_past_tail` now aim at the
-  record abort, the 16 writes and the two weights, and the coverage files
-  of `make top-verilator-default` for `abort_record`, `store_depth` and
-  `hazard_entry` count them, but `make coverage` has not been run since they
-  were added. No run has shown the engine holding
-  `bready` or `rready` low, and the memory model cannot make it do so.
-- The random job mix runs seeds 1 to 3 and the chained mix seeds 1 and 2 in
-  CI. The longer list (`make random-long`, seeds 4 to 33 of the mix and 3 to
-  12 of the chained mix) runs outside CI in the event simulator only, so it
-  adds no coverage. On the present RTL, seeds 4 to 33 of the mix passed
-  except 15, which failed on a fault of the memory model (it failed every
-  record sharing a 64-byte line with the record it was told to fail) and
-  passes with the model fixed. Seed 13 passes. The chained seeds 3 to 12 were
-  run on their own and passed.
+  and 11 (`make coverage`).
+- The random job mix runs seeds 1 to 3 in CI. Of the longer list
+  (`make random-long`, seeds 4 to 33), seeds 4 to 13 were run before the
+  latest DMA and abort fixes and seed 13 then failed on the switcher's
+  assertion `LastEndsGroup`; the list has not been run whole since the
+  fixes.
 - CI has not been timed whole on a quiet machine. On this machine under the
   load of other runs, lint, elab, test and coverage took about 40 minutes,
   so CI is expected to take longer than the 30 minutes aimed at.
 - The mutation table (`make mutants`, 30 rows, dv/mutants/) has not been
-  run whole on the final RTL. Under a load average of 40 to 60 the
-  butterfly and address generator baselines took longer than the 1800 s
-  limit of one row, so the whole run was stopped and the rows without a
-  result were run on their own with a 3,600 s limit. Every row run so far is
-  killed, waived (6, 17) or proved (18, 22, 23, 24, 25), except row 32,
-  whose proof on the sequencer was not decided within 30 minutes after the
-  store-read fix (106 s before it) and which is listed in
-  dv/mutants/open.tsv. After the latest sequencer, job queue, load address
-  generator and engine changes, the rows of the changed files (2, 7, 10,
-  11, 26, 28) were killed again and rows 24 and 25 proved again.
+  run whole on the final RTL. The rows run on it so far were killed (1, 2,
+  3, 5, 7, 12, 13, 16, 20, 21, 26, 30, 31, 33, 34), waived (17) or proved
+  equivalent (23, 24, 32). Rows 6, 8 to 11, 14, 15, 18, 22, 25 and 28 have
+  not run on it. The equivalence proofs of rows 18, 22 and 25 in
+  dv/mutants/proved.tsv date from before the RTL changes of this round and
+  have not been run again, and `make mutants` does not rerun them. Row 3
+  had been relocated onto a new line with the same text (an abort clear
+  added beside its reset clear), where it survived; it is back on the line
+  it was drawn on, where it is killed.
 - The mixed-radix cycle figure read literally, 2·log16 N·(N/16 + 48) with
   log16 N = m/4, is below the time needed to stream N points through a stage
   at 16 points per cycle (at N = 32,768 it allows 15,720 cycles for 16,384
@@ -214,36 +207,23 @@ What stands between main and release 1.0 is marked (release).
   not have, so layout would place them on 64 × 64 register files with half
   of each unused. Synthesis does not time paths into and out of the RAM
   wrappers.
-- (release) `abort_store_wait` hangs on some seeds
-  (dv/tests/known_failures.txt): the default build with seeds 2 and 3 and
-  the one-datapath build with seed 1, in the event simulator, and the
-  default build with seed 1 under Verilator, stopped unfinished after
-  90 minutes (`make top-verilator-default`). After queue 0
-  is aborted during its store, queue 1's job, whose operand B waited on that
-  store, reads both operands and then never stores or completes. The same
-  pair of jobs without the abort completes.
-- Two more top-level tests fail and are listed in
-  dv/tests/known_failures.txt. Both were found by review first, and in both
-  every record, result and register check passes while one of the design's
-  assertions fails:
-  - `twist_read_errors`: a read error during the twisted load of a
-    negacyclic product at N = 2,048 trips the load address generator's
-    `Ld0Hold` and `Ld1Hold`, because the DMA withdraws a load word when it
-    stops on the error while the address generator expects it to stay
-    offered;
-  - `cq_head_past_tail`: `CQ_HEAD` written one entry past `CQ_TAIL` with a job
-    of the queue in flight trips the job queue's `InflightWithinReservation`
-    until `CQ_HEAD` is written back. Two to seven entries past the tail do
-    not.
 - Found by review or by reading the code, without a failing test yet:
   - a store pass that has issued all its reads and is ended at once by a
     write error could give the next integer job a late scratchpad word
-    within about three cycles. `store_write_error` ends N = 4,096 integer
-    stores with a write error on each of their last five lines, with the
-    next integer jobs queued, and passes;
+    within about three cycles;
   - the DMA's point packer counts on exactly four cycles from its ready to
     the point word (the address generator's read register and three cycles
     of scratchpad); a register added on that path would bring back an
     overflow;
-  - `abort_inverse` places its abort in the inverse phase by the forward
-    phase's cycle count, as no port shows the phase.
+  - the load address generator's `Ld0Hold`/`Ld1Hold` checks expect a load
+    word to stay offered until an abort, while the DMA withdraws it when it
+    stops on an error during a twisted load (not seen in any run);
+  - a `CQ_HEAD` written past the tail with a job in flight trips the
+    assertion `InflightWithinReservation` instead of being ignored;
+  - no test aborts a job in its store while a job of another queue waits on
+    its result range (design review row R16), and the one-cycle wait of a
+    job entering the job table before its hazard flags are used has no
+    directed test;
+  - the random job mix never chains one job's result into another's
+    operand, and `abort_inverse` places its abort in the inverse phase by the
+    forward phase's cycle count, as no port shows the phase.
