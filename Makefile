@@ -23,7 +23,7 @@ VERILATOR_SIM := $(VERILATOR) --binary --assert --timing -Wno-fatal -Wno-lint -W
   --coverage-line --coverage-user $(VERILATOR_SIM_EXTRA)
 COVERAGE_DIR := $(BUILD)/coverage
 
-.PHONY: all lint test elab model unit top-verilator coverage formal formal-deep mutants clean
+.PHONY: all lint test event-tests elab model unit top-verilator coverage formal formal-deep mutants clean
 all: lint test elab
 
 include tools/flow.mk
@@ -51,9 +51,18 @@ TOP_BUILDS := default dp1 nocarry
 TOP_JOBS ?= 4
 REDUCED_TESTS := $(shell cat dv/tests/reduced_tests.txt 2>/dev/null)
 
-test: model unit top-verilator top-event top-event-dp1 top-event-nocarry perf-event
+# The unit testbenches, the top-level Verilator binaries and the event
+# simulator's lists run side by side, because each of them leaves cores idle
+# (the Verilator front end is single-threaded)
+EVENT_JOBS ?= 3
+
+test: model
+	$(MAKE) -j3 unit top-verilator event-tests
 	mkdir -p $(COVERAGE_DIR)
 	touch $(COVERAGE_DIR)/tests.done
+
+event-tests:
+	$(MAKE) top-event top-event-dp1 top-event-nocarry perf-event TOP_JOBS=$(EVENT_JOBS)
 
 $(BUILD)/venv/.done:
 	$(PYTHON) -m venv $(BUILD)/venv
