@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 """Moves each row of the mutation table to where its line now stands.
 
-A row's line is followed from the newest commit of its file in which the
-row's line number still holds the row's old text, through diff to the working
-tree: a line that diff keeps unchanged moves with its neighbours, and a line
+A row's line is followed from the table's own newest commit, whose line
+numbers held against the RTL of that commit, or else from the newest commit
+of its file in which the row's line number still holds the row's old text,
+through diff to the working tree: a line that diff keeps unchanged moves with its neighbours, and a line
 that was edited or deleted is gone, unless its text stands exactly once in
 both versions (a line put back elsewhere when its block was rewritten). Rows whose line moved get the new number; rows whose line is gone are
 listed and left for the table's owner to take out. A row whose text now
@@ -30,7 +31,8 @@ def anchor(path, line, old):
     them: the one occurrence of the text in HEAD, or line None when there are
     several.
     """
-    for commit in git("log", "--format=%H", "--", path).split():
+    table_commit = git("log", "-1", "--format=%H", "--", TABLE).split()
+    for commit in table_commit + git("log", "--format=%H", "--", path).split():
         text = git("show", f"{commit}:{path}")
         lines = text.splitlines()
         if line <= len(lines) and lines[line - 1] == old:
@@ -82,9 +84,6 @@ def main():
         row_id, path, line, old = fields[0], fields[2], int(fields[3]), fields[4]
         current_text = open(path).read()
         current = current_text.splitlines()
-        if line <= len(current) and current[line - 1] == old:
-            out.append(text)
-            continue
         base = anchor(path, line, old)
         at = None if base is None or base[1] is None else line_map(base[0], current_text).get(base[1])
         if base is not None and ambiguous(base[0], base[1], current, at, old):
