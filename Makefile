@@ -80,13 +80,19 @@ unit:
 	  JOBS=$$(( $(JOBS) / $(UNIT_PARALLEL) > 0 ? $(JOBS) / $(UNIT_PARALLEL) : 1 ))
 
 # The address generator's testbench replays vectors from the schedule model
+# The address generator's testbench replays vectors from the schedule model.
+# They depend on the model alone, so AGU_VECTORS may name a folder made
+# earlier, as the mutation run does.
+AGU_VECTORS ?=
+agu_vectors = $(or $(AGU_VECTORS),$(abspath $(BUILD))/unit/agu/vec)
+
 unit-agu: | $(BUILD)
 	mkdir -p $(BUILD)/unit/agu
-	$(PYTHON) dv/unit/agu/schedule.py --vectors $(abspath $(BUILD))/unit/agu/vec
+	$(if $(AGU_VECTORS),,$(PYTHON) dv/unit/agu/schedule.py --vectors $(agu_vectors) && touch $(agu_vectors)/.done)
 	$(VERILATOR_SIM) -f dv/unit/agu/files.f --top-module tb_mk_agu -Mdir $(BUILD)/unit/agu -o sim \
 	  >$(BUILD)/unit/agu.build.log 2>&1 || { tail -40 $(BUILD)/unit/agu.build.log; exit 1; }
 	mkdir -p $(COVERAGE_DIR)/unit
-	cd $(BUILD)/unit/agu && ./sim +vectors=$(abspath $(BUILD))/unit/agu/vec +seed=$(SEED) \
+	cd $(BUILD)/unit/agu && ./sim +vectors=$(agu_vectors) +seed=$(SEED) \
 	  +verilator+coverage+file+$(abspath $(COVERAGE_DIR))/unit/agu.dat
 
 unit-%: | $(BUILD)
@@ -153,7 +159,8 @@ $(COVERAGE_DIR)/tests.done: $(COVERAGE_SOURCES)
 MUT_JOBS ?= $(shell nproc)
 
 mutants:
-	MUT_BUILD=$(abspath $(BUILD))/mut MUT_JOBS=$(MUT_JOBS) dv/mutants/run.sh
+	MUT_BUILD=$(abspath $(BUILD))/mut MUT_JOBS=$(MUT_JOBS) AGU_VECTORS=$(abspath $(BUILD))/unit/agu/vec \
+	  dv/mutants/run.sh
 
 $(BUILD):
 	mkdir -p $(BUILD)

@@ -58,7 +58,7 @@ run_test() {
       --top-module mk_engine) >"$dir/build.log" 2>&1 || { echo no-build; return; }
   fi
   timeout "$limit" make -C "$dir/tree" "$target" BUILD=build JOBS=2 SEED=1 ${tests:+TOP_TESTS="$tests"} \
-    >"$dir/log" 2>&1
+    ${AGU_VECTORS:+AGU_VECTORS="$AGU_VECTORS"} >"$dir/log" 2>&1
   rc=$?
   if [ $rc -eq 124 ]; then echo timeout
   elif [ $rc -eq 0 ]; then echo passed
@@ -132,6 +132,18 @@ if [ $summary_only = 0 ]; then
   date +%s >"$out/start"
   if echo "$tests" | grep -q "^top-event" && [ ! -e "$out/venv/.done" ]; then
     make BUILD="$out" "$out/venv/.done" >"$out/venv.log" 2>&1 || { cat "$out/venv.log"; exit 1; }
+  fi
+  # Every address generator run shares one set of vectors: those of make test
+  # when they are newer than the schedule model, else a set made here
+  if echo "$tests" | grep -q "^unit-agu$"; then
+    if [ -z "${AGU_VECTORS:-}" ] || [ ! "$AGU_VECTORS/.done" -nt dv/unit/agu/schedule.py ]; then
+      AGU_VECTORS=$out/agu-vectors
+      if [ ! "$AGU_VECTORS/.done" -nt dv/unit/agu/schedule.py ]; then
+        python3 dv/unit/agu/schedule.py --vectors "$AGU_VECTORS" >"$out/agu-vectors.log" 2>&1 &&
+          touch "$AGU_VECTORS/.done" || { cat "$out/agu-vectors.log"; exit 1; }
+      fi
+    fi
+    export AGU_VECTORS
   fi
   {
     for t in $tests; do printf '%s\t--base %s\n' "$(rank "$t")" "$t"; done
