@@ -114,8 +114,8 @@ were run on; syn/README.rst has the details.
 | top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist of commit dba50a0 | `make gate-top`, `make gate-reset` |
 | line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % (1,504 of 1,513) / 99.0 % (849 of 858), every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt | `make coverage` |
 | cover points of the test plan | all hit | 152 of 168 hit; the 16 missed are in dv/coverage/known_issues.txt | `make coverage` |
-| mutation table, 30 rows | every survivor killed, proved or waived (two waivers at most) | MUTANTS_RESULT | `make mutants` |
-| CI, `bash .ci/run` on a clean clone with an empty HOME, machine otherwise idle | 30 minutes aimed at, 60 at most | CI_RESULT | `.ci/run` |
+| mutation table, 30 rows | every survivor killed, proved or waived (two waivers at most) | run whole in CI on the final RTL (commit dd26402): 22 killed, 6 survivors proved equivalent (18, 22, 23, 24, 25, 32), 2 waived (6, 17), none open; 795 s with eight rows at once | `make mutants` |
+| CI, `bash .ci/run` on a clean clone with an empty HOME, machine otherwise idle | 30 minutes aimed at, 60 at most | 2,145 s (35.8 minutes), commit dd26402: test 1,345 s, coverage 5 s, mutants 795 s, with lint (171 s), elab (3 s) and formal (1,095 s) beside the tests | `.ci/run` |
 
 ## Proofs
 
