@@ -13,7 +13,7 @@ VLSI Design of Large Integer Multipliers for Fully Homomorphic Encryption"
 This is not yet release 1.0. The section "Known issues" lists what stands
 between main and the release: the layout of the DMA and of the whole engine,
 the equivalence proof of the twiddle generator's layout, and the clock of the
-two reduced builds in synthesis.
+two reduced builds in synthesis (−33.8 and −145.3 ps).
 
 ```
    AXI4-Lite ──► mk_jobq ──jobs──► mk_seq ──passes──► mk_agu[0], mk_agu[1]
@@ -107,7 +107,7 @@ were run on; syn/README.rst has the details.
 | result write bus use, N = 65,536 points | 90 % | 100.0 % | `make perf-event` (perf_ntt_65536) |
 | worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +105.3 ps (layout estimate +135 ps), commit 2eccb75, one commit before the last carry-resolution change | `make synth BUILD_SEL=default` |
 | worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +70.5 ps (layout estimate +37 ps), commit dba50a0 | `make synth BUILD_SEL=layout` |
-| worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | −140.9 / −235.8 ps, before the third round of timing fixes, not run since | `make synth BUILD_SEL=dp1`, `nocarry` |
+| worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | −33.8 / −145.3 ps (layout estimates +5.9 / +1.4 ps), commit dd26402 | `make synth BUILD_SEL=dp1`, `nocarry` |
 | worst setup slack of each unit on its own | ≥ 0 ps | +10.8 ps (mk_crr) to +500.7 ps (mk_bu), every unit met | `make synth-unit-<unit>` |
 | units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | 9 of 10 units met every check (mk_agu, mk_jobq, mk_seq, mk_mulmod, mk_crr, mk_spm, mk_swr, mk_bu, mk_twg); mk_dma did not reach routing (known issues); the whole engine was not laid out | `make pnr-unit-<unit>` |
 | routed netlists equal to their RTL | every laid-out unit | 8 of the 9 proved equal; the proof of mk_twg was stopped undecided | `make equiv-unit-<unit>` |
@@ -166,12 +166,15 @@ What stands between main and release 1.0 is marked (release).
   tried. `mk_twg` meets every layout check, but its equivalence proof was
   stopped undecided after 24 minutes. The whole engine has not been laid
   out (1.6 million cells).
-- (release) The one-datapath and no-carry builds were last synthesized
-  before the third round of timing fixes and missed 2,500 ps then (−140.9
-  and −235.8 ps, `make synth BUILD_SEL=dp1`, `nocarry`). The default build
-  met the clock (+105.3 ps) on the commit before the last carry-resolution
-  change, which made the layout build meet it (+70.5 ps); it has not been
-  synthesized on that change.
+- (release) 400 MHz is missed in synthesis by the two reduced builds on the
+  final RTL: the one-datapath build by 33.8 ps on the job queue's completion
+  address add, the no-carry build by 145.3 ps from the sequencer's load
+  pointer to the second address generator's configuration register
+  (`make synth BUILD_SEL=dp1`, `nocarry`, commit dd26402; syn/README.rst).
+  These are their best figures after three rounds of timing fixes. The
+  default build met the clock (+105.3 ps) on the commit before the last
+  carry-resolution change, which made the layout build meet it (+70.5 ps);
+  it has not been synthesized on that change.
 - Layout needed many hold buffers in the larger units: about 25,400 in
   `mk_spm` (its hold repair runs with the flow's cap lifted, with the reason
   in syn/config.mk), 22,278 in `mk_bu` and 39,533 in `mk_twg`, for the same
@@ -186,12 +189,10 @@ What stands between main and release 1.0 is marked (release).
 - The random job mix runs seeds 1 to 3 and the chained mix seeds 1 and 2 in
   CI. The longer list (`make random-long`, seeds 4 to 33 of the mix and 3 to
   12 of the chained mix) runs outside CI in the event simulator only, so it
-  adds no coverage. Seeds 4 to 33 of the mix passed on the RTL before the
-  sequencer, load and queue fixes, except seed 15, which failed on a fault of
-  the memory model (it failed every record sharing a 64-byte line with the
-  record it was told to fail) and passes with the model fixed. The chained
-  seeds 3 to 12 were run on their own and passed. The list has not been run
-  whole since those fixes.
+  adds no coverage. On the final RTL (commit dd26402) the whole list passed,
+  40 of 40. Seed 15 had failed earlier on a fault of the memory model (it
+  failed every record sharing a 64-byte line with the record it was told to
+  fail), which is fixed.
 - The mixed-radix cycle figure read literally, 2·log16 N·(N/16 + 48) with
   log16 N = m/4, is below the time needed to stream N points through a stage
   at 16 points per cycle (at N = 32,768 it allows 15,720 cycles for 16,384
