@@ -69,6 +69,7 @@ module mk_jobq_queue
   index_t                              cq_head_q;
   index_t                              cq_tail_q;
   logic                                cq_phase_q;
+  logic         [        63:CqBaseLow] record_addr_q;
 
   // Control and status
   logic                                enable_q;
@@ -171,7 +172,7 @@ module mk_jobq_queue
     record_o.ecc_count = slot_q.ecc_count;
   end
 
-  assign record_addr_o = {cq_base_q, CqBaseLow'(0)} + (64'(cq_tail_q) << CqBaseLow);
+  assign record_addr_o = {record_addr_q, CqBaseLow'(0)};
   assign record_irq_o  = slot_q.irq;
 
   // Queue state
@@ -291,6 +292,24 @@ module mk_jobq_queue
         2'b01:   inflight_q <= inflight_q - 1'b1;
         default: inflight_q <= inflight_q;
       endcase
+    end
+  end
+
+  // Record address
+  // The address of the record at CQ_TAIL is kept in a register and steps by
+  // one record as the tail moves, so the ring base add stays off the path
+  // into the record write.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_addr_q <= '0;
+    end else if (write_cq_config) begin
+      unique case (reg_offset_i)
+        QregCqBaseLo: record_addr_q <= {cq_base_q[63:32], reg_wdata_i[31:CqBaseLow]};
+        QregCqBaseHi: record_addr_q <= {reg_wdata_i, cq_base_q[31:CqBaseLow]};
+        default: record_addr_q <= cq_base_q;
+      endcase
+    end else if (record_okay_i) begin
+      record_addr_q <= (cq_tail_next == '0) ? cq_base_q : record_addr_q + 1'b1;
     end
   end
 
@@ -434,6 +453,10 @@ module mk_jobq_queue
   `MK_ASSERT(ArriveFetched, arrive_i |-> sq_head_q != fetch_q, clk_i, rst_ni)
   `MK_ASSERT(RunningSizes, state_q == QueueRunning |-> size_ok(sq_size_q) && size_ok(cq_size_q),
              clk_i, rst_ni)
+  `MK_ASSERT(
+      RecordAddrAtTail,
+      {record_addr_q, CqBaseLow'(0)} == {cq_base_q, CqBaseLow'(0)} + (64'(cq_tail_q) << CqBaseLow),
+      clk_i, rst_ni)
   `MK_ASSERT(StoppedQuiet, state_q == QueueStopped |-> !enable_q, clk_i, rst_ni)
 
 endmodule
