@@ -781,18 +781,27 @@ module mk_seq
 
   // ---------------------------------------------------------------------------
   // Pass commands: loads and stages share the address generators
+  // Each command is chosen from registered phase state alone, never from the
+  // ready or a job's status, so the address generators' decode stays off the
+  // handshake path. A load, a stage and the store never offer a pass to the
+  // same address generator in one cycle (asserted below), so only the valids
+  // need those terms.
+  logic [1:0] load_pass_open;
+  logic store_pass_open;
+
+  for (genvar s = 0; s < 2; s++) begin : g_load_pass
+    assign load_pass_open[s] = (load_state_q[s] == LoadRun) && !load_pass_sent_q[s];
+  end
+
+  assign store_pass_open = (store_state_q == StoreIssue) && store_cmd_sent_q && !store_pass_sent_q;
+
+  // Valids and aborts
   always_comb begin
     pass_valid_o = '0;
-    pass_cmd_o   = '0;
     pass_abort_o = '0;
     for (int s = 0; s < 2; s++) begin
-      if (load_state_q[s] == LoadRun && !load_pass_sent_q[s]) begin
+      if (load_pass_open[s]) begin
         pass_valid_o[s] = status_q[load_ptr[s]] == StOk;
-        pass_cmd_o[s].op = AguLoad;
-        pass_cmd_o[s].log_n = slot_q[load_ptr[s]].log_n;
-        pass_cmd_o[s].twist = slot_q[load_ptr[s]].opcode == OpPolyNegacyclic;
-        pass_cmd_o[s].xform = XformMulForward;
-        pass_cmd_o[s].solo = Solo && is_two_operand(slot_q[load_ptr[s]].opcode);
       end
       if (load_state_q[s] != LoadIdle && load_pass_sent_q[s]) begin
         pass_abort_o[s] = load_abort_o[s];
@@ -800,23 +809,41 @@ module mk_seq
     end
     // Both datapaths of a lockstep stage take their passes in one cycle
     if (comp_issue) begin
-      for (int s = 0; s < 2; s++) begin
-        if (comp_use[s]) begin
-          pass_valid_o[s] = 1'b1;
-          pass_cmd_o[s].op = AguStage;
-          pass_cmd_o[s].xform = comp_xform;
-          pass_cmd_o[s].log_n = comp_job.log_n;
-          pass_cmd_o[s].stage = comp_stage;
-          pass_cmd_o[s].negacyclic = comp_job.opcode == OpPolyNegacyclic;
-          pass_cmd_o[s].solo = Solo && comp_two_operand;
-          pass_cmd_o[s].operand_b = comp_operand_b;
-        end
-      end
+      pass_valid_o = pass_valid_o | comp_use;
     end
     pass_abort_o = pass_abort_o | comp_abort;
-    if (store_state_q == StoreIssue && store_cmd_sent_q && !store_pass_sent_q &&
-        (status_q[store_ptr_q] == StOk)) begin
+    if (store_pass_open && (status_q[store_ptr_q] == StOk)) begin
       pass_valid_o[0] = 1'b1;
+    end
+    // Scratchpad 0 is released when the store pass ends, so the next job's
+    // load may already run on address generator 0 while the store drains
+    if (store_state_q == StoreDrain && store_pass_sent_q && !store_pass_done_q) begin
+      pass_abort_o[0] = 1'b1;
+    end
+  end
+
+  // Commands
+  always_comb begin
+    pass_cmd_o = '0;
+    for (int s = 0; s < 2; s++) begin
+      if (load_pass_open[s]) begin
+        pass_cmd_o[s].op = AguLoad;
+        pass_cmd_o[s].log_n = slot_q[load_ptr[s]].log_n;
+        pass_cmd_o[s].twist = slot_q[load_ptr[s]].opcode == OpPolyNegacyclic;
+        pass_cmd_o[s].xform = XformMulForward;
+        pass_cmd_o[s].solo = Solo && is_two_operand(slot_q[load_ptr[s]].opcode);
+      end else begin
+        pass_cmd_o[s].op = AguStage;
+        pass_cmd_o[s].xform = comp_xform;
+        pass_cmd_o[s].log_n = comp_job.log_n;
+        pass_cmd_o[s].stage = comp_stage;
+        pass_cmd_o[s].negacyclic = comp_job.opcode == OpPolyNegacyclic;
+        pass_cmd_o[s].solo = Solo && comp_two_operand;
+        pass_cmd_o[s].operand_b = comp_operand_b;
+      end
+    end
+    if (store_pass_open) begin
+      pass_cmd_o[0] = '0;
       pass_cmd_o[0].op = AguStore;
       pass_cmd_o[0].log_n = store_job.log_n;
       pass_cmd_o[0].solo = Solo && is_two_operand(store_job.opcode);
@@ -825,11 +852,6 @@ module mk_seq
         OpNttInverse: pass_cmd_o[0].xform = XformNttInverse;
         default: pass_cmd_o[0].xform = XformMulInverse;
       endcase
-    end
-    // Scratchpad 0 is released when the store pass ends, so the next job's
-    // load may already run on address generator 0 while the store drains
-    if (store_state_q == StoreDrain && store_pass_sent_q && !store_pass_done_q) begin
-      pass_abort_o[0] = 1'b1;
     end
   end
 
@@ -891,6 +913,11 @@ module mk_seq
   `MK_ASSERT_HANDSHAKE(DoneHandshake, done_valid_o, done_ready_i, done_o, clk_i, rst_ni)
   `MK_ASSERT(StoreAfterCompute, store_has_job |-> compute_done_q[store_ptr_q], clk_i, rst_ni)
   `MK_ASSERT(RetireInOrder, retire |-> store_done_q[head_q], clk_i, rst_ni)
+  `MK_ASSERT(LoadPassAloneA,
+             !(load_pass_open[0] && (store_pass_open || (comp_issue && comp_use[0]))), clk_i,
+             rst_ni)
+  `MK_ASSERT(LoadPassAloneB, !(load_pass_open[1] && comp_issue && comp_use[1]), clk_i, rst_ni)
+  `MK_ASSERT(StorePassAlone, !(store_pass_open && comp_issue && comp_use[0]), clk_i, rst_ni)
   `MK_ASSERT(LoadAndStagePassApart, !(load_valid_o[1] && comp_issue && comp_use[1]), clk_i, rst_ni)
   `MK_ASSERT(DatapathOneUser, !(comp_issue && (twist_issue != '0)) && (twist_issue != 2'b11),
              clk_i, rst_ni)
