@@ -577,7 +577,8 @@ module mk_crr
       .count_o(out_count)
   );
 
-  // The head can run dry for a cycle while a read is in flight, so the job end waits for no chunk at all
+  // The head can run dry for a cycle while a read is in flight, so the job
+  // end waits for no chunk at all
   assign out_empty   = out_count == '0;
   assign out_valid_o = !out_head_empty;
   assign out_data_o  = out_chunk.data;

@@ -138,7 +138,6 @@ module mk_ram_sp_macro #(
     end
   end
 
-
   `MK_ASSERT_INIT(DepthFits, Depth <= 2048)
 
 endmodule

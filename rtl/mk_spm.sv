@@ -46,11 +46,10 @@ module mk_spm
   typedef logic [BankAddrWidth-1:0] bank_addr_t;
 
   // Port registers
-  // The RAM macros need 50 ps of hold behind their own clock pin. Fed straight
-  // from the ports, whose early input delay is shorter than the clock tree,
-  // every address and data bit needed a chain of hold buffers, and the layout
-  // missed hold. Registers at the ports move that margin onto short paths
-  // inside the block.
+  // Every input is registered before it reaches a bank, because the RAM
+  // macros need 50 ps of hold behind their own clock pin and the ports' early
+  // input delay is shorter than the clock tree. The hold margin then sits on
+  // short paths inside the block.
   logic                  rd_valid_q;
   spm_loc_t              rd_loc_q;
   logic                  st_valid_q;

@@ -17,9 +17,8 @@
 module mk_swr
   import mk_pkg::*;
 #(
-    // Entries per bank FIFO. Normal passes hold far fewer (the unit
-    // testbench peaked at eight), so room_o only acts under long twiddle
-    // stalls and costs no cycles otherwise.
+    // Entries per bank FIFO. Normal passes hold far fewer, so room_o only
+    // acts under long twiddle stalls and costs no cycles otherwise.
     parameter int unsigned FifoDepth = 32
 ) (
     input  logic      clk_i,
