@@ -11,17 +11,7 @@ module mk_secded_dec
     output logic   fatal_o
 );
 
-  // Same table as mk_secded_enc
-  localparam logic [EccWidth-1:0][PointWidth-1:0] HRow = '{
-      64'hF8ED_348D_221A_4420,
-      64'h7CDA_AA4A_9115_2210,
-      64'h3EB6_5926_488C_9108,
-      64'h1F71_C711_C443_8884,
-      64'h8F0F_C0F0_3C20_7842,
-      64'hC700_3FF0_03E0_07C1,
-      64'hE300_000F_FFE0_003F,
-      64'hF100_0000_001F_FFFF
-  };
+  localparam logic [EccWidth-1:0][PointWidth-1:0] HRow = HsiaoRows;
 
   localparam int unsigned BitIdxWidth = $clog2(PointWidth);
 

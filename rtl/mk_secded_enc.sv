@@ -9,20 +9,7 @@ module mk_secded_enc
     output code_t  code_o
 );
 
-  // Check bit r covers the data bits set in HRow[r]. Columns 0 to 55 are the
-  // 56 weight-3 patterns in lexicographic order and columns 56 to 63 are the
-  // eight rotations of 8'h1F, so every row has 26 ones. The decoder holds the
-  // same table.
-  localparam logic [EccWidth-1:0][PointWidth-1:0] HRow = '{
-      64'hF8ED_348D_221A_4420,
-      64'h7CDA_AA4A_9115_2210,
-      64'h3EB6_5926_488C_9108,
-      64'h1F71_C711_C443_8884,
-      64'h8F0F_C0F0_3C20_7842,
-      64'hC700_3FF0_03E0_07C1,
-      64'hE300_000F_FFE0_003F,
-      64'hF100_0000_001F_FFFF
-  };
+  localparam logic [EccWidth-1:0][PointWidth-1:0] HRow = HsiaoRows;
 
   logic [EccWidth-1:0] check;
 
