@@ -94,7 +94,7 @@ module mk_bu
   // Stages 2 to 7: trees and reductions
   for (genvar tree = 0; tree < Lanes; tree++) begin : g_tree
     localparam bit Wide = (tree != 0);
-    localparam int unsigned Width = Wide ? 192 : 96;
+    localparam int unsigned Width = Wide ? ExtendedWidth : HalfExtendedWidth;
     logic [Width-1:0] sum;
 
     mk_bu_tree #(

@@ -9,7 +9,7 @@
 module mk_bu_adder
   import mk_pkg::*;
 #(
-    parameter int unsigned Width = 192,
+    parameter int unsigned Width = ExtendedWidth,
     parameter int unsigned SegmentBits = 24,
     parameter bit EndAround = 1'b1
 ) (

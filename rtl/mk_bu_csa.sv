@@ -4,7 +4,7 @@
 module mk_bu_csa
   import mk_pkg::*;
 #(
-    parameter int unsigned Width = 192,
+    parameter int unsigned Width = ExtendedWidth,
     parameter bit EndAround = 1'b1
 ) (
     input  logic [Width-1:0] a_i,

@@ -11,7 +11,7 @@ module mk_bu_reduce
   import mk_pkg::*;
 #(
     parameter bit Wide = 1'b1,
-    localparam int unsigned Width = Wide ? 192 : 96
+    localparam int unsigned Width = Wide ? ExtendedWidth : HalfExtendedWidth
 ) (
     input  logic               clk_i,
     input  logic   [Width-1:0] value_i,
@@ -39,7 +39,7 @@ module mk_bu_reduce
   logic [SumBits-1:0] term[NumTerms];
   logic [SumBits-1:0] pair[2];
   logic [SumBits-1:0] pair_q[2];
-  logic [2:0] high_sum, high_less;
+  logic [SumBits-PointWidth-1:0] high_sum, high_less;
   logic [HalfBits+2:0] high_fold;
   logic [CandidateBits-1:0] folded[2];
   logic [CandidateBits-1:0] candidate[Candidates][2];
@@ -96,7 +96,7 @@ module mk_bu_reduce
   // Stage 5: fold the pair's bits above 2^64 back as k * (2^32 - 1), k = h_0 + h_1 <= 4,
   // which for k >= 1 is (k - 1) * 2^32 + ~(k - 1). The folded sum V < 2^65 + 2^34 < 3p.
   assign high_sum  = pair_q[0][SumBits-1:PointWidth] + pair_q[1][SumBits-1:PointWidth];
-  assign high_less = high_sum - 3'd1;
+  assign high_less = high_sum - 1'b1;
   assign high_fold = (high_sum == '0) ? '0 : {high_less, ~HalfBits'(high_less)};
 
   mk_bu_csa #(

@@ -11,7 +11,7 @@ module mk_bu_tree
   import mk_pkg::*;
 #(
     parameter  int unsigned Key   = 1,
-    localparam int unsigned Width = (Key == 0) ? 96 : 192
+    localparam int unsigned Width = (Key == 0) ? HalfExtendedWidth : ExtendedWidth
 ) (
     input  logic               clk_i,
     input  point_t             slot_i[Lanes],

@@ -4,7 +4,7 @@
 module mk_bu_wallace
   import mk_pkg::*;
 #(
-    parameter int unsigned Width = 192,
+    parameter int unsigned Width = ExtendedWidth,
     parameter int unsigned NumIn = 6,
     parameter int unsigned NumOut = 2,
     parameter bit EndAround = 1'b1

@@ -12,27 +12,27 @@
 module mk_crr
   import mk_pkg::*;
 (
-    input  logic                clk_i,
-    input  logic                rst_ni,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
     // Job
-    input  logic                start_i,
-    input  logic                abort_i,
-    input  digit_bits_t         digit_bits_i,
-    input  log_n_t              log_n_i,
-    input  logic        [ 32:0] out_bytes_i,
+    input  logic                             start_i,
+    input  logic                             abort_i,
+    input  digit_bits_t                      digit_bits_i,
+    input  log_n_t                           log_n_i,
+    input  logic        [ResultLenWidth-1:0] out_bytes_i,
     // Coefficient words
-    input  logic                in_valid_i,
-    input  word_t               in_data_i,
-    output logic                in_ready_o,
+    input  logic                             in_valid_i,
+    input  word_t                            in_data_i,
+    output logic                             in_ready_o,
     // Result chunks
-    output logic                out_valid_o,
-    input  logic                out_ready_i,
-    output logic        [511:0] out_data_o,
-    output logic        [  6:0] out_bytes_o,
-    output logic                out_last_o,
+    output logic                             out_valid_o,
+    input  logic                             out_ready_i,
+    output logic        [  AxiDataWidth-1:0] out_data_o,
+    output logic        [BeatBytesWidth-1:0] out_bytes_o,
+    output logic                             out_last_o,
     // End of job
-    output logic                done_o,
-    output logic                overflow_o
+    output logic                             done_o,
+    output logic                             overflow_o
 );
 
   localparam int unsigned ChunkWidth = 32;
@@ -52,10 +52,13 @@ module mk_crr
   localparam int unsigned UnitsWidth = 16;
   localparam int unsigned OutDepth = 16;
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 4);
-  localparam int unsigned OutBytesWidth = 7;
+  localparam int unsigned OutBytesWidth = BeatBytesWidth;
   localparam int unsigned SplitBase = Lanes * MinDigitBits;
   localparam int unsigned PendingWords = SpmReadLatency + 1;
   localparam int unsigned ShiftChoices = MaxDigitBits - MinDigitBits + 1;
+  localparam int unsigned QuadSize = 4;
+  localparam int unsigned Quads = Lanes / QuadSize;
+  localparam int unsigned GroupBitsWidth = $clog2(DigitsWidth + 1);
 
   typedef logic [DigitsWidth-1:0] digits_t;
   typedef logic [SumWidth-1:0] sum_t;
@@ -139,10 +142,10 @@ module mk_crr
   assign split_mask = group_mask(digit_bits_q);
 
   // Coefficient quads
-  logic [3:0] quad_valid;
-  logic [3:0][QuadWidth-1:0] quad_sum;
+  logic [Quads-1:0] quad_valid;
+  logic [Quads-1:0][QuadWidth-1:0] quad_sum;
 
-  for (genvar j = 0; j < 4; j++) begin : g_quad
+  for (genvar j = 0; j < Quads; j++) begin : g_quad
     mk_crr_sum4 #(
         .InWidth (PointWidth),
         .OutWidth(QuadWidth),
@@ -152,7 +155,7 @@ module mk_crr
         .rst_ni        (rst_ni),
         .valid_i       (in_valid_i),
         .shift_select_i(shift_select_q),
-        .operand_i     (in_data_i[4*j+:4]),
+        .operand_i     (in_data_i[QuadSize*j+:QuadSize]),
         .valid_o       (quad_valid[j]),
         .sum_o         (quad_sum[j])
     );
@@ -309,7 +312,7 @@ module mk_crr
     group_generate = 1'b0;
     for (int shift = 0; shift <= int'(MaxDigitBits - MinDigitBits); shift++) begin
       if (digit_shift_q == digit_bits_t'(shift)) begin
-        group_generate = sum_zero_q[int'(SplitBase)+int'(SlotWidth)*shift];
+        group_generate = sum_zero_q[int'(SplitBase)+int'(Lanes)*shift];
       end
     end
     sum_digits = digits_t'(sum_zero_q & split_mask);
@@ -406,20 +409,20 @@ module mk_crr
   end
 
   // Byte limit
-  remain_t       remain_q;
-  logic    [8:0] group_bits;
-  logic    [8:0] keep_bits;
-  digits_t       keep_mask;
-  logic          keep_push;
-  logic          keep_final;
-  logic          keep_overflow;
+  remain_t                      remain_q;
+  logic    [GroupBitsWidth-1:0] group_bits;
+  logic    [GroupBitsWidth-1:0] keep_bits;
+  digits_t                      keep_mask;
+  logic                         keep_push;
+  logic                         keep_final;
+  logic                         keep_overflow;
 
   always_comb begin
-    group_bits = 9'(Lanes * digit_bits_q);
+    group_bits = GroupBitsWidth'(Lanes * digit_bits_q);
     if (remain_q >= remain_t'(group_bits)) begin
       keep_bits = group_bits;
     end else begin
-      keep_bits = remain_q[8:0];
+      keep_bits = remain_q[GroupBitsWidth-1:0];
     end
     for (int i = 0; i < int'(DigitsWidth); i++) begin
       keep_mask[i] = (i < int'(keep_bits));
@@ -476,7 +479,7 @@ module mk_crr
   logic   [            SlotIdxWidth-1:0] fill_q;
   logic   [            AxiDataWidth-1:0] stash_q;
   logic                                  flush_q;
-  logic   [                        32:0] bytes_left_q;
+  logic   [          ResultLenWidth-1:0] bytes_left_q;
   logic                                  groups_done_q;
   logic   [2*AxiDataWidth-SlotWidth-1:0] merged;
   logic   [              SlotIdxWidth:0] fill_total;
@@ -501,12 +504,12 @@ module mk_crr
     chunk_full = fill_total[SlotIdxWidth];
     out_push = flush_q || (pack_push_q && (bytes_left_q != '0) && (chunk_full || pack_final_q));
     out_chunk_in.data = flush_q ? stash_q : merged[AxiDataWidth-1:0];
-    if (bytes_left_q >= 33'(DescBytes)) begin
-      out_chunk_in.bytes = OutBytesWidth'(DescBytes);
+    if (bytes_left_q >= ResultLenWidth'(AxiStrbWidth)) begin
+      out_chunk_in.bytes = OutBytesWidth'(AxiStrbWidth);
     end else begin
       out_chunk_in.bytes = OutBytesWidth'(bytes_left_q);
     end
-    out_chunk_in.last = (bytes_left_q <= 33'(DescBytes));
+    out_chunk_in.last = (bytes_left_q <= ResultLenWidth'(AxiStrbWidth));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -527,14 +530,14 @@ module mk_crr
       groups_done_q <= 1'b0;
     end else begin
       if (out_push) begin
-        bytes_left_q <= bytes_left_q - 33'(out_chunk_in.bytes);
+        bytes_left_q <= bytes_left_q - ResultLenWidth'(out_chunk_in.bytes);
       end
       if (flush_q) begin
         fill_q  <= '0;
         flush_q <= 1'b0;
       end else if (pack_push_q) begin
         fill_q  <= fill_total[SlotIdxWidth-1:0];
-        flush_q <= pack_final_q && chunk_full && (bytes_left_q > 33'(DescBytes));
+        flush_q <= pack_final_q && chunk_full && (bytes_left_q > ResultLenWidth'(AxiStrbWidth));
       end
       if (pack_last_q) begin
         groups_done_q <= 1'b1;
@@ -635,11 +638,13 @@ module mk_crr
              rst_ni)
   `MK_ASSERT(AbortNotStart, !(abort_i && start_i), clk_i, rst_ni)
   `MK_ASSERT(OutputRoom, out_push |-> !out_full, clk_i, rst_ni)
-  `MK_ASSERT(QuadsInStep, quad_valid == {4{quad_valid[0]}}, clk_i, rst_ni)
+  `MK_ASSERT(QuadsInStep, quad_valid == {Quads{quad_valid[0]}}, clk_i, rst_ni)
   `MK_ASSERT(OneSource, !(flush_q && pack_push_q), clk_i, rst_ni)
-  `MK_ASSERT(OutputBytes, out_valid_o |-> out_bytes_o != '0 && out_bytes_o <= 7'(DescBytes), clk_i,
-             rst_ni)
-  `MK_ASSERT(OutputFullChunk, out_valid_o && !out_last_o |-> out_bytes_o == 7'(DescBytes), clk_i,
+  `MK_ASSERT(OutputBytes,
+             out_valid_o |-> out_bytes_o != '0 && out_bytes_o <= OutBytesWidth'(AxiStrbWidth),
+             clk_i, rst_ni)
+  `MK_ASSERT(OutputFullChunk,
+             out_valid_o && !out_last_o |-> out_bytes_o == OutBytesWidth'(AxiStrbWidth), clk_i,
              rst_ni)
   // A chunk is held until taken, except that the abort's flush drops it
   `MK_ASSERT(OutHold, out_valid_o && !out_ready_i && !out_flush |=> out_valid_o && $stable

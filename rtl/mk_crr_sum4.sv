@@ -13,18 +13,18 @@ module mk_crr_sum4
     parameter int unsigned InWidth = 64,
     parameter int unsigned OutWidth = 160,
     parameter int unsigned Step = 1,
-    localparam int unsigned ShiftChoices = MaxDigitBits - MinDigitBits + 1
+    localparam int unsigned ShiftChoices = MaxDigitBits - MinDigitBits + 1,
+    localparam int unsigned Operands = 4
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
     input  logic                                 valid_i,
     input  logic [ShiftChoices-1:0]              shift_select_i,
-    input  logic [             3:0][InWidth-1:0] operand_i,
+    input  logic [    Operands-1:0][InWidth-1:0] operand_i,
     output logic                                 valid_o,
     output logic [    OutWidth-1:0]              sum_o
 );
 
-  localparam int unsigned Operands = 4;
   localparam int unsigned ChunkWidth = 16;
   localparam int unsigned Chunks = OutWidth / ChunkWidth;
 

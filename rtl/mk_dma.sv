@@ -48,20 +48,20 @@ module mk_dma
     output logic                    m_axi_rready_o,
 
     // Descriptor reads
-    input  logic         desc_req_valid_i,
-    output logic         desc_req_ready_o,
-    input  logic  [63:0] desc_req_addr_i,
-    output logic         desc_rsp_valid_o,
-    output desc_t        desc_rsp_data_o,
-    output logic         desc_rsp_error_o,
+    input  logic                      desc_req_valid_i,
+    output logic                      desc_req_ready_o,
+    input  logic  [HostAddrWidth-1:0] desc_req_addr_i,
+    output logic                      desc_rsp_valid_o,
+    output desc_t                     desc_rsp_data_o,
+    output logic                      desc_rsp_error_o,
 
     // Completion records
-    input  logic        cpl_req_valid_i,
-    output logic        cpl_req_ready_o,
-    input  logic [63:0] cpl_req_addr_i,
-    input  cpl_t        cpl_req_data_i,
-    output logic        cpl_rsp_valid_o,
-    output logic        cpl_rsp_error_o,
+    input  logic                     cpl_req_valid_i,
+    output logic                     cpl_req_ready_o,
+    input  logic [HostAddrWidth-1:0] cpl_req_addr_i,
+    input  cpl_t                     cpl_req_data_i,
+    output logic                     cpl_rsp_valid_o,
+    output logic                     cpl_rsp_error_o,
 
     // Operand loads
     input  logic      [1:0] load_valid_i,
@@ -85,15 +85,15 @@ module mk_dma
     output logic       store_done_o,
     output status_e    store_status_o,
 
-    input  logic          pts_issue_i,
-    input  logic          pts_valid_i,
-    input  word_t         pts_data_i,
-    output logic          pts_ready_o,
-    input  logic          res_valid_i,
-    output logic          res_ready_o,
-    input  logic  [511:0] res_data_i,
-    input  logic  [  6:0] res_bytes_i,
-    input  logic          res_last_i
+    input  logic                       pts_issue_i,
+    input  logic                       pts_valid_i,
+    input  word_t                      pts_data_i,
+    output logic                       pts_ready_o,
+    input  logic                       res_valid_i,
+    output logic                       res_ready_o,
+    input  logic  [  AxiDataWidth-1:0] res_data_i,
+    input  logic  [BeatBytesWidth-1:0] res_bytes_i,
+    input  logic                       res_last_i
 );
 
   localparam int unsigned BeatAddrWidth = AxiAddrWidth - AxiBeatBytesLog2;
@@ -105,15 +105,15 @@ module mk_dma
   logic [1:0] round_req, round_active, round_gnt;
   logic [1:0] burst_valid, burst_ready;
   logic [1:0][BeatAddrWidth-1:0] burst_beat;
-  logic [1:0][4:0] burst_len;
-  logic [1:0][LaneIdxWidth-1:0] burst_lane;
+  logic [1:0][BurstLenWidth-1:0] burst_len;
+  logic [1:0][ LaneIdxWidth-1:0] burst_lane;
   logic [1:0][SlotAddrWidth-1:0] burst_addr;
   logic [1:0] read_error, drained;
   logic [1:0] plan_clear, plan_start, plan_is_int, halt;
   digit_bits_t [1:0] plan_digit_bits;
   log_n_t [1:0] plan_log_n;
   logic [1:0][RoundCountWidth-1:0] plan_rounds;
-  logic [1:0][Lanes-1:0][5:0] plan_offset, plan_end_offset;
+  logic [1:0][Lanes-1:0][AxiBeatBytesLog2-1:0] plan_offset, plan_end_offset;
   logic [1:0][Lanes-1:0][BeatCountWidth-1:0] plan_fetch;
   logic [1:0] unpack_finished, unpack_noncanonical;
 

@@ -31,16 +31,16 @@ module mk_dma_issue
     output status_e   load_status_o,
 
     // Lane plan for the unpacker
-    output logic                                                  plan_clear_o,
-    output logic                                                  plan_start_o,
-    output logic                                                  plan_is_int_o,
-    output digit_bits_t                                           plan_digit_bits_o,
-    output log_n_t                                                plan_log_n_o,
-    output logic        [RoundCountWidth-1:0]                     plan_rounds_o,
-    output logic        [          Lanes-1:0][               5:0] plan_offset_o,
-    output logic        [          Lanes-1:0][               5:0] plan_end_offset_o,
-    output logic        [          Lanes-1:0][BeatCountWidth-1:0] plan_fetch_o,
-    output logic                                                  halt_o,
+    output logic                                                    plan_clear_o,
+    output logic                                                    plan_start_o,
+    output logic                                                    plan_is_int_o,
+    output digit_bits_t                                             plan_digit_bits_o,
+    output log_n_t                                                  plan_log_n_o,
+    output logic        [RoundCountWidth-1:0]                       plan_rounds_o,
+    output logic        [          Lanes-1:0][AxiBeatBytesLog2-1:0] plan_offset_o,
+    output logic        [          Lanes-1:0][AxiBeatBytesLog2-1:0] plan_end_offset_o,
+    output logic        [          Lanes-1:0][  BeatCountWidth-1:0] plan_fetch_o,
+    output logic                                                    halt_o,
 
     // Round slots of the gather buffer
     output logic round_req_o,
@@ -51,7 +51,7 @@ module mk_dma_issue
     output logic                     burst_valid_o,
     input  logic                     burst_ready_i,
     output logic [BeatAddrWidth-1:0] burst_beat_o,
-    output logic [              4:0] burst_len_o,
+    output logic [BurstLenWidth-1:0] burst_len_o,
     output logic [ LaneIdxWidth-1:0] burst_lane_o,
     output logic [SlotAddrWidth-1:0] burst_addr_o,
 
@@ -100,7 +100,7 @@ module mk_dma_issue
   logic [Lanes-1:0][BeatAddrWidth-1:0] next_beat_q;
   logic [Lanes-1:0][BeatCountWidth-1:0] fetch_q, left_q;
   logic [Lanes-1:0][4:0] issued_q;
-  logic [Lanes-1:0][5:0] offset_q, end_offset_q;
+  logic [Lanes-1:0][AxiBeatBytesLog2-1:0] offset_q, end_offset_q;
   logic [BeatCountWidth-1:0] max_fetch_q;
   logic [TotalWidth-1:0] remaining_q;
 
@@ -205,7 +205,7 @@ module mk_dma_issue
   logic walk_done_q;
   logic out_valid_q;
   logic [BeatAddrWidth-1:0] out_beat_q;
-  logic [4:0] out_len_q;
+  logic [BurstLenWidth-1:0] out_len_q;
   logic [LaneIdxWidth-1:0] out_lane_q;
   logic [4:0] out_issued_q;
   logic [BeatCountWidth-1:0] out_left_q;
@@ -220,7 +220,7 @@ module mk_dma_issue
   logic [PageBeatWidth-1:0] lane_page_beat;
   logic [5:0] round_pos, round_beats, to_round_end;
   logic [6:0] to_page_end;
-  logic [4:0] len;
+  logic [BurstLenWidth-1:0] len;
   logic lane_has_beats, lane_end, last_lane;
   logic select;
 
@@ -236,15 +236,15 @@ module mk_dma_issue
                                   : (issue_lane_q == LaneIdxWidth'(Lanes - 1));
 
   always_comb begin
-    len = 5'(MaxBurstBeats);
+    len = BurstLenWidth'(MaxBurstBeats);
     if (to_round_end < 6'(len)) begin
-      len = 5'(to_round_end);
+      len = BurstLenWidth'(to_round_end);
     end
     if (7'(len) > to_page_end) begin
-      len = 5'(to_page_end);
+      len = BurstLenWidth'(to_page_end);
     end
     if (BeatCountWidth'(len) > lane_left) begin
-      len = 5'(lane_left);
+      len = BurstLenWidth'(lane_left);
     end
   end
 
@@ -438,8 +438,9 @@ module mk_dma_issue
   // A stopped load withdraws its burst before the read engine takes it, so no read is started
   `MK_ASSERT(BurstHold, burst_valid_o && !burst_ready_i |=> stop || (burst_valid_o && $stable
                         ({burst_beat_o, burst_len_o, burst_lane_o, burst_addr_o})), clk_i, rst_ni)
-  `MK_ASSERT(BurstLenRange, burst_valid_o |-> burst_len_o != '0 && burst_len_o <= 5'd16, clk_i,
-             rst_ni)
+  `MK_ASSERT(BurstLenRange,
+             burst_valid_o |-> burst_len_o != '0 && burst_len_o <= BurstLenWidth'(MaxBurstBeats),
+             clk_i, rst_ni)
   `MK_ASSERT(BurstInPage, burst_valid_o |-> 7'(burst_beat_o[5:0]) + 7'(burst_len_o) <= 7'd64,
              clk_i, rst_ni)
   `MK_ASSERT(BurstInLane, burst_valid_o |-> BeatCountWidth'(burst_len_o) <= out_left_q, clk_i,

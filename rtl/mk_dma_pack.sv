@@ -28,24 +28,24 @@ module mk_dma_pack
     output logic       packed_o,
 
     // Point words and result bytes
-    input  logic          pts_issue_i,
-    input  logic          pts_valid_i,
-    input  word_t         pts_data_i,
-    output logic          pts_ready_o,
-    input  logic          res_valid_i,
-    output logic          res_ready_o,
-    input  logic  [511:0] res_data_i,
-    input  logic  [  6:0] res_bytes_i,
-    input  logic          res_last_i,
+    input  logic                       pts_issue_i,
+    input  logic                       pts_valid_i,
+    input  word_t                      pts_data_i,
+    output logic                       pts_ready_o,
+    input  logic                       res_valid_i,
+    output logic                       res_ready_o,
+    input  logic  [  AxiDataWidth-1:0] res_data_i,
+    input  logic  [BeatBytesWidth-1:0] res_bytes_i,
+    input  logic                       res_last_i,
 
     // Beats to the write buffer
-    output logic                     beat_valid_o,
-    input  logic                     beat_ready_i,
-    output logic [ AxiDataWidth-1:0] beat_data_o,
-    output logic [ AxiStrbWidth-1:0] beat_strb_o,
-    output logic                     beat_burst_end_o,
-    output logic [BeatAddrWidth-1:0] beat_burst_addr_o,
-    output logic [              3:0] beat_burst_len_o
+    output logic                      beat_valid_o,
+    input  logic                      beat_ready_i,
+    output logic [  AxiDataWidth-1:0] beat_data_o,
+    output logic [  AxiStrbWidth-1:0] beat_strb_o,
+    output logic                      beat_burst_end_o,
+    output logic [ BeatAddrWidth-1:0] beat_burst_addr_o,
+    output logic [BurstBeatWidth-1:0] beat_burst_len_o
 );
 
   // The point FIFO is sized for the usual read latency (the address generator's read register
@@ -58,12 +58,12 @@ module mk_dma_pack
   logic is_int_q;
   logic flush_q;
   logic packed_q;
-  logic [32:0] remaining_q;
-  logic [5:0] fill_q;
+  logic [ResultLenWidth-1:0] remaining_q;
+  logic [AxiBeatBytesLog2-1:0] fill_q;
   logic [AxiDataWidth-1:0] lo_q;
   logic [AxiStrbWidth-1:0] lo_strb_q;
   logic [BeatAddrWidth-1:0] beat_addr_q, burst_addr_q;
-  logic [3:0] burst_len_q;
+  logic [BurstBeatWidth-1:0] burst_len_q;
   logic half_q;
 
   // Point words
@@ -112,7 +112,7 @@ module mk_dma_pack
   // Chunk selection
   logic chunk_valid;
   logic [AxiDataWidth-1:0] chunk;
-  logic [6:0] chunk_bytes;
+  logic [BeatBytesWidth-1:0] chunk_bytes;
   logic chunk_last;
   logic take;
 
@@ -124,9 +124,9 @@ module mk_dma_pack
     end else begin
       chunk_valid = !point_empty;
       chunk = half_q ? point_word[Lanes-1:Lanes/2] : point_word[Lanes/2-1:0];
-      chunk_bytes = 7'd64;
+      chunk_bytes = BeatBytesWidth'(AxiStrbWidth);
     end
-    chunk_last = (remaining_q == 33'(chunk_bytes));
+    chunk_last = (remaining_q == ResultLenWidth'(chunk_bytes));
   end
 
   // The count steps by at most 64 bytes, so only its low bits wait for the chunk size
@@ -199,7 +199,7 @@ module mk_dma_pack
       flush_q <= 1'b0;
       packed_q <= 1'b0;
       half_q <= 1'b0;
-      fill_q <= cmd_i.addr[5:0];
+      fill_q <= cmd_i.addr[AxiBeatBytesLog2-1:0];
       lo_strb_q <= '0;
       burst_len_q <= '0;
     end else if (finish_i) begin
@@ -207,7 +207,7 @@ module mk_dma_pack
     end else if (!discard_i) begin
       if (take) begin
         half_q <= !half_q;
-        fill_q <= fill_sum[5:0];
+        fill_q <= fill_sum[AxiBeatBytesLog2-1:0];
         lo_strb_q <= chunk_emit ? over_part : merged_strb;
         if (chunk_last) begin
           if (chunk_emit && over_part == '0) begin
@@ -257,13 +257,17 @@ module mk_dma_pack
   `MK_ASSERT(PointNoOverflow,
              pts_valid_i && run_q && !discard_i |-> 32'(point_count) < PointFifoDepth || point_pop,
              clk_i, rst_ni)
-  `MK_ASSERT(ChunkBytesRange, take |-> chunk_bytes != '0 && chunk_bytes <= 7'd64, clk_i, rst_ni)
-  `MK_ASSERT(ChunkWithinLength, take |-> 33'(chunk_bytes) <= remaining_q, clk_i, rst_ni)
-  `MK_ASSERT(ResultLastAgrees, take && is_int_q |-> res_last_i == chunk_last, clk_i, rst_ni)
-  `MK_ASSERT(ResultFullChunks, take && is_int_q && !res_last_i |-> res_bytes_i == 7'd64, clk_i,
+  `MK_ASSERT(ChunkBytesRange,
+             take |-> chunk_bytes != '0 && chunk_bytes <= BeatBytesWidth'(AxiStrbWidth), clk_i,
              rst_ni)
+  `MK_ASSERT(ChunkWithinLength, take |-> ResultLenWidth'(chunk_bytes) <= remaining_q, clk_i, rst_ni)
+  `MK_ASSERT(ResultLastAgrees, take && is_int_q |-> res_last_i == chunk_last, clk_i, rst_ni)
+  `MK_ASSERT(ResultFullChunks,
+             take && is_int_q && !res_last_i |-> res_bytes_i == BeatBytesWidth'(AxiStrbWidth),
+             clk_i, rst_ni)
   `MK_ASSERT(BeatHasStrobes, beat_valid_o |-> beat_strb_o != '0, clk_i, rst_ni)
-  `MK_ASSERT(BurstLength, beat_valid_o |-> 4'(beat_addr_q - beat_burst_addr_o) == beat_burst_len_o,
+  `MK_ASSERT(BurstLength,
+             beat_valid_o |-> BurstBeatWidth'(beat_addr_q - beat_burst_addr_o) == beat_burst_len_o,
              clk_i, rst_ni)
   `MK_ASSERT(
       BurstWithinKiB,

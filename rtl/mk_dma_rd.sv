@@ -39,14 +39,14 @@ module mk_dma_rd
     output logic                    m_axi_rready_o,
 
     // Descriptor reads
-    input  logic         desc_req_valid_i,
-    output logic         desc_req_ready_o,
+    input  logic                      desc_req_valid_i,
+    output logic                      desc_req_ready_o,
     // verilator lint_off UNUSEDSIGNAL  // descriptors are 64-byte aligned and below 2^AxiAddrWidth
-    input  logic  [63:0] desc_req_addr_i,
+    input  logic  [HostAddrWidth-1:0] desc_req_addr_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic         desc_rsp_valid_o,
-    output desc_t        desc_rsp_data_o,
-    output logic         desc_rsp_error_o,
+    output logic                      desc_rsp_valid_o,
+    output desc_t                     desc_rsp_data_o,
+    output logic                      desc_rsp_error_o,
 
     // Load control, one per scratchpad
     input  logic [1:0]                    round_req_i,
@@ -55,7 +55,7 @@ module mk_dma_rd
     input  logic [1:0]                    burst_valid_i,
     output logic [1:0]                    burst_ready_o,
     input  logic [1:0][BeatAddrWidth-1:0] burst_beat_i,
-    input  logic [1:0][              4:0] burst_len_i,
+    input  logic [1:0][BurstLenWidth-1:0] burst_len_i,
     input  logic [1:0][ LaneIdxWidth-1:0] burst_lane_i,
     input  logic [1:0][SlotAddrWidth-1:0] burst_addr_i,
     input  logic [1:0]                    load_end_i,
@@ -128,7 +128,7 @@ module mk_dma_rd
     end else if (ar_take_burst) begin
       ar_id_q   <= AxiIdWidth'(RdIdOperand);
       ar_addr_q <= {burst_beat_i[burst_sel], 6'd0};
-      ar_len_q  <= AxiLenWidth'(burst_len_i[burst_sel] - 5'd1);
+      ar_len_q  <= AxiLenWidth'(burst_len_i[burst_sel] - BurstLenWidth'(1));
     end
   end
 
@@ -175,7 +175,7 @@ module mk_dma_rd
   track_t track_in, track_head;
   logic track_full, track_empty;
   logic track_pop;
-  logic [3:0] beat_q;
+  logic [BurstBeatWidth-1:0] beat_q;
   logic [SlotIdxWidth-1:0] cur_slot_q;
   logic r_operand_beat;
 

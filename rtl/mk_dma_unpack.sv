@@ -19,16 +19,16 @@ module mk_dma_unpack
     input logic rst_ni,
 
     // Lane plan
-    input logic                                                  plan_clear_i,
-    input logic                                                  plan_start_i,
-    input logic                                                  plan_is_int_i,
-    input digit_bits_t                                           plan_digit_bits_i,
-    input log_n_t                                                plan_log_n_i,
-    input logic        [RoundCountWidth-1:0]                     plan_rounds_i,
-    input logic        [          Lanes-1:0][               5:0] plan_offset_i,
-    input logic        [          Lanes-1:0][               5:0] plan_end_offset_i,
-    input logic        [          Lanes-1:0][BeatCountWidth-1:0] plan_fetch_i,
-    input logic                                                  halt_i,
+    input logic                                                    plan_clear_i,
+    input logic                                                    plan_start_i,
+    input logic                                                    plan_is_int_i,
+    input digit_bits_t                                             plan_digit_bits_i,
+    input log_n_t                                                  plan_log_n_i,
+    input logic        [RoundCountWidth-1:0]                       plan_rounds_i,
+    input logic        [          Lanes-1:0][AxiBeatBytesLog2-1:0] plan_offset_i,
+    input logic        [          Lanes-1:0][AxiBeatBytesLog2-1:0] plan_end_offset_i,
+    input logic        [          Lanes-1:0][  BeatCountWidth-1:0] plan_fetch_i,
+    input logic                                                    halt_i,
 
     // Gather buffer
     output logic                     gather_req_o,
@@ -160,12 +160,12 @@ module mk_dma_unpack
   end
 
   always_comb begin
-    logic [5:0] end_offset;
+    logic [AxiBeatBytesLog2-1:0] end_offset;
     end_offset  = plan_end_offset_i[return_lane_q];
     return_data = gather_data_i;
     if (return_beat_q + 1'b1 == plan_fetch_i[return_lane_q] && end_offset != '0) begin
       for (int unsigned b = 0; b < AxiStrbWidth; b++) begin
-        if (6'(b) >= end_offset) begin
+        if (AxiBeatBytesLog2'(b) >= end_offset) begin
           return_data[8*b+:8] = '0;
         end
       end

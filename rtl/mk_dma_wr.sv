@@ -40,14 +40,14 @@ module mk_dma_wr
     output logic                    m_axi_bready_o,
 
     // Completion records
-    input  logic        cpl_req_valid_i,
-    output logic        cpl_req_ready_o,
+    input  logic                     cpl_req_valid_i,
+    output logic                     cpl_req_ready_o,
     // verilator lint_off UNUSEDSIGNAL  // records sit below 2^AxiAddrWidth
-    input  logic [63:0] cpl_req_addr_i,
+    input  logic [HostAddrWidth-1:0] cpl_req_addr_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  cpl_t        cpl_req_data_i,
-    output logic        cpl_rsp_valid_o,
-    output logic        cpl_rsp_error_o,
+    input  cpl_t                     cpl_req_data_i,
+    output logic                     cpl_rsp_valid_o,
+    output logic                     cpl_rsp_error_o,
 
     // Result store
     input  logic       store_valid_i,
@@ -57,15 +57,15 @@ module mk_dma_wr
     output logic       store_done_o,
     output status_e    store_status_o,
 
-    input  logic          pts_issue_i,
-    input  logic          pts_valid_i,
-    input  word_t         pts_data_i,
-    output logic          pts_ready_o,
-    input  logic          res_valid_i,
-    output logic          res_ready_o,
-    input  logic  [511:0] res_data_i,
-    input  logic  [  6:0] res_bytes_i,
-    input  logic          res_last_i
+    input  logic                       pts_issue_i,
+    input  logic                       pts_valid_i,
+    input  word_t                      pts_data_i,
+    output logic                       pts_ready_o,
+    input  logic                       res_valid_i,
+    output logic                       res_ready_o,
+    input  logic  [  AxiDataWidth-1:0] res_data_i,
+    input  logic  [BeatBytesWidth-1:0] res_bytes_i,
+    input  logic                       res_last_i
 );
 
   localparam int unsigned BufferBeats = 2 * MaxBurstBeats;
@@ -84,8 +84,8 @@ module mk_dma_wr
   } store_state_e;
 
   typedef struct packed {
-    logic [BeatAddrWidth-1:0] beat;
-    logic [3:0]               len;
+    logic [BeatAddrWidth-1:0]  beat;
+    logic [BurstBeatWidth-1:0] len;
   } burst_t;
 
   typedef struct packed {
@@ -100,8 +100,8 @@ module mk_dma_wr
   } cpl_beat_t;
 
   typedef struct packed {
-    logic       completion;
-    logic [3:0] len;
+    logic                      completion;
+    logic [BurstBeatWidth-1:0] len;
   } worder_t;
 
   store_state_e state_q, state_d;
@@ -112,10 +112,10 @@ module mk_dma_wr
   logic pack_start;
   logic pack_done;
   logic beat_valid, beat_ready, beat_burst_end;
-  logic [AxiDataWidth-1:0] beat_data;
-  logic [AxiStrbWidth-1:0] beat_strb;
-  logic [BeatAddrWidth-1:0] beat_burst_addr;
-  logic [3:0] beat_burst_len;
+  logic [  AxiDataWidth-1:0] beat_data;
+  logic [  AxiStrbWidth-1:0] beat_strb;
+  logic [ BeatAddrWidth-1:0] beat_burst_addr;
+  logic [BurstBeatWidth-1:0] beat_burst_len;
 
   assign pack_start = (state_q == StoreIdle) && store_valid_i;
   assign stopping   = (state_q == StoreStop);
@@ -262,7 +262,7 @@ module mk_dma_wr
   logic aw_valid_q;
   logic [AxiIdWidth-1:0] aw_id_q;
   logic [AxiAddrWidth-1:0] aw_addr_q;
-  logic [3:0] aw_len_q;
+  logic [BurstBeatWidth-1:0] aw_len_q;
   logic aw_load;
   logic [WriteCountWidth-1:0] writes_q, results_q;
   logic worder_full, worder_empty, worder_pop;
@@ -302,7 +302,7 @@ module mk_dma_wr
   assign m_axi_awburst_o = AxiBurstIncr;
   assign m_axi_awvalid_o = aw_valid_q;
 
-  assign worder_in = '{completion: cpl_pop, len: cpl_pop ? 4'd0 : burst_head.len};
+  assign worder_in = '{completion: cpl_pop, len: cpl_pop ? BurstBeatWidth'(0) : burst_head.len};
 
   mk_fifo #(
       .Width($bits(worder_t)),
@@ -321,7 +321,7 @@ module mk_dma_wr
   );
 
   // Write data channel
-  logic [3:0] w_beat_q;
+  logic [BurstBeatWidth-1:0] w_beat_q;
   logic w_fire;
 
   always_comb begin

@@ -74,11 +74,11 @@ module mk_engine
   // ---------------------------------------------------------------------------
   // Queues to sequencer and DMA
   logic desc_req_valid, desc_req_ready;
-  logic [63:0] desc_req_addr;
+  logic [HostAddrWidth-1:0] desc_req_addr;
   logic desc_rsp_valid, desc_rsp_error;
   desc_t desc_rsp_data;
   logic cpl_req_valid, cpl_req_ready;
-  logic [63:0] cpl_req_addr;
+  logic [HostAddrWidth-1:0] cpl_req_addr;
   cpl_t cpl_req_data;
   logic cpl_rsp_valid, cpl_rsp_error;
   logic job_valid;
@@ -100,14 +100,14 @@ module mk_engine
   status_e store_status;
   logic pts_issue, pts_valid, pts_ready;
   logic res_valid, res_ready, res_last;
-  logic [AxiDataWidth-1:0] res_data;
-  logic [6:0] res_bytes;
+  logic [  AxiDataWidth-1:0] res_data;
+  logic [BeatBytesWidth-1:0] res_bytes;
 
   // Carry resolution
   logic crr_start, crr_done, crr_overflow;
   digit_bits_t crr_digit_bits;
   log_n_t crr_log_n;
-  logic [32:0] crr_out_bytes;
+  logic [ResultLenWidth-1:0] crr_out_bytes;
   logic crr_in_valid, crr_in_ready;
 
   // Address generators
@@ -155,7 +155,7 @@ module mk_engine
   logic [1:0] spm_st_valid;
   word_t [1:0] spm_st_data;
   // verilator lint_on UNUSEDSIGNAL
-  logic [1:0][4:0] ecc_corrected;
+  logic [1:0][EccWordCountWidth-1:0] ecc_corrected;
   logic [1:0] ecc_fatal;
   logic [1:0] spm_wr_valid;
   spm_loc_t [1:0] spm_wr_loc;

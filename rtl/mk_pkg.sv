@@ -10,6 +10,11 @@ package mk_pkg;
   localparam int unsigned EccWidth = 8;
   localparam int unsigned CodeWidth = PointWidth + EccWidth;
   localparam int unsigned WordWidth = Lanes * PointWidth;
+  localparam int unsigned EccWordCountWidth = $clog2(Lanes + 1);
+
+  // Shift-only butterfly operands, in which 2^ExtendedWidth = 1 mod p
+  localparam int unsigned ExtendedWidth = 3 * PointWidth;
+  localparam int unsigned HalfExtendedWidth = ExtendedWidth / 2;
 
   // Transform sizes
   localparam int unsigned MinLogN = 8;
@@ -19,6 +24,8 @@ package mk_pkg;
   localparam int unsigned SpmAddrWidth = LocWidth - 1;
   localparam int unsigned StageIdxWidth = 3;
   localparam int unsigned PsiExpWidth = 17;
+  localparam int unsigned TwBaseExpWidth = 12;
+  localparam int unsigned TwShiftStages = 5;
   localparam int unsigned ShiftWidth = 8;
 
   // Pipeline depths that neighbouring units rely on
@@ -39,6 +46,9 @@ package mk_pkg;
   localparam int unsigned AxilDataWidth = 32;
   localparam int unsigned AxilAddrWidth = 12;
   localparam int unsigned MaxBurstBeats = 16;
+  localparam int unsigned BurstBeatWidth = $clog2(MaxBurstBeats);
+  localparam int unsigned BurstLenWidth = BurstBeatWidth + 1;
+  localparam int unsigned BeatBytesWidth = AxiBeatBytesLog2 + 1;
   localparam logic [1:0] AxiRespOkay = 2'b00;
   localparam logic [1:0] AxiRespSlvErr = 2'b10;
   localparam logic [1:0] AxiRespDecErr = 2'b11;
@@ -60,6 +70,9 @@ package mk_pkg;
   localparam int unsigned JobSlots = 4;
   localparam int unsigned JobIdxWidth = 2;
   localparam int unsigned DescBytes = 64;
+  localparam int unsigned HostAddrWidth = 64;
+  localparam int unsigned OperandLenWidth = 32;
+  localparam int unsigned ResultLenWidth = OperandLenWidth + 1;
   localparam int unsigned CplBytes = 16;
   localparam int unsigned EccCountWidth = 32;
 
@@ -159,16 +172,16 @@ package mk_pkg;
   // 64-byte descriptor, byte 0 in bits [7:0]
   typedef struct packed {
     logic [191:0] reserved;
-    logic [31:0]  b_len;
-    logic [31:0]  a_len;
-    logic [63:0]  r_addr;
-    logic [63:0]  b_addr;
-    logic [63:0]  a_addr;
-    logic [31:0]  tag;
-    logic [7:0]   digit_bits;
-    logic [7:0]   log_n;
-    logic [7:0]   flags;
-    logic [7:0]   opcode;
+    logic [OperandLenWidth-1:0] b_len;
+    logic [OperandLenWidth-1:0] a_len;
+    logic [HostAddrWidth-1:0] r_addr;
+    logic [HostAddrWidth-1:0] b_addr;
+    logic [HostAddrWidth-1:0] a_addr;
+    logic [31:0] tag;
+    logic [7:0] digit_bits;
+    logic [7:0] log_n;
+    logic [7:0] flags;
+    logic [7:0] opcode;
   } desc_t;
 
   // 16-byte completion record, byte 0 in bits [7:0]
@@ -308,20 +321,20 @@ package mk_pkg;
 
   // Operand load of one scratchpad
   typedef struct packed {
-    logic [63:0] addr;
-    logic [31:0] len;
-    logic        is_int;
-    digit_bits_t digit_bits;
-    log_n_t      log_n;
-    logic        twist;
+    logic [HostAddrWidth-1:0]   addr;
+    logic [OperandLenWidth-1:0] len;
+    logic                       is_int;
+    digit_bits_t                digit_bits;
+    log_n_t                     log_n;
+    logic                       twist;
   } load_cmd_t;
 
   // Result store
   typedef struct packed {
-    logic [63:0] addr;
-    logic [32:0] len;
-    logic        is_int;
-    log_n_t      log_n;
+    logic [HostAddrWidth-1:0]  addr;
+    logic [ResultLenWidth-1:0] len;
+    logic                      is_int;
+    log_n_t                    log_n;
   } store_cmd_t;
 
   // Largest legal digit width for 2^log_n points: N/2 * (2^b - 1)^2 < p

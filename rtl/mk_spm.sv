@@ -12,36 +12,36 @@ module mk_spm
 #(
     parameter int unsigned MaxLogN = 16
 ) (
-    input  logic            clk_i,
-    input  logic            rst_ni,
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
     // Stage read
-    input  logic            rd_valid_i,
-    input  spm_loc_t        rd_loc_i,
-    output logic            rd_valid_o,
-    output word_t           rd_data_o,
+    input  logic                              rd_valid_i,
+    input  spm_loc_t                          rd_loc_i,
+    output logic                              rd_valid_o,
+    output word_t                             rd_data_o,
     // Stage write
-    input  logic            wr_valid_i,
-    input  spm_loc_t        wr_loc_i,
-    input  word_t           wr_data_i,
+    input  logic                              wr_valid_i,
+    input  spm_loc_t                          wr_loc_i,
+    input  word_t                             wr_data_i,
     // Load writes, one per bank
-    input  logic      [1:0] ld_valid_i,
-    input  spm_addr_t [1:0] ld_addr_i,
-    input  word_t     [1:0] ld_data_i,
+    input  logic      [                  1:0] ld_valid_i,
+    input  spm_addr_t [                  1:0] ld_addr_i,
+    input  word_t     [                  1:0] ld_data_i,
     // Store read
-    input  logic            st_valid_i,
-    input  spm_loc_t        st_loc_i,
-    output logic            st_valid_o,
-    output word_t           st_data_o,
+    input  logic                              st_valid_i,
+    input  spm_loc_t                          st_loc_i,
+    output logic                              st_valid_o,
+    output word_t                             st_data_o,
     // Errors of the word delivered this cycle
-    output logic      [4:0] ecc_corrected_o,
-    output logic            ecc_fatal_o
+    output logic      [EccWordCountWidth-1:0] ecc_corrected_o,
+    output logic                              ecc_fatal_o
 );
 
   localparam int unsigned Banks = 2;
   localparam int unsigned BankAddrWidth = MaxLogN - LaneIdxWidth - 1;
   localparam int unsigned BankDepth = 2 ** BankAddrWidth;
   localparam int unsigned CodeWordWidth = Lanes * CodeWidth;
-  localparam int unsigned CountWidth = $clog2(Lanes + 1);
+  localparam int unsigned CountWidth = EccWordCountWidth;
 
   typedef logic [BankAddrWidth-1:0] bank_addr_t;
 

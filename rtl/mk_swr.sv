@@ -214,9 +214,11 @@ module mk_swr
 
     always_comb begin
       unique case (mode_i.op)
-        SwrExchangeForward: placed = (Lane >> radix_bits) | (Lane << (3'd4 - radix_bits));
-        SwrExchangeInverse: placed = (Lane << radix_bits) | (Lane >> (3'd4 - radix_bits));
-        default:            placed = Lane;
+        SwrExchangeForward:
+        placed = (Lane >> radix_bits) | (Lane << (3'(LaneIdxWidth) - radix_bits));
+        SwrExchangeInverse:
+        placed = (Lane << radix_bits) | (Lane >> (3'(LaneIdxWidth) - radix_bits));
+        default: placed = Lane;
       endcase
     end
 

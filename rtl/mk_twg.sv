@@ -36,11 +36,11 @@ module mk_twg
 );
 
   localparam int unsigned LoadFifoDepth = 8;
-  localparam int unsigned BaseExpWidth = 12;
+  localparam int unsigned BaseExpWidth = TwBaseExpWidth;
   localparam int unsigned RootExpLsb = 9;
   localparam int unsigned RootExpWidth = PsiExpWidth - RootExpLsb;
   localparam int unsigned BaseStages = MulModStages + 1;
-  localparam int unsigned ShiftStages = 5;
+  localparam int unsigned ShiftStages = TwShiftStages;
   localparam int unsigned Latency = 2 + BaseStages + ShiftStages;
 
   typedef logic [Lanes-1:0][ShiftWidth-1:0] amounts_t;
@@ -225,8 +225,8 @@ module mk_twg
   end
 
   `MK_ASSERT(OpKnown, req_valid_i |-> req_i.op inside {TwPower, TwRho, TwShift}, clk_i, rst_ni)
-  `MK_ASSERT(ShiftAmountsInRange, req_valid_i && req_i.op == TwShift |-> 32'(req_i.shift) < 192,
-             clk_i, rst_ni)
+  `MK_ASSERT(ShiftAmountsInRange,
+             req_valid_i && req_i.op == TwShift |-> 32'(req_i.shift) < ExtendedWidth, clk_i, rst_ni)
   `MK_ASSERT_HANDSHAKE(Request, req_valid_i, req_ready_o, req_i, clk_i, rst_ni && !flush_i)
   `MK_ASSERT(LanesInStep, gen_valid == '0 || gen_valid == '1, clk_i, rst_ni)
 

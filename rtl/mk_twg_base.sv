@@ -5,7 +5,7 @@
 module mk_twg_base
   import mk_pkg::*;
 #(
-    localparam int unsigned BaseExpWidth = 12
+    localparam int unsigned BaseExpWidth = TwBaseExpWidth
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,

@@ -22,9 +22,9 @@ module mk_twg_load
     input  logic    flush_i
 );
 
-  localparam int unsigned BaseExpWidth = 12;
+  localparam int unsigned BaseExpWidth = TwBaseExpWidth;
   localparam int unsigned BaseStages = MulModStages + 1;
-  localparam int unsigned ShiftStages = 5;
+  localparam int unsigned ShiftStages = TwShiftStages;
   localparam int unsigned Latency = 2 + BaseStages + ShiftStages;
 
   typedef logic [Lanes-1:0][ShiftWidth-1:0] amounts_t;

@@ -21,14 +21,14 @@ module mk_twg_shift
     output point_t                  value_o
 );
 
-  localparam int unsigned Stages = 5;
-  localparam int unsigned FieldWidth = 3 * PointWidth;
+  localparam int unsigned Stages = TwShiftStages;
+  localparam int unsigned FieldWidth = ExtendedWidth;
   localparam int unsigned LimbWidth = PointWidth / 2;
   localparam int unsigned DigitWidth = 16;
   localparam int unsigned Digits = PointWidth / DigitWidth;
   localparam int unsigned SumWidth = DigitWidth + 2;
   localparam int unsigned CarryWidth = 2;
-  localparam int unsigned FieldPeriod = 192;
+  localparam int unsigned FieldPeriod = ExtendedWidth;
 
   typedef logic [FieldWidth-1:0] field_t;
   typedef logic [DigitWidth-1:0] digit_t;
