@@ -109,8 +109,8 @@ were run on; syn/README.rst has the details.
 | worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +70.5 ps (layout estimate +37 ps), commit dba50a0 | `make synth BUILD_SEL=layout` |
 | worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | −33.8 / −145.3 ps (layout estimates +5.9 / +1.4 ps), commit dd26402 | `make synth BUILD_SEL=dp1`, `nocarry` |
 | worst setup slack of each unit on its own | ≥ 0 ps | +10.8 ps (mk_crr) to +500.7 ps (mk_bu), every unit met | `make synth-unit-<unit>` |
-| units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | 9 of 10 units met every check (mk_agu, mk_jobq, mk_seq, mk_mulmod, mk_crr, mk_spm, mk_swr, mk_bu, mk_twg); mk_dma did not reach routing (known issues); the whole engine was not laid out | `make pnr-unit-<unit>` |
-| routed netlists equal to their RTL | every laid-out unit | 8 of the 9 proved equal; the proof of mk_twg was stopped undecided | `make equiv-unit-<unit>` |
+| units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | 9 of 10 units met every check (mk_agu, mk_jobq, mk_seq, mk_mulmod, mk_crr, mk_spm, mk_swr, mk_bu, mk_twg); mk_dma is routed with hold met but 3,882 routing violations at the pins of its 128 × 64 register-file macros, commit 9b0f41b (known issues); the whole engine was not laid out | `make pnr-unit-<unit>` |
+| routed netlists equal to their RTL | every laid-out unit | 8 of the 9 proved equal; the proof of mk_twg was stopped undecided; the routed netlist of mk_dma, which fails layout, is also proved equal (commit 9b0f41b) | `make equiv-unit-<unit>` |
 | top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist of commit dba50a0 | `make gate-top`, `make gate-reset` |
 | line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % (1,504 of 1,513) / 99.0 % (849 of 858), every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt | `make coverage` |
 | cover points of the test plan | all hit | 152 of 168 hit; the 16 missed are in dv/coverage/known_issues.txt | `make coverage` |
@@ -153,19 +153,19 @@ no bank FIFO is written when full, which the backlog proofs show.
 
 What stands between main and release 1.0 is marked (release).
 
-- (release) `mk_dma` has not been laid out. Its one run (commit d620091)
-  was stopped in global routing after two hours: its clock tree has an
-  insertion delay of 343 to 652 ps, about four times that of the small units
-  for which the constraints' 100 ps early input delay was chosen, so the
-  registers and macro pins fed from its inputs (the read data register and
-  the point FIFO's write data) missed hold by up to 515 ps, and after the
-  hold repairs the setup repair broke 1,716 hold ends again (worst −597 ps).
-  These are input paths that no RTL change shortens, so the fix is in the
-  constraints (an input delay that follows the clock tree of a unit this
-  large, with its reason) or in a shallower clock tree; neither has been
-  tried. `mk_twg` meets every layout check, but its equivalence proof was
-  stopped undecided after 24 minutes. The whole engine has not been laid
-  out (1.6 million cells).
+- (release) `mk_dma` does not pass layout (`make pnr-unit-dma`, commit
+  9b0f41b, syn/README.rst, section The DMA). It is routed with every net
+  wired and hold met on estimated wires, but detailed routing ends with 3,882 violations, all
+  among its 48 register-file macros of 128 × 64, so the report step stops at
+  extraction. The kit's abstract of that macro draws its M4 supply stripes
+  0.024 um from its edge pins, where the rule asks for 0.072 um, so we
+  expect no layout setting to close it. Building the wrapper's banks above
+  64 words from 64 × 64 macros would avoid it and has not been tried. The
+  hold problem of its first run is closed by a shorter clock tree, an early
+  input delay of 190 ps that follows that tree (this unit only) and the
+  scratchpad's hold repair with the cap lifted. `mk_twg` meets every layout
+  check, but its equivalence proof was stopped undecided after 24 minutes.
+  The whole engine has not been laid out (1.6 million cells).
 - (release) 400 MHz is missed in synthesis by the two reduced builds on the
   final RTL: the one-datapath build by 33.8 ps on the job queue's completion
   address add, the no-carry build by 145.3 ps from the sequencer's load
@@ -176,9 +176,10 @@ What stands between main and release 1.0 is marked (release).
   carry-resolution change, which made the layout build meet it (+70.5 ps);
   it has not been synthesized on that change.
 - Layout needed many hold buffers in the larger units: about 25,400 in
-  `mk_spm` (its hold repair runs with the flow's cap lifted, with the reason
-  in syn/config.mk), 22,278 in `mk_bu` and 39,533 in `mk_twg`, for the same
-  reason as `mk_dma`. `mk_spm`'s hold slack at BC is +19.6 ps, just under
+  `mk_spm` and 65,450 in `mk_dma` (their hold repair runs with the flow's cap
+  lifted, with the reasons in syn/config.mk), 22,278 in `mk_bu` and 39,533 in
+  `mk_twg`, because their clock trees are far slower than those of the
+  small units. `mk_spm`'s hold slack at BC is +19.6 ps, just under
   the flow's 20 ps repair margin.
 - Sixteen cover points of the test plan are missed and listed with their
   reasons in dv/coverage/known_issues.txt (`make coverage`): jobs at
