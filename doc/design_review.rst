@@ -245,3 +245,20 @@ open. Rows from R20 on were found later by reading the RTL.
        fixed charge, which the assertion ``StoreReadLatency`` guards.
      - ``make unit-dma`` (point stores with one and six more cycles of read
        latency, one of them ending in a write error)
+   * - R24
+     - A stage pass is aborted while its twiddle request waits for the
+       generator, whose queue is full. The address generator drops the
+       request at once, and the handshake checks of both sides required it
+       to stay offered until taken.
+     - minor
+     - A waiting request may be withdrawn on an abort. The job has failed,
+       no pass is handed out while the aborted ones drain, and the
+       sequencer's flush then clears the generator's queue, its words in
+       flight and its credits before the next job starts. After a withdrawal
+       the generator must see no request until that flush
+       (``NoRequestBeforeFlush``), and a request still offered must not
+       change (``TwReqHold``, ``RequestHold``).
+     - ``make unit-agu`` (abort with a request held off) and
+       ``make unit-twg`` (withdrawals followed by a flush), which fail the
+       old checks. In the top-level tests the queue never filled (at most 46
+       words in ``ones_4096``), so ``abort_compute`` does not reach the case.

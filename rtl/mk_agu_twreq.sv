@@ -110,7 +110,10 @@ module mk_agu_twreq
   assign tw_req_valid_o = req_valid_q;
   assign tw_req_o       = req_q;
 
-  `MK_ASSERT_HANDSHAKE(TwReq, tw_req_valid_o, tw_req_ready_i, tw_req_o, clk_i, rst_ni)
+  // An abort may withdraw a waiting request, because the generator is flushed
+  // before the next pass takes a twiddle from it
+  `MK_ASSERT(TwReqHold, tw_req_valid_o && !tw_req_ready_i && !kill_i |=> tw_req_valid_o && $stable
+                        (tw_req_o), clk_i, rst_ni)
   `MK_ASSERT(StartWhenIdle, start_i |-> !active_q && !loc_valid_q && !operand_valid_q, clk_i,
              rst_ni)
   `MK_ASSERT_KNOWN(ReqValidKnown, tw_req_valid_o, clk_i, rst_ni)

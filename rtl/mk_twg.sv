@@ -227,7 +227,32 @@ module mk_twg
   `MK_ASSERT(OpKnown, req_valid_i |-> req_i.op inside {TwPower, TwRho, TwShift}, clk_i, rst_ni)
   `MK_ASSERT(ShiftAmountsInRange,
              req_valid_i && req_i.op == TwShift |-> 32'(req_i.shift) < ExtendedWidth, clk_i, rst_ni)
-  `MK_ASSERT_HANDSHAKE(Request, req_valid_i, req_ready_o, req_i, clk_i, rst_ni && !flush_i)
   `MK_ASSERT(LanesInStep, gen_valid == '0 || gen_valid == '1, clk_i, rst_ni)
+
+`ifdef MK_ASSERT_ON
+  // Withdrawn requests
+  // An aborted pass drops a request even while it waits here. The sequencer
+  // flushes the generator once the pass has drained, and no request may come
+  // before that flush, so the dropped request's words never reach a later pass.
+  logic waiting_q;
+  logic withdrawn_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q   <= 1'b0;
+      withdrawn_q <= 1'b0;
+    end else begin
+      waiting_q <= req_valid_i && !req_ready_o && !flush_i;
+      if (flush_i) begin
+        withdrawn_q <= 1'b0;
+      end else if (waiting_q && !req_valid_i) begin
+        withdrawn_q <= 1'b1;
+      end
+    end
+  end
+
+  `MK_ASSERT(RequestHold, waiting_q && req_valid_i && !flush_i |-> $stable(req_i), clk_i, rst_ni)
+  `MK_ASSERT(NoRequestBeforeFlush, withdrawn_q && !flush_i |-> !req_valid_i, clk_i, rst_ni)
+`endif
 
 endmodule

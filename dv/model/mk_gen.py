@@ -970,6 +970,36 @@ def test_abort_phases(s, case):
     s.rd32(qreg(0, STATUS), 1, 0x703)
 
 
+# Aborts of one product at a time during its compute phase, N = 2,048 to
+# 16,384. The abort cycles step through the first pass boundaries, where the
+# next pass's twiddle requests can wait for the generator.
+def test_abort_compute(s, case):
+    s.cfg(rd_latency=30, lite_delay=0)
+    s.setup_queue(0, sq_log=3, cq_log=3, irq_enable=2)
+    step = int(case.get("step", ["13"])[0])
+    for log_n in [int(size) for size in case.get("sizes", ["11", "12", "13", "14"])]:
+        per_pass = (1 << log_n) // 16 + 48
+        for delay in range(per_pass - 52, per_pass + 40, step):
+            job = submit_tracked(s, 0, s.product(log_n, m.b_max(log_n), (log_n << 12) + delay))
+            s.cmd(ARM)
+            s.wr32(qreg(0, SQ_TAIL), s.queues[0].sq_tail)
+            s.cmd(WAIT_COMPUTE, delay, 200_000)
+            s.wr32(qreg(0, ABORT), 1)
+            s.cmd(NO_STORE)
+            s.poll(qreg(0, STATUS), 2, 0x703)
+            s.rd32(qreg(0, IRQ_STATUS), 2, 2)
+            s.cmd(IRQ_EXPECT, 1)
+            check_abortable(s, 0, [job])
+            s.check_queue(0)
+            s.wr32(qreg(0, CQ_HEAD), s.queues[0].cq_tail)
+            s.wr32(qreg(0, IRQ_STATUS), 7)
+            s.cmd(IRQ_EXPECT, 0)
+            s.wr32(qreg(0, CONTROL), 1)
+    s.submit(0, [s.product(14, m.b_max(14), 0xAE000)])
+    s.wait_done(0)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
+
+
 # Result stores under heavy W backpressure (ready low half of the cycles)
 def test_store_stall(s, case):
     s.cfg(rd_latency=20, w_stall=50)
@@ -1621,6 +1651,7 @@ TESTS = {
     "ecc_scrub": test_ecc_scrub,
     "poly_65536": test_poly_65536,
     "abort_phases": test_abort_phases,
+    "abort_compute": test_abort_compute,
     "store_stall": test_store_stall,
     "load_errors": test_load_errors,
     "store_error_late": test_store_error_late,

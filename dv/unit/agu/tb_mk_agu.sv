@@ -425,6 +425,7 @@ module tb_mk_agu;
   logic    aborting;
   int      abort_cycle;
   int      tw_hold;
+  logic    req_stall;
   int      room_hold;
   int      room_low;
 
@@ -508,7 +509,7 @@ module tb_mk_agu;
       tw_avail = (ready > 0) && (tw_hold == 0);
       wb_room  = (room_hold == 0) && (reorder[0].size() <= 29) && (reorder[1].size() <= 29);
       if (!wb_room) room_low++;
-      tw_req_ready = (tw_q.size() < TwDepth) && ($urandom % 8 != 0);
+      tw_req_ready = (tw_q.size() < TwDepth) && ($urandom % 8 != 0) && !req_stall;
       for (int d = 0; d < Agus; d++) begin
         int read_bank;
         tw_ld_avail[d] = available(twl_q[d], twl_claimed[d], cycle) > 0;
@@ -965,8 +966,9 @@ module tb_mk_agu;
     wait_idle();
   endtask
 
-  // Abort in the middle of a load or of a stage pass, then flush the models
-  task automatic abort_test(input string dir, input logic in_stage);
+  // Abort in the middle of a load or of a stage pass, then flush the models.
+  // With hold_request, a twiddle request waits for the generator at the abort.
+  task automatic abort_test(input string dir, input logic in_stage, input logic hold_request);
     pass_cmd_t c;
     int start;
     job_m = 12;
@@ -992,6 +994,14 @@ module tb_mk_agu;
         watchdog(start, "stage reads before the abort");
         @(posedge clk);
       end
+      if (hold_request) begin
+        req_stall = 1'b1;
+        repeat (2) @(posedge clk);
+        while (!tw_req_valid[0]) begin
+          watchdog(start, "twiddle request waiting at the abort");
+          @(posedge clk);
+        end
+      end
     end else begin
       start = cycle;
       while (ld_next[0] < 40) begin
@@ -1004,7 +1014,8 @@ module tb_mk_agu;
     aborting = 1'b1;
     abort_cycle = cycle + 1;
     @(negedge clk);
-    abort[0] = 1'b0;
+    abort[0]  = 1'b0;
+    req_stall = 1'b0;
     wait_idle();
     @(negedge clk);
     tw_q.delete();
@@ -1100,6 +1111,7 @@ module tb_mk_agu;
     tw_avail = 1'b0;
     wb_room = 1'b0;
     tw_hold = 0;
+    req_stall = 1'b0;
     room_hold = 0;
     room_low = 0;
     tw_claimed = 0;
@@ -1137,8 +1149,9 @@ module tb_mk_agu;
         $display("m=%0d %s done at cycle %0d", sizes[i], kinds[k], cycle);
       end
     end
-    abort_test(dir, 1'b0);
-    abort_test(dir, 1'b1);
+    abort_test(dir, 1'b0, 1'b0);
+    abort_test(dir, 1'b1, 1'b0);
+    abort_test(dir, 1'b1, 1'b1);
     withdraw_test(dir);
     run_job(dir, 8, "mul", 1'b1);
     $display("abort tests done at cycle %0d", cycle);

@@ -59,6 +59,9 @@ module tb_mk_twg;
   int unsigned flushes[Channels];
   bit taken[Channels];
   bit flushed_once[Channels];
+  bit withdrawn[Channels];
+  int unsigned withdraw_delay[Channels];
+  int unsigned withdrawals[Channels];
   int unsigned directed[Channels];
   int unsigned checked[Channels];
   int unsigned stalls[Channels];
@@ -380,11 +383,15 @@ module tb_mk_twg;
           failed++;
         end
 
-        flush[channel] = checked[channel] >= directed[channel] &&
-            (($urandom_range(999) == 0) || !flushed_once[channel]);
+        // A withdrawn request is followed by a flush, as after an aborted pass
+        flush[channel] = (withdrawn[channel] && withdraw_delay[channel] == 0) ||
+            (checked[channel] >= directed[channel] &&
+             (($urandom_range(999) == 0) || !flushed_once[channel]));
+        if (withdraw_delay[channel] != 0) withdraw_delay[channel]--;
         flushed_once[channel] |= flush[channel];
         if (flush[channel]) begin
           flushes[channel]++;
+          withdrawn[channel] = 1'b0;
           expected_q[channel].delete();
           expected_req_q[channel].delete();
           claim_q[channel].delete();
@@ -434,10 +441,21 @@ module tb_mk_twg;
         claim[channel] = avail[channel] && $urandom_range(claim_rate[channel] - 1) == 0;
         if (claim[channel]) claim_q[channel].push_back(cycle);
 
-        // Request handshake: an offered request stays until taken
+        // Request handshake: an offered request stays until taken, except
+        // that an abort may withdraw a waiting stage request
         if (taken[channel]) req_valid[channel] = 1'b0;
         taken[channel] = 1'b0;
-        if (!req_valid[channel] && request_list[channel].size() != 0 && $urandom_range(
+        if (channel == 0 && req_valid[channel] && !req_ready[channel] && !withdrawn[channel] &&
+            checked[channel] >= directed[channel] && $urandom_range(
+                49
+            ) == 0) begin
+          req_valid[channel] = 1'b0;
+          withdrawn[channel] = 1'b1;
+          withdraw_delay[channel] = $urandom_range(30);
+          withdrawals[channel]++;
+        end
+        if (!req_valid[channel] && !withdrawn[channel] && request_list[channel].size() != 0 &&
+            $urandom_range(
                 3
             ) != 0) begin
           req_valid[channel] = 1'b1;
@@ -483,6 +501,9 @@ module tb_mk_twg;
       flushes[channel] = 0;
       taken[channel] = 1'b0;
       flushed_once[channel] = 1'b0;
+      withdrawn[channel] = 1'b0;
+      withdraw_delay[channel] = 0;
+      withdrawals[channel] = 0;
       checked[channel] = 0;
       stalls[channel] = 0;
     end
@@ -507,8 +528,12 @@ module tb_mk_twg;
                request_list[channel].size(), expected_q[channel].size());
         failed++;
       end
-      $display("channel %0d: %0d flushes, %0d cycles without credit", channel, flushes[channel],
-               stalls[channel]);
+      $display("channel %0d: %0d flushes, %0d cycles without credit, %0d withdrawals", channel,
+               flushes[channel], stalls[channel], withdrawals[channel]);
+    end
+    if (withdrawals[0] == 0) begin
+      $error("no stage request was withdrawn");
+      failed++;
     end
     if (shift_operands.size() != 0 || shift_expected_q.size() != 0) begin
       $error("shifter: %0d operands and %0d words left", shift_operands.size(),
