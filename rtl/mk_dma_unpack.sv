@@ -396,7 +396,7 @@ module mk_dma_unpack
 
   // Assertions
   for (genvar l = 0; l < Lanes; l++) begin : g_lane_checks
-    `MK_ASSERT(InflightBound, fill_count(fill_q[l]) + inflight_q[l] <= 2'd2, clk_i, rst_ni)
+    `MK_ASSERT(InflightBound, 3'(fill_count(fill_q[l])) + 3'(inflight_q[l]) <= 3'd2, clk_i, rst_ni)
     `MK_ASSERT(NoPushIntoFull,
                gather_valid_i && return_lane_q == LaneIdxWidth'(l) |-> !fill_q[l][tail_q[l]], clk_i,
                rst_ni)
