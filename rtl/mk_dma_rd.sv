@@ -439,10 +439,12 @@ module mk_dma_rd
   `MK_ASSERT(TrackNoOverflow, ar_take_burst |-> !track_full, clk_i, rst_ni)
   `MK_ASSERT(ReadsPerLoad, load_reads_q[0] + load_reads_q[1] <= reads_q, clk_i, rst_ni)
   `MK_ASSERT(RoundSlotFree, gnt_any |-> !busy_q[free_slot], clk_i, rst_ni)
-  `MK_ASSERT(
-      ReleaseOwnSlot,
-      release_i[0] && !load_end_i[0] |-> busy_q[slot_of_q[0][head_tag_q[0]]] && !owner_q[slot_of_q[0][head_tag_q[0]]],
-      clk_i, rst_ni)
+  for (genvar s = 0; s < 2; s++) begin : g_release_checks
+    `MK_ASSERT(
+        ReleaseOwnSlot,
+        release_i[s] && !load_end_i[s] |-> busy_q[head_slot[s]] && owner_q[head_slot[s]] == 1'(s),
+        clk_i, rst_ni)
+  end
   `MK_ASSERT(
       WriteHeldSlot,
       r_operand_beat |-> busy_q[track_head.slot] && owner_q[track_head.slot] == track_head.load,
