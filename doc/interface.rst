@@ -606,7 +606,9 @@ undefined after any status but ``OK``.
      - An operand read got SLVERR or DECERR. As ``NONCANONICAL``.
    * - 11
      - ``ECC_ERROR``
-     - A scratchpad read found a double-bit error.
+     - A scratchpad read found a double-bit error, or an ``INT_MUL`` result
+       carried past its ``a_len + b_len`` bytes, which the exact product
+       never does, so only an error that the ECC missed can cause it.
    * - 12
      - ``WRITE_ERROR``
      - A result write got SLVERR or DECERR. The store stops issuing and
