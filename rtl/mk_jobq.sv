@@ -491,8 +491,8 @@ module mk_jobq
 
   // Assertions
   `MK_ASSERT_HANDSHAKE(AxilB, s_axil_bvalid_o, s_axil_bready_i, s_axil_bresp_o, clk_i, rst_ni)
-  `MK_ASSERT_HANDSHAKE(AxilR, s_axil_rvalid_o, s_axil_rready_i, {s_axil_rdata_o, s_axil_rresp_o}, clk_i,
-                       rst_ni)
+  `MK_ASSERT_HANDSHAKE(AxilR, s_axil_rvalid_o, s_axil_rready_i, {s_axil_rdata_o, s_axil_rresp_o},
+                       clk_i, rst_ni)
   `MK_ASSERT_HANDSHAKE(DescRequest, desc_req_valid_o, desc_req_ready_i, desc_req_addr_o, clk_i,
                        rst_ni)
   `MK_ASSERT_HANDSHAKE(CplRequest, cpl_req_valid_o, cpl_req_ready_i, {
