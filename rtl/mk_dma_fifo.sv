@@ -7,8 +7,6 @@
 
 `include "mk_assert.svh"
 
-// verilator lint_off PINCONNECTEMPTY  // the head's full flag is implied by its count
-
 module mk_dma_fifo #(
     parameter int unsigned Width = 8,
     parameter int unsigned Depth = 8,
@@ -91,6 +89,7 @@ module mk_dma_fifo #(
   );
 
   // Register head
+  // verilator lint_off PINCONNECTEMPTY  // the room is taken from the count
   mk_fifo #(
       .Width   (Width),
       .Depth   (HeadDepth),
@@ -107,6 +106,7 @@ module mk_dma_fifo #(
       .empty_o(head_empty),
       .count_o(head_count)
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   assign empty_o = head_empty;
   assign full_o  = (32'(count_q) == Depth);

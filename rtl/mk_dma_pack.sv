@@ -7,8 +7,6 @@
 
 `include "mk_assert.svh"
 
-// verilator lint_off PINCONNECTEMPTY  // FIFO status outputs that a block does not need stay open
-
 module mk_dma_pack
   import mk_pkg::*;
 #(
@@ -72,6 +70,7 @@ module mk_dma_pack
   logic point_pop;
   logic [PointFifoCountWidth-1:0] point_count;
 
+  // verilator lint_off PINCONNECTEMPTY  // the room is taken from the count
   mk_dma_fifo #(
       .Width    ($bits(word_t)),
       .Depth    (PointFifoDepth),
@@ -88,6 +87,7 @@ module mk_dma_pack
       .empty_o(point_empty),
       .count_o(point_count)
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   // Point credit
   // A read is charged from its ready until its word arrives. The address generator shows it on

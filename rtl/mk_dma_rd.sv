@@ -8,8 +8,6 @@
 
 `include "mk_assert.svh"
 
-// verilator lint_off PINCONNECTEMPTY  // FIFO status outputs that a block does not need stay open
-
 module mk_dma_rd
   import mk_pkg::*;
 #(
@@ -188,6 +186,7 @@ module mk_dma_rd
           addr: burst_addr_i[burst_sel]
       };
 
+  // verilator lint_off PINCONNECTEMPTY  // the fill count is not needed
   mk_fifo #(
       .Width($bits(track_t)),
       .Depth(MaxReads)
@@ -203,6 +202,7 @@ module mk_dma_rd
       .empty_o(track_empty),
       .count_o()
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

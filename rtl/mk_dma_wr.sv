@@ -7,8 +7,6 @@
 
 `include "mk_assert.svh"
 
-// verilator lint_off PINCONNECTEMPTY  // FIFO status outputs that a block does not need stay open
-
 module mk_dma_wr
   import mk_pkg::*;
 #(
@@ -177,6 +175,7 @@ module mk_dma_wr
       .rdata_o(buf_rdata)
   );
 
+  // verilator lint_off PINCONNECTEMPTY  // the fill count is not needed
   mk_fifo #(
       .Width($bits(burst_t)),
       .Depth(BurstQueueDepth)
@@ -192,10 +191,12 @@ module mk_dma_wr
       .empty_o(burst_empty),
       .count_o()
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   // Committed beats are prefetched towards W
   assign buf_read = (committed_q != '0) && (32'(prefetch_count) + 32'(buf_read_q) < PrefetchDepth);
 
+  // verilator lint_off PINCONNECTEMPTY  // the room is taken from the count
   mk_fifo #(
       .Width(BufferWidth),
       .Depth(PrefetchDepth)
@@ -211,6 +212,7 @@ module mk_dma_wr
       .empty_o(prefetch_empty),
       .count_o(prefetch_count)
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   // Completion records
   cpl_req_t cpl_in, cpl_head;
@@ -218,6 +220,7 @@ module mk_dma_wr
   logic cpl_full, cpl_empty, cpl_pop;
   logic cpl_beat_full, cpl_beat_empty, cpl_beat_pop;
 
+  // verilator lint_off PINCONNECTEMPTY  // the fill count is not needed
   mk_fifo #(
       .Width($bits(cpl_req_t)),
       .Depth(2)
@@ -233,6 +236,7 @@ module mk_dma_wr
       .empty_o(cpl_empty),
       .count_o()
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   assign cpl_in = '{
           beat: cpl_req_addr_i[AxiAddrWidth-1:AxiBeatBytesLog2],
@@ -242,6 +246,7 @@ module mk_dma_wr
   assign cpl_beat_in = '{slot: cpl_head.slot, record: cpl_head.record};
   assign cpl_req_ready_o = !cpl_full;
 
+  // verilator lint_off PINCONNECTEMPTY  // the fill count is not needed
   mk_fifo #(
       .Width($bits(cpl_beat_t)),
       .Depth(2)
@@ -257,6 +262,7 @@ module mk_dma_wr
       .empty_o(cpl_beat_empty),
       .count_o()
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   // Write address channel
   logic aw_valid_q;
@@ -304,6 +310,7 @@ module mk_dma_wr
 
   assign worder_in = '{completion: cpl_pop, len: cpl_pop ? BurstBeatWidth'(0) : burst_head.len};
 
+  // verilator lint_off PINCONNECTEMPTY  // the fill count is not needed
   mk_fifo #(
       .Width($bits(worder_t)),
       .Depth(MaxWrites)
@@ -319,6 +326,7 @@ module mk_dma_wr
       .empty_o(worder_empty),
       .count_o()
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   // Write data channel
   logic [BurstBeatWidth-1:0] w_beat_q;
