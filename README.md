@@ -72,7 +72,7 @@ map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 | `make mutants` | the mutation table of dv/mutants/ |
 | `make top-verilator`, `make top-event`, `make perf-event` | parts of `make test` on their own; `make top-verilator-dp1 TOP_TESTS="$(cat dv/tests/top_tests.txt)"` runs the whole list on a reduced build under Verilator |
 | `make top-event-dp1`, `make top-event-nocarry` | the top-level tests on a reduced build in the event simulator |
-| `make random-long` | the longer list of seeds of the random and chained job mixes (dv/tests/random_long.txt) |
+| `make random-long` | the longer list of seeds of the random and chained job mixes, and the compute-phase abort sweep `abort_compute` (dv/tests/random_long.txt) |
 | `make formal-deep`, `make formal-sim` | the proofs of dv/formal/deep.txt; the proof harnesses' properties as concurrent assertions in the event simulator |
 | `make synth BUILD_SEL=default\|dp1\|nocarry\|layout`, `make synth-units` | synthesis and timing at the slow corner of a build or of each unit |
 | `make pnr`, `make equiv` | layout of units of the layout build, and equivalence of each routed netlist with its RTL |
@@ -187,8 +187,8 @@ What stands between main and release 1.0 is marked (release).
   backpressure on B and R, which the engine never applies because the DMA
   holds both readies high.
 - The random job mix runs seeds 1 to 3 and the chained mix seeds 1 and 2 in
-  CI. The longer list (`make random-long`, seeds 4 to 33 of the mix and 3 to
-  12 of the chained mix) runs outside CI in the event simulator only, so it
+  CI. The longer list (`make random-long`, seeds 4 to 33 of the mix, 3 to
+  12 of the chained mix and `abort_compute`) runs outside CI in the event simulator only, so it
   adds no coverage. On the final RTL (commit dd26402) the whole list passed,
   40 of 40. Seed 15 had failed earlier on a fault of the memory model (it
   failed every record sharing a 64-byte line with the record it was told to
