@@ -995,7 +995,7 @@ def test_abort_compute(s, case):
             s.wr32(qreg(0, IRQ_STATUS), 7)
             s.cmd(IRQ_EXPECT, 0)
             s.wr32(qreg(0, CONTROL), 1)
-    s.submit(0, [s.product(14, m.b_max(14), 0xAE000)])
+    s.submit(0, [s.product(13, m.b_max(13), 0xAE000)])
     s.wait_done(0)
     s.rd32(qreg(0, STATUS), 1, 0x703)
 
