@@ -8,8 +8,6 @@
 
 `include "mk_assert.svh"
 
-// verilator lint_off PINCONNECTEMPTY  // FIFO status outputs that a block does not need stay open
-
 module mk_dma_rd
   import mk_pkg::*;
 #(
@@ -188,6 +186,7 @@ module mk_dma_rd
           addr: burst_addr_i[burst_sel]
       };
 
+  // verilator lint_off PINCONNECTEMPTY  // the fill count is not needed
   mk_fifo #(
       .Width($bits(track_t)),
       .Depth(MaxReads)
@@ -203,6 +202,7 @@ module mk_dma_rd
       .empty_o(track_empty),
       .count_o()
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -439,10 +439,12 @@ module mk_dma_rd
   `MK_ASSERT(TrackNoOverflow, ar_take_burst |-> !track_full, clk_i, rst_ni)
   `MK_ASSERT(ReadsPerLoad, load_reads_q[0] + load_reads_q[1] <= reads_q, clk_i, rst_ni)
   `MK_ASSERT(RoundSlotFree, gnt_any |-> !busy_q[free_slot], clk_i, rst_ni)
-  `MK_ASSERT(
-      ReleaseOwnSlot,
-      release_i[0] && !load_end_i[0] |-> busy_q[slot_of_q[0][head_tag_q[0]]] && !owner_q[slot_of_q[0][head_tag_q[0]]],
-      clk_i, rst_ni)
+  for (genvar s = 0; s < 2; s++) begin : g_release_checks
+    `MK_ASSERT(
+        ReleaseOwnSlot,
+        release_i[s] && !load_end_i[s] |-> busy_q[head_slot[s]] && owner_q[head_slot[s]] == 1'(s),
+        clk_i, rst_ni)
+  end
   `MK_ASSERT(
       WriteHeldSlot,
       r_operand_beat |-> busy_q[track_head.slot] && owner_q[track_head.slot] == track_head.load,
