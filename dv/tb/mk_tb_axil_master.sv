@@ -36,6 +36,7 @@ module mk_tb_axil_master
 );
 
   int unsigned max_delay = 3;
+  logic [3:0] write_strobe = 4'hF;
   int errors = 0;
 
   logic awvalid_q = 1'b0;
@@ -81,7 +82,7 @@ module mk_tb_axil_master
     @(negedge clk_i);
     awaddr_o = addr;
     wdata_o  = data;
-    wstrb_o  = 4'hF;
+    wstrb_o  = write_strobe;
     while (!b_done) begin
       awvalid_q = !aw_done && aw_wait == 0;
       wvalid_q  = !w_done && w_wait == 0;
@@ -150,6 +151,63 @@ module mk_tb_axil_master
       fail("AXI4-Lite ready or valid unknown");
     end
   end
+
+  // Response counts and one access at a time
+  int unsigned aw_count = 0;
+  int unsigned w_count = 0;
+  int unsigned b_count = 0;
+  int unsigned ar_count = 0;
+  int unsigned r_count = 0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_count = 0;
+      w_count  = 0;
+      b_count  = 0;
+      ar_count = 0;
+      r_count  = 0;
+    end else begin
+      bit write_open, read_open;
+      write_open = aw_count != b_count || w_count != b_count;
+      read_open  = ar_count != r_count;
+      if (arvalid_o && arready_i && (awvalid_o && awready_i || wvalid_o && wready_i)) begin
+        fail("AR accepted in the same cycle as a write");
+      end
+      if (arvalid_o && arready_i) begin
+        if (write_open) fail("AR accepted while a write waits for its response");
+        if (read_open) fail("AR accepted while a read waits for its data");
+        ar_count++;
+      end
+      if (awvalid_o && awready_i) begin
+        if (read_open) fail("AW accepted while a read waits for its data");
+        if (aw_count != b_count) fail("AW accepted while a write waits for its response");
+        aw_count++;
+      end
+      if (wvalid_o && wready_i) begin
+        if (read_open) fail("W accepted while a read waits for its data");
+        if (w_count != b_count) fail("W accepted while a write waits for its response");
+        w_count++;
+      end
+      if (bvalid_i && bready_o) begin
+        if (aw_count == b_count || w_count == b_count) fail("B without its AW and W");
+        b_count++;
+      end
+      if (rvalid_i && rready_o) begin
+        if (ar_count == r_count) fail("R without its AR");
+        r_count++;
+      end
+    end
+  end
+
+  a_r_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rvalid_i |-> !$isunknown(
+      {rdata_i, rresp_i}
+  ))
+  else fail("R payload unknown");
+
+  a_b_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bvalid_i |-> !$isunknown(bresp_i))
+  else fail("B response unknown");
 
   a_b_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bvalid_i && !bready_o |=>

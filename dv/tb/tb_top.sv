@@ -62,7 +62,10 @@ module tb_top
     CmdWaitStore = 8'd31,
     CmdWaitRecord = 8'd32,
     CmdCompare = 8'd33,
-    CmdCheckEither = 8'd34
+    CmdCheckEither = 8'd34,
+    CmdFetchLog = 8'd35,
+    CmdFetchCheck = 8'd36,
+    CmdAccessPair = 8'd37
   } cmd_e;
 
   // Measurements that CmdPerf prints
@@ -266,6 +269,39 @@ module tb_top
       .rready_i(axi_rready)
   );
 
+  mk_tb_axi_monitor #(
+      .AddrWidth(AxiAddrWidth),
+      .IdWidth  (AxiIdWidth)
+  ) u_monitor (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .awid_i(axi_awid),
+      .awaddr_i(axi_awaddr),
+      .awlen_i(axi_awlen),
+      .awvalid_i(axi_awvalid),
+      .awready_i(axi_awready),
+      .wdata_i(axi_wdata),
+      .wstrb_i(axi_wstrb),
+      .wlast_i(axi_wlast),
+      .wvalid_i(axi_wvalid),
+      .wready_i(axi_wready),
+      .bid_i(axi_bid),
+      .bresp_i(axi_bresp),
+      .bvalid_i(axi_bvalid),
+      .bready_i(axi_bready),
+      .arid_i(axi_arid),
+      .araddr_i(axi_araddr),
+      .arlen_i(axi_arlen),
+      .arvalid_i(axi_arvalid),
+      .arready_i(axi_arready),
+      .rid_i(axi_rid),
+      .rdata_i(axi_rdata),
+      .rresp_i(axi_rresp),
+      .rlast_i(axi_rlast),
+      .rvalid_i(axi_rvalid),
+      .rready_i(axi_rready)
+  );
+
   mk_tb_watchdog u_watchdog (
       .clk_i(clk),
       .budget_i(budget),
@@ -338,7 +374,7 @@ module tb_top
   function automatic void summary();
     int total_failed;
     if (passed == 0) report(1'b0, "the test made no checks");
-    total_failed = failed + u_mem.errors + u_axil.errors;
+    total_failed = failed + u_mem.errors + u_axil.errors + u_monitor.errors;
     $display("top: %0d passed, %0d failed", passed, total_failed);
     if (total_failed > 0) $fatal(1);
     $finish;
@@ -348,7 +384,8 @@ module tb_top
     if (expired) begin
       failed++;
       $display("ERROR: %s: watchdog expired after %0d cycles", test_name, budget);
-      $display("top: %0d passed, %0d failed", passed, failed + u_mem.errors + u_axil.errors);
+      $display("top: %0d passed, %0d failed", passed,
+               failed + u_mem.errors + u_axil.errors + u_monitor.errors);
       $error("watchdog: test did not finish within its cycle budget");
       $finish;
     end
@@ -450,6 +487,142 @@ module tb_top
       end
     end
   end
+
+  // Descriptor fetches in AR order, for the ring order and arbitration checks
+  logic [63:0] fetch_log[$];
+  int fetch_mark = 0;
+  bit fetch_logging = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && fetch_logging && axi_arvalid && axi_arready && axi_arid == AxiIdWidth'(RdIdRing)) begin
+      fetch_log.push_back(64'(axi_araddr));
+    end
+  end
+
+  // Queue of each logged fetch by its ring, with the fetches of each queue in ring
+  // order from the given slots, then the weighted round robin over the runs from
+  // the mark on, once every queue has its doorbell. A run is cut short only by its
+  // queue running dry, and the grant then goes to the next queue in order that
+  // still has descriptors. The run under way at the mark is skipped, and the last
+  // run is not followed by another.
+  function automatic void fetch_check(input logic [63:0] base, input logic [63:0] stride,
+                                      input logic [63:0] weights, input logic [63:0] jobs,
+                                      input logic [63:0] first_slots);
+    int queue_of[$];
+    int fetched[NumQueues];
+    int remaining[NumQueues];
+    int ring_log;
+    int errors_before;
+    int index;
+    errors_before = failed;
+    ring_log = int'(weights[39:32]);
+    for (int q = 0; q < NumQueues; q++) begin
+      fetched[q]   = 0;
+      remaining[q] = int'(jobs[16*q+:16]);
+    end
+    foreach (fetch_log[i]) begin
+      logic [63:0] offset;
+      int q;
+      int slot;
+      offset = fetch_log[i] - base;
+      if (fetch_log[i] < base || offset >= stride * NumQueues) begin
+        report(1'b0, $sformatf("descriptor fetch at %h outside the rings", fetch_log[i]));
+        return;
+      end
+      q = int'(offset / stride);
+      slot = int'((offset % stride) / DescBytes);
+      if (slot != (int'(first_slots[16*q+:16]) + fetched[q]) % (1 << ring_log)) begin
+        report(1'b0, $sformatf(
+               "fetch %0d of queue %0d from slot %0d, expected slot %0d",
+               fetched[q],
+               q,
+               slot,
+               (int'(first_slots[16*q+:16]) + fetched[q]) % (1 << ring_log)
+               ));
+      end
+      fetched[q]++;
+      queue_of.push_back(q);
+    end
+    for (int q = 0; q < NumQueues; q++) begin
+      report(fetched[q] == remaining[q], $sformatf(
+             "queue %0d: %0d descriptor fetches, expected %0d", q, fetched[q], remaining[q]));
+    end
+
+    // Fetches before the mark and the run under way at the mark
+    index = 0;
+    while (index < queue_of.size() &&
+           (index < fetch_mark || queue_of[index] == queue_of[fetch_mark])) begin
+      remaining[queue_of[index]]--;
+      index++;
+    end
+    while (index < queue_of.size()) begin
+      int q, length, next, others;
+      q = queue_of[index];
+      length = 0;
+      while (index < queue_of.size() && queue_of[index] == q) begin
+        remaining[q]--;
+        length++;
+        index++;
+      end
+      if (index == queue_of.size()) break;
+      others = 0;
+      for (int other = 0; other < NumQueues; other++) begin
+        if (other != q && remaining[other] > 0) others++;
+      end
+      next = -1;
+      for (int step = 1; step <= NumQueues; step++) begin
+        if (next < 0 && remaining[(q+step)%NumQueues] > 0) next = (q + step) % NumQueues;
+      end
+      if (others > 0 && remaining[q] > 0 && length != int'(weights[8*q+:8])) begin
+        report(
+            1'b0, $sformatf(
+            "queue %0d held the grant for %0d acceptances, weight %0d", q, length, weights[8*q+:8]
+            ));
+      end
+      if (remaining[q] == 0 && length > int'(weights[8*q+:8])) begin
+        report(
+            1'b0, $sformatf(
+            "queue %0d held the grant for %0d acceptances, weight %0d", q, length, weights[8*q+:8]
+            ));
+      end
+      if (queue_of[index] != next) begin
+        report(1'b0, $sformatf(
+               "grant went from queue %0d to %0d, expected %0d", q, queue_of[index], next));
+      end
+    end
+    report(failed == errors_before, $sformatf(
+           "%0d fetches in weighted round robin order", queue_of.size()));
+  endfunction
+
+  // A read and a write issued together, which the subordinate must serve one at a time
+  task automatic access_pair(input logic [63:0] read_addr, input logic [63:0] expected,
+                             input logic [63:0] write_addr, input logic [63:0] value);
+    logic [1:0] read_resp, write_resp;
+    logic [31:0] data;
+    fork
+      u_axil.read32(AxilAddrWidth'(read_addr), data, read_resp);
+      u_axil.write32(AxilAddrWidth'(write_addr), value[31:0], write_resp);
+    join
+    report(data == expected[31:0] && read_resp == AxiRespOkay, $sformatf(
+           "read %h beside a write: %h response %0d, expected %h",
+           read_addr,
+           data,
+           read_resp,
+           expected[31:0]
+           ));
+    report(write_resp == AxiRespOkay, $sformatf(
+           "write %h beside a read: response %0d", write_addr, write_resp));
+  endtask
+
+  // The engine must leave nothing outstanding once the commands are done
+  task automatic wait_quiet();
+    longint unsigned waited = 0;
+    while (!u_monitor.idle() && waited < 100_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    report(u_monitor.idle(), $sformatf("bus not quiet at the end: %s", u_monitor.open_summary()));
+  endtask
 
   function automatic void arm();
     armed = 1'b1;
@@ -566,7 +739,8 @@ module tb_top
       expected = u_mem.read_byte(other + i);
       if (actual !== expected) begin
         if (mismatches < 8) begin
-          $display("  byte %h: expected %h (from %h), got %h", addr + i, expected, other + i, actual);
+          $display("  byte %h: expected %h (from %h), got %h", addr + i, expected, other + i,
+                   actual);
         end
         mismatches++;
       end
@@ -608,6 +782,7 @@ module tb_top
       8: u_mem.commit_at_b = value[0];
       9: u_mem.interleave = value[0];
       10: u_axil.max_delay = int'(value);
+      11: u_axil.write_strobe = value[3:0];
       default: report(1'b0, $sformatf("unknown setting %0d", key));
     endcase
   endtask
@@ -796,6 +971,14 @@ module tb_top
         end
         CmdCompare: compare_memory(a, b, c);
         CmdCheckEither: check_either(a, b, c, d);
+        CmdFetchLog: begin
+          if (a == 1) fetch_log.delete();
+          if (a == 1) fetch_mark = 0;
+          if (a == 2) fetch_mark = fetch_log.size();
+          fetch_logging = a != 0;
+        end
+        CmdFetchCheck: fetch_check(a, b, c, d, e);
+        CmdAccessPair: access_pair(a, b, c, d);
         default: begin
           report(1'b0, $sformatf("unknown command %0d", op));
           return;
@@ -839,6 +1022,7 @@ module tb_top
     repeat (2) @(posedge clk);
     run_commands();
     repeat (10) @(posedge clk);
+    wait_quiet();
     summary();
   end
 
