@@ -25,6 +25,7 @@ ERR_RANGE, WAIT, CFG, RESET, IRQ_EXPECT, WAIT_TRAFFIC, RESET_ACCESS = range(9, 1
 FLIP, ERR_CLEAR, BUDGET = 16, 17, 18
 RD32_GE, MEM_GE, SKIP_UNLESS, ARM, WAIT_BEATS, FLIP_ALL, PERF, NO_STORE, BYTE_IN = range(19, 28)
 WAIT_COMPUTE, IN_COMPUTE, WORD_IN, WAIT_STORE, WAIT_RECORD, COMPARE, CHECK_EITHER = range(28, 35)
+FETCH_LOG, FETCH_CHECK, ACCESS_PAIR = range(35, 38)
 
 # Measurements
 PERF_DOORBELL, PERF_PHASES, PERF_READ, PERF_STORE = range(4)
@@ -34,7 +35,7 @@ RD_SLVERR, RD_DECERR, WR_SLVERR, WR_DECERR, RD_FORBIDDEN = 1, 2, 3, 4, 5
 
 # Memory model settings
 (RD_LATENCY, RD_JITTER, AR_STALL, AW_STALL, W_STALL, R_GAP, B_GAP, B_LATENCY,
- COMMIT_AT_B, INTERLEAVE, LITE_DELAY) = range(11)
+ COMMIT_AT_B, INTERLEAVE, LITE_DELAY, WRITE_STROBE) = range(12)
 
 # Registers
 ID, VERSION, CAPABILITY, ECC_COUNT = 0x000, 0x004, 0x008, 0x00C
@@ -151,9 +152,9 @@ class Scenario:
         return b"".join(self.rng.randrange(top).to_bytes(8, "little") for _ in range(count))
 
     # Queues
-    def setup_queue(self, q, sq_log=4, cq_log=4, weight=1, irq_enable=0):
-        sq_base = self.buffer(64 << sq_log)
-        cq_base = self.buffer(16 << cq_log)
+    def setup_queue(self, q, sq_log=4, cq_log=4, weight=1, irq_enable=0, sq_base=None, cq_base=None):
+        sq_base = self.buffer(64 << sq_log) if sq_base is None else sq_base
+        cq_base = self.buffer(16 << cq_log) if cq_base is None else cq_base
         self.load(sq_base, bytes(64 << sq_log))
         self.load(cq_base, b"\xee" * (16 << cq_log))
         self.cmd(ALLOW, cq_base, 16 << cq_log)
@@ -1256,6 +1257,7 @@ class RandomMix:
         self.large = 0
         self.chain = chain
         self.sources = {q: [] for q in range(4)}
+        self.event_weights = [45, 22, 10, 11, 12]
 
     def run(self):
         s = self.s
@@ -1431,7 +1433,7 @@ class RandomMix:
         s, rng = self.s, self.rng
         self.random_memory()
         active = sorted(rng.sample(range(4), rng.randint(1, 4)))
-        event = rng.choices(["none", "abort", "pause", "record_error", "reset"], [45, 22, 10, 11, 12])[0]
+        event = rng.choices(["none", "abort", "pause", "record_error", "reset"], self.event_weights)[0]
         target = rng.choice(active)
         s.log.append(f"round: queues {active}, event {event}" + (f" on queue {target}\n" if event != "reset" else "\n"))
         jobs = {q: [] for q in active}
@@ -1462,6 +1464,7 @@ class RandomMix:
             for q in active:
                 if parts[q] < len(jobs[q]):
                     s.wr32(qreg(q, SQ_TAIL), s.queues[q].sq_tail)
+        self.in_flight()
 
         if event == "reset":
             self.reset()
@@ -1511,6 +1514,9 @@ class RandomMix:
             queue = s.queues[target]
             s.wr32(qreg(target, CONTROL), 1 | (queue.weight - 1) << 8)
             s.rd32(qreg(target, STATUS), 1, 0x703)
+
+    def in_flight(self):
+        """Called once the round's doorbells are written, while its jobs run."""
 
     def add_job(self, q, flags, record_error=False):
         s, rng = self.s, self.rng
@@ -1598,6 +1604,411 @@ def random_test(seed, rounds=8, max_log_n=16, chain=False):
     return run
 
 
+# Every register of every queue, unmapped offsets, ignored writes and strobes,
+# the rules for ring registers by queue state, and a read beside a write
+def test_regs_map(s, case):
+    rng = s.rng
+    s.cfg(lite_delay=3)
+
+    # Global registers
+    for addr, value in [(ID, 0x4D4B4E54), (VERSION, 0x00010000), (CAPABILITY, capability(s.build))]:
+        s.wr32(addr, ~value & 0xFFFF_FFFF)
+        s.rd32(addr, value)
+        s.rd32(addr | rng.randint(1, 3), value)
+    s.wr32(ECC_COUNT, 0xFFFF_FFFF)
+    s.rd32(ECC_COUNT, 0)
+
+    # Unmapped offsets read zero and ignore writes
+    unmapped = list(range(0x010, 0x100, 4)) + [0x200, 0x204, 0x23C, 0x240, 0xFFC]
+    unmapped += rng.sample(range(0x208, 0xFFC, 4), 100)
+    for addr in unmapped:
+        s.wr32(addr, rng.randrange(1, 1 << 32))
+        s.rd32(addr, 0)
+        s.rd32(addr | rng.randint(1, 3), 0)
+    for q in range(4):
+        for offset in range(0, 0x40, 4):
+            s.rd32(qreg(q, offset), 0)
+    s.cmd(IRQ_EXPECT, 0)
+
+    for q in range(4):
+        # Base and size fields
+        high = rng.randrange(1, 1 << 32)
+        s.wr32(qreg(q, SQ_BASE_LO), 0xFFFF_FFFF)
+        s.rd32(qreg(q, SQ_BASE_LO), 0xFFFF_FFC0)
+        s.wr32(qreg(q, SQ_BASE_HI), high)
+        s.rd32(qreg(q, SQ_BASE_HI), high)
+        s.wr32(qreg(q, CQ_BASE_LO), 0xFFFF_FFFF)
+        s.rd32(qreg(q, CQ_BASE_LO), 0xFFFF_FFF0)
+        s.wr32(qreg(q, CQ_BASE_HI), high ^ 0xFFFF_FFFF)
+        s.rd32(qreg(q, CQ_BASE_HI), high ^ 0xFFFF_FFFF)
+        s.rd32(qreg(q, CQ_TAIL), 1 << 16)
+        s.wr32(qreg(q, IRQ_ENABLE), 0xFFFF_FFFF)
+        s.rd32(qreg(q, IRQ_ENABLE), 7, 7)
+        s.wr32(qreg(q, IRQ_ENABLE), 0)
+
+        # Doorbell and head writes need a ring size and a value below it
+        s.wr32(qreg(q, SQ_TAIL), 1)
+        s.rd32(qreg(q, SQ_TAIL), 0, 0xFFFF)
+        s.wr32(qreg(q, CQ_HEAD), 1)
+        s.rd32(qreg(q, CQ_HEAD), 0, 0xFFFF)
+        s.wr32(qreg(q, CONTROL), 1)
+        s.rd32(qreg(q, CONTROL), 0, 1)
+        s.rd32(qreg(q, STATUS), 0, 0x703)
+        sq_log, cq_log = rng.randint(1, 15), rng.randint(1, 15)
+        s.wr32(qreg(q, SQ_SIZE), sq_log)
+        s.rd32(qreg(q, SQ_SIZE), sq_log, 0xF)
+        s.wr32(qreg(q, CQ_SIZE), cq_log)
+        s.rd32(qreg(q, CQ_SIZE), cq_log, 0xF)
+        s.wr32(qreg(q, SQ_TAIL), 1 << sq_log)
+        s.rd32(qreg(q, SQ_TAIL), 0, 0xFFFF)
+        s.wr32(qreg(q, SQ_TAIL), (1 << sq_log) - 1)
+        s.rd32(qreg(q, SQ_TAIL), (1 << sq_log) - 1, 0xFFFF)
+        s.wr32(qreg(q, CQ_HEAD), 1 << cq_log)
+        s.rd32(qreg(q, CQ_HEAD), 0, 0xFFFF)
+        s.wr32(qreg(q, CQ_HEAD), (1 << cq_log) - 1)
+        s.rd32(qreg(q, CQ_HEAD), (1 << cq_log) - 1, 0xFFFF)
+
+        # Read-only registers ignore writes
+        for offset in (SQ_HEAD, CQ_TAIL, STATUS, CPL_ERROR):
+            s.wr32(qreg(q, offset), 0xFFFF_FFFF)
+        s.rd32(qreg(q, SQ_HEAD), 0, 0xFFFF)
+        s.rd32(qreg(q, CQ_TAIL), 1 << 16)
+        s.rd32(qreg(q, STATUS), 0)
+        s.rd32(qreg(q, CPL_ERROR), 0)
+
+        # Writing a base or size clears the ring's indices
+        s.wr32(qreg(q, SQ_SIZE), sq_log)
+        s.rd32(qreg(q, SQ_TAIL), 0, 0xFFFF)
+        s.wr32(qreg(q, CQ_BASE_HI), high)
+        s.rd32(qreg(q, CQ_HEAD), 0, 0xFFFF)
+        s.rd32(qreg(q, CQ_TAIL), 1 << 16)
+
+        # A size field of 0 is stored and keeps the queue from running
+        s.wr32(qreg(q, CQ_SIZE), 0)
+        s.rd32(qreg(q, CQ_SIZE), 0, 0xF)
+        s.wr32(qreg(q, CONTROL), 1)
+        s.rd32(qreg(q, CONTROL), 0, 1)
+        s.wr32(qreg(q, CQ_SIZE), cq_log)
+
+        # An empty running queue takes no ring writes
+        weight = rng.randint(1, 16)
+        s.wr32(qreg(q, CONTROL), 1 | (weight - 1) << 8)
+        s.rd32(qreg(q, CONTROL), 1 | (weight - 1) << 8, 0xF01)
+        s.rd32(qreg(q, STATUS), 1, 0x703)
+        s.wr32(qreg(q, SQ_BASE_LO), 0x1234_5678)
+        s.wr32(qreg(q, SQ_BASE_HI), 0)
+        s.wr32(qreg(q, SQ_SIZE), 0)
+        s.wr32(qreg(q, CQ_BASE_LO), 0x1234_5678)
+        s.wr32(qreg(q, CQ_BASE_HI), 0)
+        s.wr32(qreg(q, CQ_SIZE), 0)
+        s.rd32(qreg(q, SQ_BASE_LO), 0xFFFF_FFC0)
+        s.rd32(qreg(q, SQ_BASE_HI), high)
+        s.rd32(qreg(q, SQ_SIZE), sq_log, 0xF)
+        s.rd32(qreg(q, CQ_BASE_LO), 0xFFFF_FFF0)
+        s.rd32(qreg(q, CQ_BASE_HI), high)
+        s.rd32(qreg(q, CQ_SIZE), cq_log, 0xF)
+        s.wr32(qreg(q, CQ_HEAD), 1)
+        s.rd32(qreg(q, CQ_HEAD), 1, 0xFFFF)
+        s.wr32(qreg(q, CQ_HEAD), 0)
+
+        # Disable, then abort of the idle queue, STOPPED and its interrupt
+        s.wr32(qreg(q, CONTROL), (weight - 1) << 8)
+        s.poll(qreg(q, STATUS), 0, 0x703)
+        s.wr32(qreg(q, IRQ_ENABLE), 2)
+        s.wr32(qreg(q, ABORT), 1)
+        s.rd32(qreg(q, ABORT), 0)
+        s.poll(qreg(q, STATUS), 2, 0x703)
+        s.rd32(qreg(q, IRQ_STATUS), 2)
+        s.cmd(IRQ_EXPECT, 1 << q)
+        s.wr32(qreg(q, IRQ_STATUS), 5)
+        s.rd32(qreg(q, IRQ_STATUS), 2)
+        s.wr32(qreg(q, IRQ_STATUS), 2)
+        s.rd32(qreg(q, IRQ_STATUS), 0)
+        s.cmd(IRQ_EXPECT, 0)
+
+        # A stopped queue takes ring writes, and ENABLE resumes it
+        s.wr32(qreg(q, SQ_BASE_LO), 0x0000_1040)
+        s.rd32(qreg(q, SQ_BASE_LO), 0x0000_1040)
+        s.wr32(qreg(q, CONTROL), 1)
+        s.rd32(qreg(q, STATUS), 1, 0x703)
+        s.wr32(qreg(q, CONTROL), 0)
+        s.poll(qreg(q, STATUS), 0, 0x703)
+
+    # Strobes other than all ones write the full word, and the low address bits are ignored
+    for q in range(4):
+        value = rng.randrange(1 << 32)
+        s.cfg(write_strobe=rng.choice([0x0, 0x1, 0x6, 0x8, 0xE]))
+        s.wr32(qreg(q, SQ_BASE_HI), value)
+        s.cfg(write_strobe=0xF)
+        s.rd32(qreg(q, SQ_BASE_HI), value)
+        s.wr32(qreg(q, IRQ_ENABLE) | rng.randint(1, 3), 5)
+        s.rd32(qreg(q, IRQ_ENABLE), 5, 7)
+
+    # A read and a write presented together are served one after the other
+    for _ in range(24):
+        s.cfg(lite_delay=rng.randint(0, 4))
+        q, other = rng.sample(range(4), 2)
+        value = rng.randrange(1 << 32)
+        s.cmd(ACCESS_PAIR, qreg(other, IRQ_ENABLE), 5, qreg(q, CQ_BASE_HI), value)
+        s.rd32(qreg(q, CQ_BASE_HI), value)
+        s.cmd(ACCESS_PAIR, ID, 0x4D4B4E54, rng.choice(unmapped), value)
+
+    # Reset returns every register to its reset value
+    s.cmd(RESET, 3)
+    s.cmd(IRQ_EXPECT, 0)
+    for q in range(4):
+        for offset in range(0, 0x40, 4):
+            s.rd32(qreg(q, offset), 0)
+
+
+class CapturedJob:
+    def __init__(self, checks, tail, irq):
+        self.checks, self.tail, self.irq = checks, tail, irq
+
+
+def submit_captured(s, q, desc):
+    """Submits one descriptor without a doorbell and keeps the bytes its record and result must hold.
+
+    The expected bytes are taken at once, because a later job of a wrapping ring
+    writes its record into the same slot of the model's memory.
+    """
+    queue = s.queues[q]
+    before = len(queue.unchecked)
+    queue.irq = 0
+    s.submit(q, [desc], doorbell=False)
+    checks = []
+    for kind, addr, length in queue.unchecked[before:]:
+        if kind == "record":
+            checks.append((addr, s.mem.read(addr, length)))
+        elif not s.overlaps(s.undefined, addr, addr + length):
+            checks.append((addr - 64, s.mem.read(addr - 64, length + 128)))
+    del queue.unchecked[before:]
+    return CapturedJob(checks, s.cq_tail_value(q), bool(queue.irq))
+
+
+def short_job(s, mix, tag, flags):
+    """A descriptor that fails a check, a DESC_ERROR fetch or a short N = 256 job."""
+    kind = s.rng.random()
+    if kind < 0.55:
+        return mix.bad_job(tag, flags), None
+    if kind < 0.65:
+        return mix.bad_job(tag, flags), s.rng.choice([RD_SLVERR, RD_DECERR])
+    return s.product(8, s.rng.choice([8, 16, 28]), tag, flags, full_size=False), None
+
+
+# Rings that wrap many times: bases that carry into the high word, rings that
+# end at the top of the 48-bit space, a completion ring smaller than its
+# submission ring so that the engine waits for CQ_HEAD, and doorbells written
+# one descriptor at a time while the engine fetches
+def test_ring_wrap(s, case):
+    rng = s.rng
+    mix = RandomMix(s, 0, 12)
+    mix.forbid()
+    s.cfg(rd_latency=30, rd_jitter=20, ar_stall=20, aw_stall=20, w_stall=20, r_gap=10, b_gap=10,
+          b_latency=30, interleave=1, lite_delay=1)
+    layout = [
+        # sq_log, cq_log, sq_base, cq_base, batch
+        (1, 1, 0xA5A5_0000_1000, 0xA5A5_0000_2000, 1),
+        (2, 3, 0x1_FFFF_FFC0, 0x2_FFFF_FFC0, 3),
+        (3, 2, 0xFFFF_FFFF_FE00, 0xFFFF_FFFF_FFC0, 7),
+        (4, 5, 0x3_FFFF_FE00, 0x4_FFFF_FF00, 12),
+    ]
+    irq_enable = {0: 1, 1: 0, 2: 1, 3: 7}
+    for q, (sq_log, cq_log, sq_base, cq_base, _) in enumerate(layout):
+        s.setup_queue(q, sq_log, cq_log, weight=rng.randint(1, 16), irq_enable=irq_enable[q],
+                      sq_base=sq_base, cq_base=cq_base)
+    tag = 0x3A00
+    for round_index in range(5):
+        jobs = {}
+        for q, (sq_log, cq_log, _, _, batch) in enumerate(layout):
+            queue = s.queues[q]
+            jobs[q] = []
+            for _ in range(batch if round_index % 2 == 0 else rng.randint(1, batch)):
+                desc, error = short_job(s, mix, tag, rng.randint(0, 1))
+                tag += 1
+                if error:
+                    s.error_range(queue.sq_base + 64 * queue.sq_tail, 64, error)
+                jobs[q].append(submit_captured(s, q, desc))
+                s.wr32(qreg(q, SQ_TAIL), queue.sq_tail)
+                s.cmd(WAIT, rng.choice([0, 0, 3, 17]))
+
+        # Each ring is read back in steps of at most its free entries
+        for q in rng.sample(range(4), 4):
+            queue = s.queues[q]
+            room = (1 << queue.cq_log) - 1
+            for start in range(0, len(jobs[q]), room):
+                step = jobs[q][start:start + room]
+                s.poll(qreg(q, CQ_TAIL), step[-1].tail, 0x1FFFF)
+                for job in step:
+                    for addr, data in job.checks:
+                        s.check_bytes(addr, data)
+                s.wr32(qreg(q, CQ_HEAD), step[-1].tail & 0xFFFF)
+            s.rd32(qreg(q, SQ_HEAD), queue.sq_tail, 0xFFFF)
+            s.rd32(qreg(q, STATUS), 1, 0x703)
+            irq = any(job.irq for job in jobs[q])
+            s.rd32(qreg(q, IRQ_STATUS), int(irq))
+        s.cmd(IRQ_EXPECT, sum(1 << q for q in range(4) if any(job.irq for job in jobs[q]) and irq_enable[q] & 1))
+        for q in range(4):
+            s.wr32(qreg(q, IRQ_STATUS), 1)
+        s.cmd(IRQ_EXPECT, 0)
+        s.cmd(ERR_CLEAR)
+        s.read_errors = []
+        mix.forbid()
+
+
+# Weighted round robin over four queues that stay eligible: each queue's ring
+# is filled before its doorbell, and the order of the descriptor fetches must
+# give every queue exactly its weight of consecutive acceptances in turn
+def test_wrr_weights(s, case):
+    rng = s.rng
+    mix = RandomMix(s, 0, 12)
+    mix.forbid()
+    sq_log, cq_log, jobs_per_queue = 6, 7, 63
+    stride = 64 << sq_log
+    base = s.buffer(4 * stride)
+    weight_sets = [[1, 16, 2, 7], [rng.randint(1, 16) for _ in range(4)], [16, 16, 16, 16], [3, 1, 1, 5]]
+    for q in range(4):
+        s.setup_queue(q, sq_log, cq_log, sq_base=base + q * stride)
+    enables = [rng.randrange(8) for _ in range(4)]
+    for q in range(4):
+        s.wr32(qreg(q, IRQ_ENABLE), enables[q])
+    for weights in weight_sets:
+        s.cfg(rd_latency=rng.choice([4, 20, 60]), rd_jitter=rng.choice([0, 10]), b_latency=rng.choice([0, 20]),
+              ar_stall=rng.choice([0, 10]), aw_stall=rng.choice([0, 10]), lite_delay=0)
+        first_slots = 0
+        irq = 0
+        for q in range(4):
+            queue = s.queues[q]
+            queue.irq = 0
+            first_slots |= queue.sq_tail << (16 * q)
+            s.wr32(qreg(q, CONTROL), 1 | (weights[q] - 1) << 8)
+            for _ in range(jobs_per_queue):
+                desc, error = mix.bad_job(rng.randrange(1 << 32), rng.randint(0, 1)), None
+                if rng.random() < 0.05:
+                    error = rng.choice([RD_SLVERR, RD_DECERR])
+                    s.error_range(queue.sq_base + 64 * queue.sq_tail, 64, error)
+                s.submit(q, [desc], doorbell=False)
+        s.cmd(FETCH_LOG, 1)
+        for q in range(4):
+            s.wr32(qreg(q, SQ_TAIL), s.queues[q].sq_tail)
+        s.cmd(FETCH_LOG, 2)
+        for q in range(4):
+            s.wait_done(q)
+            s.rd32(qreg(q, IRQ_STATUS), s.queues[q].irq)
+            if s.queues[q].irq & enables[q]:
+                irq |= 1 << q
+        s.cmd(FETCH_LOG, 0)
+        s.cmd(FETCH_CHECK, base, stride, sum(w << (8 * q) for q, w in enumerate(weights)) | sq_log << 32,
+              sum(jobs_per_queue << (16 * q) for q in range(4)), first_slots)
+        s.cmd(IRQ_EXPECT, irq)
+        for q in range(4):
+            s.wr32(qreg(q, IRQ_STATUS), 7)
+        s.cmd(IRQ_EXPECT, 0)
+        s.cmd(ERR_CLEAR)
+        s.read_errors = []
+        mix.forbid()
+
+
+# A failed record write puts the queue in ERROR while later jobs of the queue
+# are accepted. They retire without records and are counted in CPL_ERROR. An
+# abort in ERROR then gives STOPPED with CPL_ERROR kept, and the queue runs
+# again once its completion ring is programmed. Queue 1 must go on throughout.
+def test_error_abort(s, case):
+    rng = s.rng
+    mix = RandomMix(s, 0, 12)
+    mix.forbid()
+    s.cfg(rd_latency=20, lite_delay=0)
+    s.setup_queue(0, sq_log=4, cq_log=4, irq_enable=4)
+    s.setup_queue(1, sq_log=3, cq_log=3, irq_enable=1)
+    for later_long, latency in ((False, 1500), (True, 300)):
+        queue = s.queues[0]
+        s.cfg(b_latency=latency)
+        cq_tail, phase = queue.cq_tail, queue.phase
+        slots = [queue.cq_base + 16 * ((cq_tail + i) % (1 << queue.cq_log)) for i in range(4)]
+        old = [s.mem.read(slot, 16) for slot in slots]
+        first = queue.sq_tail
+        failing = mix.bad_job(rng.randrange(1 << 32), 0)
+        status = m.check(failing, s.build)
+        s.error_range(slots[0], 16, rng.choice([WR_SLVERR, WR_DECERR]))
+        later = [s.product(12, 26, 0xE1A0) if later_long else mix.bad_job(rng.randrange(1 << 32), 1)]
+        later += [mix.bad_job(rng.randrange(1 << 32), 1) for _ in range(2)]
+        s.submit(0, [failing] + later)
+        queue.unchecked, queue.cq_tail, queue.phase = [], cq_tail, phase
+        for slot, data in zip(slots, old):
+            s.mem.write(slot, data)
+        s.submit(1, [s.random_int_mul(8, 16, 0xE1B0 + later_long, flags=1)])
+
+        s.poll(qreg(0, STATUS), 3, 0x3)
+        s.rd32(qreg(0, CONTROL), 0, 1)
+        if later_long:
+            s.wr32(qreg(0, ABORT), 1)
+            s.poll(qreg(0, STATUS), 2, 0x703)
+            s.rd32(qreg(0, CPL_ERROR), first | status << 16, 0xFF_FFFF)
+        else:
+            s.poll(qreg(0, STATUS), 3, 0x703)
+            s.rd32(qreg(0, CPL_ERROR), first | status << 16 | 3 << 24)
+            s.rd32(qreg(0, IRQ_STATUS), 4)
+            s.wr32(qreg(0, ABORT), 1)
+            s.poll(qreg(0, STATUS), 2, 0x703)
+            s.rd32(qreg(0, CPL_ERROR), first | status << 16 | 3 << 24)
+        s.rd32(qreg(0, IRQ_STATUS), 6)
+        s.rd32(qreg(0, CONTROL), 0, 1)
+        s.rd32(qreg(0, CQ_TAIL), cq_tail | phase << 16)
+        s.rd32(qreg(0, SQ_HEAD), queue.sq_tail, 0xFFFF)
+        for slot, data in zip(slots, old):
+            s.check_bytes(slot, data)
+        s.wait_done(1)
+        s.rd32(qreg(1, IRQ_STATUS), 1)
+        s.cmd(IRQ_EXPECT, 0b11)
+        for q in range(2):
+            s.wr32(qreg(q, IRQ_STATUS), 7)
+        s.cmd(IRQ_EXPECT, 0)
+        s.cmd(ERR_CLEAR)
+        s.write_errors = []
+        s.cfg(b_latency=0)
+        mix.forbid()
+
+        # The ring programmed again, and the queue runs from SQ_HEAD
+        s.wr32(qreg(0, CQ_BASE_LO), queue.cq_base & 0xFFFF_FFFF)
+        s.rd32(qreg(0, CQ_TAIL), 1 << 16)
+        queue.cq_tail, queue.phase = 0, 1
+        s.wr32(qreg(0, CONTROL), 1)
+        s.rd32(qreg(0, STATUS), 1, 0x703)
+        s.submit(0, [s.random_int_mul(8, 20, 0xE1C0 + later_long), mix.bad_job(0xE1D0, 0)])
+        s.wait_done(0)
+        s.rd32(qreg(0, STATUS), 1, 0x703)
+        s.rd32(qreg(0, IRQ_STATUS), 0)
+
+
+class StressMix(RandomMix):
+    """The job mix under heavy stalls on every channel, long and jittered
+    latencies, and more aborts, resets and record errors. The memory settings
+    are drawn again while each round's jobs run."""
+
+    def __init__(self, s, rounds, max_log_n):
+        super().__init__(s, rounds, max_log_n)
+        self.event_weights = [25, 30, 10, 15, 20]
+
+    def random_memory(self):
+        rng = self.rng
+        stall = lambda: rng.choice([0, 10, 30, 60, 85])
+        self.s.cfg(rd_latency=rng.choice([1, 2, 40, 150, 400]), rd_jitter=rng.choice([0, 30, 200]),
+                   ar_stall=stall(), aw_stall=stall(), w_stall=stall(), r_gap=stall(), b_gap=stall(),
+                   b_latency=rng.choice([0, 1, 50, 300, 700]), commit_at_b=rng.randint(0, 1),
+                   interleave=rng.randint(0, 1), lite_delay=rng.randint(0, 10))
+
+    def in_flight(self):
+        self.s.cmd(WAIT, self.rng.randint(0, 800))
+        self.random_memory()
+
+
+def stress_test(seed):
+    def run(s, case):
+        s.rng = random.Random(1_000_000 + seed)
+        StressMix(s, 8, 12).run()
+    return run
+
+
 TESTS = {
     "regs": lambda s, case: test_regs(s),
     "int_mul_256_ones": test_int_mul_256_ones,
@@ -1633,6 +2044,10 @@ TESTS = {
     "cq_head_past_tail": test_cq_head_past_tail,
     "abort_record": test_abort_record,
     "store_depth": test_store_depth,
+    "regs_map": test_regs_map,
+    "ring_wrap": test_ring_wrap,
+    "wrr_weights": test_wrr_weights,
+    "error_abort": test_error_abort,
     **{f"ones_{1 << log_n}": ones_test(log_n) for log_n in (10, 12, 14, 15, 16)},
     "mixed_512": mixed_test(9),
     "mixed_2048": mixed_test(11),
@@ -1662,6 +2077,8 @@ def main():
         scenario = Scenario(name, int(case.get("seed", ["1"])[0]), build)
         if name.startswith("random_") and name[7:].isdigit():
             test = random_test(int(name[7:]))
+        elif name.startswith("stress_") and name[7:].isdigit():
+            test = stress_test(int(name[7:]))
         elif name.startswith("chain_") and name[6:].isdigit():
             test = random_test(int(name[6:]), rounds=6, max_log_n=12, chain=True)
         elif name in TESTS:
