@@ -233,7 +233,9 @@ module mk_tb_axi_mem
     for (int i = 0; i < reads.size(); i++) begin
       if (!seen[reads[i].id]) begin
         seen[reads[i].id] = 1'b1;
-        if (reads[i].due <= now && (!r_locked || reads[i].id == r_lock_id)) candidates.push_back(i);
+        if (reads[i].due <= now && (interleave || !r_locked || reads[i].id == r_lock_id)) begin
+          candidates.push_back(i);
+        end
       end
     end
     if (candidates.size() == 0) return -1;
@@ -272,10 +274,10 @@ module mk_tb_axi_mem
     rvalid_o <= 1'b1;
     rdata_o <= kind != 0 ? {(AxiDataWidth / 32) {32'hDEAD_BEEF}} : beat_data(addr);
     rresp_o <= kind == ReadSlvErr ? AxiRespSlvErr : kind == ReadDecErr ? AxiRespDecErr : AxiRespOkay;
-    if (!interleave) begin
-      r_locked  <= entry.beat != entry.len;
-      r_lock_id <= entry.id;
-    end
+    // The lock follows every burst, so that a change of the interleave setting
+    // in mid-burst never leaves it set
+    r_locked <= entry.beat != entry.len;
+    r_lock_id <= entry.id;
   endfunction
 
   // Accept W beats for the oldest AW burst
