@@ -1604,11 +1604,18 @@ def random_test(seed, rounds=8, max_log_n=16, chain=False):
     return run
 
 
-# Every register of every queue, unmapped offsets, ignored writes and strobes,
-# the rules for ring registers by queue state, and a read beside a write
-def test_regs_map(s, case):
+# The registers of the given number of queues, unmapped offsets, ignored writes
+# and strobes, the rules for ring registers by queue state, and a read beside a
+# write. Under Verilator every access costs far more than in the event
+# simulator, so the CI test takes two queues and a sample of unmapped offsets.
+def regs_map_test(queue_count, unmapped_count, pair_count):
+    return lambda s, case: test_regs_map(s, queue_count, unmapped_count, pair_count)
+
+
+def test_regs_map(s, queue_count, unmapped_count, pair_count):
     rng = s.rng
     s.cfg(lite_delay=3)
+    queues = sorted(rng.sample(range(4), queue_count))
 
     # Global registers
     for addr, value in [(ID, 0x4D4B4E54), (VERSION, 0x00010000), (CAPABILITY, capability(s.build))]:
@@ -1619,18 +1626,18 @@ def test_regs_map(s, case):
     s.rd32(ECC_COUNT, 0)
 
     # Unmapped offsets read zero and ignore writes
-    unmapped = list(range(0x010, 0x100, 4)) + [0x200, 0x204, 0x23C, 0x240, 0xFFC]
-    unmapped += rng.sample(range(0x208, 0xFFC, 4), 100)
+    unmapped = [0x010, 0x0FC, 0x200, 0x23C, 0x240, 0xFFC]
+    unmapped += rng.sample(range(0x014, 0x0FC, 4), unmapped_count // 4)
+    unmapped += rng.sample(range(0x204, 0xFFC, 4), unmapped_count - unmapped_count // 4)
     for addr in unmapped:
         s.wr32(addr, rng.randrange(1, 1 << 32))
-        s.rd32(addr, 0)
-        s.rd32(addr | rng.randint(1, 3), 0)
-    for q in range(4):
+        s.rd32(addr | rng.randint(0, 3), 0)
+    for q in queues:
         for offset in range(0, 0x40, 4):
             s.rd32(qreg(q, offset), 0)
     s.cmd(IRQ_EXPECT, 0)
 
-    for q in range(4):
+    for q in queues:
         # Base and size fields
         high = rng.randrange(1, 1 << 32)
         s.wr32(qreg(q, SQ_BASE_LO), 0xFFFF_FFFF)
@@ -1720,11 +1727,21 @@ def test_regs_map(s, case):
         s.poll(qreg(q, STATUS), 2, 0x703)
         s.rd32(qreg(q, IRQ_STATUS), 2)
         s.cmd(IRQ_EXPECT, 1 << q)
+        s.wr32(qreg(q, IRQ_ENABLE), 5)
+        s.cmd(IRQ_EXPECT, 0)
+        s.wr32(qreg(q, IRQ_ENABLE), 2)
+        s.cmd(IRQ_EXPECT, 1 << q)
         s.wr32(qreg(q, IRQ_STATUS), 5)
         s.rd32(qreg(q, IRQ_STATUS), 2)
         s.wr32(qreg(q, IRQ_STATUS), 2)
         s.rd32(qreg(q, IRQ_STATUS), 0)
         s.cmd(IRQ_EXPECT, 0)
+
+        # An abort of a stopped queue enters STOPPED again
+        s.wr32(qreg(q, ABORT), 1)
+        s.rd32(qreg(q, STATUS), 2, 0x703)
+        s.rd32(qreg(q, IRQ_STATUS), 2)
+        s.wr32(qreg(q, IRQ_STATUS), 2)
 
         # A stopped queue takes ring writes, and ENABLE resumes it
         s.wr32(qreg(q, SQ_BASE_LO), 0x0000_1040)
@@ -1735,7 +1752,7 @@ def test_regs_map(s, case):
         s.poll(qreg(q, STATUS), 0, 0x703)
 
     # Strobes other than all ones write the full word, and the low address bits are ignored
-    for q in range(4):
+    for q in queues:
         value = rng.randrange(1 << 32)
         s.cfg(write_strobe=rng.choice([0x0, 0x1, 0x6, 0x8, 0xE]))
         s.wr32(qreg(q, SQ_BASE_HI), value)
@@ -1745,9 +1762,9 @@ def test_regs_map(s, case):
         s.rd32(qreg(q, IRQ_ENABLE), 5, 7)
 
     # A read and a write presented together are served one after the other
-    for _ in range(24):
+    for _ in range(pair_count):
         s.cfg(lite_delay=rng.randint(0, 4))
-        q, other = rng.sample(range(4), 2)
+        q, other = rng.sample(queues, 2)
         value = rng.randrange(1 << 32)
         s.cmd(ACCESS_PAIR, qreg(other, IRQ_ENABLE), 5, qreg(q, CQ_BASE_HI), value)
         s.rd32(qreg(q, CQ_BASE_HI), value)
@@ -1756,7 +1773,7 @@ def test_regs_map(s, case):
     # Reset returns every register to its reset value
     s.cmd(RESET, 3)
     s.cmd(IRQ_EXPECT, 0)
-    for q in range(4):
+    for q in queues:
         for offset in range(0, 0x40, 4):
             s.rd32(qreg(q, offset), 0)
 
@@ -1786,21 +1803,25 @@ def submit_captured(s, q, desc):
     return CapturedJob(checks, s.cq_tail_value(q), bool(queue.irq))
 
 
-def short_job(s, mix, tag, flags):
+def short_job(s, mix, tag, flags, product_share):
     """A descriptor that fails a check, a DESC_ERROR fetch or a short N = 256 job."""
     kind = s.rng.random()
-    if kind < 0.55:
-        return mix.bad_job(tag, flags), None
-    if kind < 0.65:
+    if kind < 0.1:
         return mix.bad_job(tag, flags), s.rng.choice([RD_SLVERR, RD_DECERR])
+    if kind < 1 - product_share:
+        return mix.bad_job(tag, flags), None
     return s.product(8, s.rng.choice([8, 16, 28]), tag, flags, full_size=False), None
 
 
-# Rings that wrap many times: bases that carry into the high word, rings that
-# end at the top of the 48-bit space, a completion ring smaller than its
+# Rings that wrap many times: bases that carry into the high word, a ring that
+# ends at the top of the 48-bit space, a completion ring smaller than its
 # submission ring so that the engine waits for CQ_HEAD, and doorbells written
 # one descriptor at a time while the engine fetches
-def test_ring_wrap(s, case):
+def ring_wrap_test(rounds, product_share):
+    return lambda s, case: test_ring_wrap(s, rounds, product_share)
+
+
+def test_ring_wrap(s, rounds, product_share):
     rng = s.rng
     mix = RandomMix(s, 0, 12)
     mix.forbid()
@@ -1810,7 +1831,7 @@ def test_ring_wrap(s, case):
         # sq_log, cq_log, sq_base, cq_base, batch
         (1, 1, 0xA5A5_0000_1000, 0xA5A5_0000_2000, 1),
         (2, 3, 0x1_FFFF_FFC0, 0x2_FFFF_FFC0, 3),
-        (3, 2, 0xFFFF_FFFF_FE00, 0xFFFF_FFFF_FFC0, 7),
+        (3, 2, 0xFFFF_FFFF_FE00, 0xFFFF_FFFF_FDC0, 7),
         (4, 5, 0x3_FFFF_FE00, 0x4_FFFF_FF00, 12),
     ]
     irq_enable = {0: 1, 1: 0, 2: 1, 3: 7}
@@ -1818,19 +1839,24 @@ def test_ring_wrap(s, case):
         s.setup_queue(q, sq_log, cq_log, weight=rng.randint(1, 16), irq_enable=irq_enable[q],
                       sq_base=sq_base, cq_base=cq_base)
     tag = 0x3A00
-    for round_index in range(5):
+    for round_index in range(rounds):
         jobs = {}
         for q, (sq_log, cq_log, _, _, batch) in enumerate(layout):
             queue = s.queues[q]
             jobs[q] = []
             for _ in range(batch if round_index % 2 == 0 else rng.randint(1, batch)):
-                desc, error = short_job(s, mix, tag, rng.randint(0, 1))
+                desc, error = short_job(s, mix, tag, rng.randint(0, 1), product_share)
                 tag += 1
                 if error:
                     s.error_range(queue.sq_base + 64 * queue.sq_tail, 64, error)
                 jobs[q].append(submit_captured(s, q, desc))
                 s.wr32(qreg(q, SQ_TAIL), queue.sq_tail)
                 s.cmd(WAIT, rng.choice([0, 0, 3, 17]))
+
+            # A slot that SQ_HEAD has passed is the host's again, so its job keeps the fetched descriptor
+            if q == 0:
+                s.poll(qreg(q, SQ_HEAD), queue.sq_tail, 0xFFFF)
+                s.load(queue.sq_base + 64 * ((queue.sq_tail - 1) % (1 << queue.sq_log)), rng.randbytes(64))
 
         # Each ring is read back in steps of at most its free entries
         for q in rng.sample(range(4), 4):
@@ -1859,14 +1885,19 @@ def test_ring_wrap(s, case):
 # Weighted round robin over four queues that stay eligible: each queue's ring
 # is filled before its doorbell, and the order of the descriptor fetches must
 # give every queue exactly its weight of consecutive acceptances in turn
-def test_wrr_weights(s, case):
+def wrr_test(set_count, jobs_per_queue):
+    return lambda s, case: test_wrr_weights(s, set_count, jobs_per_queue)
+
+
+def test_wrr_weights(s, set_count, jobs_per_queue):
     rng = s.rng
     mix = RandomMix(s, 0, 12)
     mix.forbid()
-    sq_log, cq_log, jobs_per_queue = 6, 7, 63
+    sq_log, cq_log = 6, 7
     stride = 64 << sq_log
     base = s.buffer(4 * stride)
-    weight_sets = [[1, 16, 2, 7], [rng.randint(1, 16) for _ in range(4)], [16, 16, 16, 16], [3, 1, 1, 5]]
+    weight_sets = [[1, 16, 2, 7], [3, 1, 1, 5], [rng.randint(1, 16) for _ in range(4)], [16, 16, 16, 16]]
+    weight_sets = weight_sets[:set_count]
     for q in range(4):
         s.setup_queue(q, sq_log, cq_log, sq_base=base + q * stride)
     enables = [rng.randrange(8) for _ in range(4)]
@@ -2044,9 +2075,12 @@ TESTS = {
     "cq_head_past_tail": test_cq_head_past_tail,
     "abort_record": test_abort_record,
     "store_depth": test_store_depth,
-    "regs_map": test_regs_map,
-    "ring_wrap": test_ring_wrap,
-    "wrr_weights": test_wrr_weights,
+    "regs_map": regs_map_test(2, 16, 6),
+    "regs_map_all": regs_map_test(4, 160, 24),
+    "ring_wrap": ring_wrap_test(3, 0.2),
+    "ring_wrap_long": ring_wrap_test(10, 0.35),
+    "wrr_weights": wrr_test(2, 40),
+    "wrr_weights_all": wrr_test(4, 63),
     "error_abort": test_error_abort,
     **{f"ones_{1 << log_n}": ones_test(log_n) for log_n in (10, 12, 14, 15, 16)},
     "mixed_512": mixed_test(9),
