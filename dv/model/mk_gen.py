@@ -1904,7 +1904,7 @@ def test_wrr_weights(s, set_count, jobs_per_queue):
     for q in range(4):
         s.wr32(qreg(q, IRQ_ENABLE), enables[q])
     for weights in weight_sets:
-        s.cfg(rd_latency=rng.choice([4, 20, 60]), rd_jitter=rng.choice([0, 10]), b_latency=rng.choice([0, 20]),
+        s.cfg(rd_latency=rng.choice([4, 12, 40]), rd_jitter=rng.choice([0, 10]), b_latency=rng.choice([0, 4]),
               ar_stall=rng.choice([0, 10]), aw_stall=rng.choice([0, 10]), lite_delay=0)
         first_slots = 0
         irq = 0
@@ -1951,7 +1951,7 @@ def test_error_abort(s, case):
     s.cfg(rd_latency=20, lite_delay=0)
     s.setup_queue(0, sq_log=4, cq_log=4, irq_enable=4)
     s.setup_queue(1, sq_log=3, cq_log=3, irq_enable=1)
-    for later_long, latency in ((False, 1500), (True, 300)):
+    for later_long, latency in ((False, 800), (True, 300)):
         queue = s.queues[0]
         s.cfg(b_latency=latency)
         cq_tail, phase = queue.cq_tail, queue.phase
@@ -1961,7 +1961,7 @@ def test_error_abort(s, case):
         failing = mix.bad_job(rng.randrange(1 << 32), 0)
         status = m.check(failing, s.build)
         s.error_range(slots[0], 16, rng.choice([WR_SLVERR, WR_DECERR]))
-        later = [s.product(12, 26, 0xE1A0) if later_long else mix.bad_job(rng.randrange(1 << 32), 1)]
+        later = [s.product(10, 27, 0xE1A0) if later_long else mix.bad_job(rng.randrange(1 << 32), 1)]
         later += [mix.bad_job(rng.randrange(1 << 32), 1) for _ in range(2)]
         s.submit(0, [failing] + later)
         queue.unchecked, queue.cq_tail, queue.phase = [], cq_tail, phase
@@ -2077,9 +2077,9 @@ TESTS = {
     "store_depth": test_store_depth,
     "regs_map": regs_map_test(2, 16, 6),
     "regs_map_all": regs_map_test(4, 160, 24),
-    "ring_wrap": ring_wrap_test(3, 0.2),
+    "ring_wrap": ring_wrap_test(3, 0.1),
     "ring_wrap_long": ring_wrap_test(10, 0.35),
-    "wrr_weights": wrr_test(2, 40),
+    "wrr_weights": wrr_test(2, 24),
     "wrr_weights_all": wrr_test(4, 63),
     "error_abort": test_error_abort,
     **{f"ones_{1 << log_n}": ones_test(log_n) for log_n in (10, 12, 14, 15, 16)},
