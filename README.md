@@ -187,12 +187,18 @@ What stands between main and release 1.0 is marked (release).
   backpressure on B and R, which the engine never applies because the DMA
   holds both readies high.
 - The random job mix runs seeds 1 to 3 and the chained mix seeds 1 and 2 in
-  CI. The longer list (`make random-long`, seeds 4 to 33 of the mix and 3 to
-  12 of the chained mix) runs outside CI in the event simulator only, so it
-  adds no coverage. On the final RTL (commit dd26402) the whole list passed,
-  40 of 40. Seed 15 had failed earlier on a fault of the memory model (it
-  failed every record sharing a 64-byte line with the record it was told to
-  fail), which is fixed.
+  CI. The longer list (`make random-long`: seeds 4 to 33 of the mix, 3 to 12
+  of the chained mix, 1 to 12 of the stress mix and the full register map,
+  ring and round robin tests) runs outside CI in the event simulator only, so
+  it adds no coverage. On the final RTL (commit dd26402) the first 40 passed.
+  The stress seeds and the three full tests passed on the default,
+  one-datapath and no-carry builds (run with `run_top.py --files` on each
+  build's list), after two faults of the testbench were fixed: the memory
+  model stopped answering reads for good when its interleave setting was
+  turned on in mid-burst (stress seed 9), and a ring of the ring test
+  overlapped its own completion ring. Seed 15 of the mix had failed earlier
+  on a fault of the memory model (it failed every record sharing a 64-byte
+  line with the record it was told to fail), which is fixed.
 - The mixed-radix cycle figure read literally, 2·log16 N·(N/16 + 48) with
   log16 N = m/4, is below the time needed to stream N points through a stage
   at 16 points per cycle (at N = 32,768 it allows 15,720 cycles for 16,384
