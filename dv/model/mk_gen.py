@@ -1598,6 +1598,232 @@ def random_test(seed, rounds=8, max_log_n=16, chain=False):
     return run
 
 
+# Arithmetic at the edges of the specification
+
+# Words at or above p, which a point load must refuse
+HIGH_WORDS = [m.P, m.P + 1, m.P + (1 << 31), (1 << 64) - 2, (1 << 64) - 1]
+ODD_WIDTHS = {8: 13, 9: 17, 10: 21, 11: 11, 12: 15, 13: 19, 14: 9, 15: 13, 16: 17}
+
+
+def guarded(s, data, offset, fill):
+    """Loads data at offset into a fresh buffer with a line of fill bytes on each side.
+
+    The engine reads whole lines, so the bytes around an operand reach it and
+    must be dropped.
+    """
+    addr = s.buffer(len(data) + 64, 64 + offset)
+    s.load(addr - 64, fill[:64] + data + fill[:64])
+    return addr
+
+
+def high_fill(s):
+    return s.rng.choice(HIGH_WORDS).to_bytes(8, "little") * 8
+
+
+def words(values):
+    return b"".join(v.to_bytes(8, "little") for v in values)
+
+
+def int_mul_edge_jobs(s, log_n, bits, tag):
+    """INT_MUL operands at the edges of the digit bound, with 0xFF bytes around every operand.
+
+    At N = 65,536 only the jobs with the longest carries run, to keep the
+    staged bytes within the testbench's store.
+    """
+    rng = s.rng
+    full = (1 << (log_n - 1)) * bits // 8
+    digit = max(1, bits // 8)
+    ones = b"\xff" * full
+    low = rng.randbytes(max(1, full // 4))
+    operands = [
+        (ones, ones),
+        (rng.randbytes(full), b"\x01" + bytes(full - 1)),
+        (low + bytes(full - len(low)), rng.randbytes(full // 2) + bytes(full - full // 2)),
+        (ones, b"\xff"),
+        (b"\xff" * digit, b"\xff" * digit),
+        (b"\xff" * digit, rng.randbytes(full)),
+        (bytes(full), rng.randbytes(full)),
+        (ones, b"\x01" + bytes(full - 2) + b"\x01"),
+        (bytes(full - 1) + b"\x80", bytes(full - 1) + b"\x80"),
+        (rng.randbytes(full), rng.randbytes(rng.randint(1, max(1, full // 7)))),
+        (rng.randbytes(1), rng.randbytes(2)),
+        (rng.randbytes(full - 1), b"\xff" * (full - 2)),
+    ]
+    if log_n == 16:
+        operands = [operands[index] for index in (2, 3, 7, 8, 11)]
+    descs = []
+    for index, (a, b) in enumerate(operands):
+        if index % 2:
+            a, b = b, a
+        a_addr = guarded(s, a, rng.randrange(64), b"\xff" * 64)
+        b_addr = guarded(s, b, rng.randrange(64), b"\xff" * 64)
+        r_addr = s.result_buffer(len(a) + len(b), rng.randrange(64))
+        descs.append(m.Desc(m.INT_MUL, 0, log_n, bits, tag + index, a_addr, b_addr, r_addr, len(a), len(b)))
+
+    if log_n == 16:
+        return descs
+
+    # Result over its own operand A, which the engine must have read whole before the first write
+    a, b = rng.randbytes(full), rng.randbytes(rng.randint(1, full))
+    a_addr = guarded(s, a + rng.randbytes(len(b)), rng.randrange(64), b"\xff" * 64)
+    b_addr = guarded(s, b, rng.randrange(64), b"\xff" * 64)
+    descs.append(m.Desc(m.INT_MUL, 0, log_n, bits, tag + len(descs), a_addr, b_addr, a_addr, len(a), len(b)))
+    return descs
+
+
+# INT_MUL at the smallest and largest digit width and one odd width for each
+# N: all-ones and single-digit operands, leading zero digits, unequal
+# lengths, a zero operand, a long carry ripple and the top bit alone, every
+# full operand at the largest length that the digit bound allows
+def int_mul_edges(log_ns):
+    def run(s, case):
+        s.cfg(rd_latency=30, r_gap=3, w_stall=3, interleave=1, lite_delay=0)
+        s.cmd(BUDGET, 6_000_000)
+        s.setup_queue(0, sq_log=5, cq_log=5)
+        for log_n in log_ns:
+            widths = sorted({8, ODD_WIDTHS[log_n], m.b_max(log_n)})
+            for bits in widths:
+                s.submit(0, int_mul_edge_jobs(s, log_n, bits, log_n << 16 | bits << 8))
+                s.wait_done(0)
+        s.rd32(qreg(0, STATUS), 1, 0x703)
+    return run
+
+
+def point_edge_jobs(s, log_n, tag):
+    """Point jobs whose coefficients are 0, 1 and p - 1, and loads that meet a word at or above p.
+
+    Each operand has a line of words at or above p on either side, so the
+    engine must drop what it reads past the operand. From 32,768 points on the
+    list is shorter, to keep the staged bytes within the testbench's store.
+    """
+    rng = s.rng
+    n = 1 << log_n
+    mixed = guarded(s, words(rng.choice([0, 1, m.P - 1]) for _ in range(n)), 8 * rng.randrange(8), high_fill(s))
+    minus = guarded(s, words([m.P - 1] * n), 8 * rng.randrange(8), high_fill(s))
+    full = 8 * n
+
+    # A load that meets a word at or above p writes nothing, so its result range stays unloaded
+    plan = [(m.NTT_FWD, (mixed, full), None, False),
+            (m.NTT_INV, (minus, full), None, False),
+            (m.POLY_CYCLIC, (minus, full), (mixed, full), False),
+            (m.POLY_NEGACYCLIC, (mixed, full), (mixed, full), False),
+            (m.NTT_FWD, (minus, 8), None, False),
+            (m.NTT_INV, (mixed + full, 8), None, True),
+            (m.POLY_CYCLIC, (minus, full), (mixed + 8, full), True)]
+    if log_n <= 15:
+        ones = guarded(s, words([1] * n), 8 * rng.randrange(8), high_fill(s))
+        zero = s.buffer(full)
+        plan += [(m.NTT_FWD, (minus, full), None, False),
+                 (m.NTT_INV, (mixed, full), None, False),
+                 (m.NTT_INV, (ones, full), None, False),
+                 (m.NTT_FWD, (zero, full), None, False),
+                 (m.POLY_CYCLIC, (minus, full), (minus, full), False),
+                 (m.POLY_NEGACYCLIC, (minus, full), (ones, full), False),
+                 (m.POLY_NEGACYCLIC, (minus, 8), (mixed, full - 8), False),
+                 (m.POLY_CYCLIC, (ones, 8), (zero, 8), False),
+                 (m.NTT_FWD, (mixed + 8, full), None, True),
+                 (m.POLY_NEGACYCLIC, (mixed - 8, 16), (minus, full), True)]
+    jobs = []
+    for opcode, (a_addr, a_len), b, refused in plan:
+        b_addr, b_len = b if b else (0, 0)
+        r_addr = s.buffer(full) if refused else s.result_buffer(full, 8 * rng.randrange(8))
+        jobs.append(m.Desc(opcode, 0, log_n, 0, tag + len(jobs), a_addr, b_addr, r_addr, a_len, b_len))
+
+    # Results over their own operands: an inverse transform in place, and a
+    # negacyclic product written over B
+    if log_n <= 14:
+        own = guarded(s, words(rng.choice([0, 1, m.P - 1]) for _ in range(n)), 8 * rng.randrange(8), high_fill(s))
+        jobs.append(m.Desc(m.NTT_INV, 0, log_n, 0, tag + len(jobs), own, 0, own, full, 0))
+        high = high_fill(s)
+        other = guarded(s, words(rng.choice([0, 1, m.P - 1]) for _ in range(n // 2)) + high * (n // 16),
+                        8 * rng.randrange(8), high)
+        jobs.append(m.Desc(m.POLY_NEGACYCLIC, 0, log_n, 0, tag + len(jobs), minus, other, other, full, full // 2))
+    return jobs
+
+
+def point_edges(log_n):
+    def run(s, case):
+        s.cfg(rd_latency=40, r_gap=3, w_stall=3, interleave=1, lite_delay=0)
+        s.cmd(BUDGET, 6_000_000)
+        s.setup_queue(0, sq_log=5, cq_log=5)
+        s.submit(0, point_edge_jobs(s, log_n, 0xE0000 | log_n << 8))
+        s.wait_done(0)
+        s.rd32(qreg(0, STATUS), 1, 0x703)
+    return run
+
+
+def limit_refusals(s, log_n):
+    """Descriptors one step past a limit at N = 2^log_n, or with a field whose low bits look legal."""
+    n = 1 << log_n
+    base = FORBIDDEN_BASE + 0x1000 * s.rng.randrange(64)
+    bits = m.b_max(log_n)
+    full = (n // 2) * bits // 8
+    mul = dict(opcode=m.INT_MUL, log_n=log_n, digit_bits=bits, a_addr=base + 1, b_addr=base + 0x3_0003,
+               r_addr=base + 0x6_0005, a_len=full, b_len=full)
+    point = dict(mul, opcode=m.POLY_NEGACYCLIC, digit_bits=0, a_addr=base, b_addr=base + 0x8_0000,
+                 r_addr=base + 0x10_0000, a_len=8 * n, b_len=8 * n)
+    ntt = dict(point, opcode=m.NTT_INV, b_addr=0, b_len=0)
+    nine = (n // 2) * 9 // 8
+    return [
+        dict(mul, digit_bits=bits + 1), dict(mul, digit_bits=7), dict(mul, digit_bits=0),
+        dict(mul, digit_bits=0xFF), dict(mul, digit_bits=0x80 | 8), dict(mul, digit_bits=0x20 | bits),
+        dict(mul, a_len=full + 1), dict(mul, b_len=full + 1), dict(mul, digit_bits=8, a_len=n // 2 + 1, b_len=1),
+        dict(mul, digit_bits=9, a_len=1, b_len=nine + 1), dict(mul, a_len=1 << 29), dict(mul, b_len=(1 << 29) + 16),
+        dict(mul, a_len=0xFFFF_FFFF), dict(mul, b_len=0x8000_0000 | full),
+        dict(point, a_len=8 * n + 8), dict(point, b_len=8 * n + 1), dict(point, a_len=0xFFFF_FFF8),
+        dict(point, b_len=0x8000_0000 | 8 * n), dict(point, a_len=8 * n | 1 << 20), dict(ntt, a_len=1 << 31),
+        dict(ntt, a_len=8 * n + 64), dict(point, log_n=log_n + 0x10), dict(point, log_n=log_n | 0x80),
+        dict(mul, log_n=log_n + 0x20), dict(ntt, r_addr=TOP - 8 * n + 8), dict(point, r_addr=TOP - 8 * n + 64),
+        dict(mul, r_addr=TOP - 2 * full + 1), dict(mul, a_addr=TOP - full + 1), dict(mul, b_addr=(1 << 64) - 8),
+        dict(point, a_addr=(1 << 64) - 8 * n), dict(point, b_addr=1 << 63), dict(ntt, a_addr=TOP),
+        dict(mul, opcode=m.INT_MUL | 0x80), dict(mul, opcode=m.INT_MUL | 0x08),
+        dict(point, opcode=m.NTT_INV | 0x10),
+    ]
+
+
+# Descriptor fields at their limits. Each refused descriptor points into a
+# range whose reads fail the test and must complete with the status of the
+# first failing check. Accepted jobs sit at the limits: the largest lengths,
+# the smallest N, operands and results that end exactly at the top of the
+# address space or start at address zero, and an all-ones tag.
+def test_desc_limits(s, case):
+    s.cfg(rd_latency=20, r_gap=2, lite_delay=0)
+    s.error_range(FORBIDDEN_BASE, 1 << 22, RD_FORBIDDEN)
+    s.setup_queue(0, sq_log=6, cq_log=6, irq_enable=1)
+    for log_n in range(8, 17):
+        descs = []
+        for index, fields in enumerate(limit_refusals(s, log_n)):
+            desc = m.Desc(**dict(fields, tag=0xD0000 | log_n << 8 | index, flags=index & 1))
+            assert m.check(desc, s.build) != m.OK, (log_n, index)
+            descs.append(desc)
+        s.submit(0, descs)
+        s.wait_done(0)
+
+    rng = s.rng
+    n = 256
+    full = 128 * 28 // 8
+    a, b = b"\xff" * full, rng.randbytes(full - 5)
+    s.load(TOP - full, a)
+    s.load(TOP - full - 64 - len(b) - 3, b)
+    r_addr = TOP - 4096 - len(a) - len(b)
+    s.load(r_addr - 64, rng.randbytes(len(a) + len(b) + 128))
+    top_mul = m.Desc(m.INT_MUL, 1, 8, 28, 0xFFFF_FFFF, TOP - full, TOP - full - 64 - len(b) - 3, r_addr, full, len(b))
+    points = words(rng.choice([0, 1, m.P - 1]) for _ in range(n))
+    s.load(0, points)
+    s.load(TOP - 8 * n - 64, rng.randbytes(64))
+    top_poly = m.Desc(m.POLY_CYCLIC, 1, 8, 0, 0, 0, 0, TOP - 8 * n, 8 * n, 8 * n)
+    s.load(TOP - 0x2_0000, points)
+    top_ntt = m.Desc(m.NTT_FWD, 1, 8, 0, 0x8000_0000, TOP - 0x2_0000, 0, 0x1_0000, 8 * n, 0)
+    s.load(0x1_0000 - 64, rng.randbytes(8 * n + 128))
+    jobs = [top_mul, top_poly, top_ntt]
+    for desc in jobs:
+        assert m.check(desc, s.build) == m.OK or not s.build.carry_support
+    s.submit(0, jobs)
+    s.wait_done(0)
+    s.rd32(qreg(0, IRQ_STATUS), 1)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
+
+
 TESTS = {
     "regs": lambda s, case: test_regs(s),
     "int_mul_256_ones": test_int_mul_256_ones,
@@ -1640,6 +1866,10 @@ TESTS = {
     "stale_256": test_stale_256,
     "perf_mul_65536": test_perf_mul_65536,
     **{f"perf_ntt_{1 << log_n}": perf_ntt_test(log_n) for log_n in range(8, 17)},
+    "int_mul_edges": int_mul_edges((8, 9, 10)),
+    **{f"int_mul_edges_{1 << log_n}": int_mul_edges((log_n,)) for log_n in range(11, 17)},
+    **{f"point_edges_{1 << log_n}": point_edges(log_n) for log_n in range(8, 17)},
+    "desc_limits": test_desc_limits,
 }
 
 
