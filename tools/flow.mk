@@ -4,7 +4,7 @@
 GATESYN ?= gatesyn
 POPPY ?= poppy
 
-.PHONY: elab test-poppy top-event perf-event random-long formal-sim
+.PHONY: elab test-poppy top-event perf-event random-long edge-long formal-sim
 
 # Elaboration check: the synthesis tool reads each build whole and refuses
 # latches, combinational loops, undriven and multiply driven nets.
@@ -42,10 +42,15 @@ random-long: $(BUILD)/venv/.done
 	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --sim '$(EVENT_SIM)' --seed $(SEED) \
 	  --jobs $(TOP_JOBS) --list dv/tests/random_long.txt
 
-# Reduced builds
+# Arithmetic edge tests at the sizes too long for CI, outside CI
+edge-long: $(BUILD)/venv/.done
+	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --sim '$(EVENT_SIM)' --seed $(SEED) \
+	  --jobs $(TOP_JOBS) --list dv/tests/edge_long.txt
+
+# Reduced builds, on the whole list or the tests named in TOP_TESTS
 top-event-%: $(BUILD)/venv/.done
 	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --sim '$(EVENT_SIM)' --seed $(SEED) \
-	  --jobs $(TOP_JOBS) --files rtl/build_$*.f
+	  --jobs $(TOP_JOBS) --files rtl/build_$*.f $(TOP_TESTS)
 
 # The proof harnesses' properties as concurrent assertions, one run per harness
 FORMAL_SIMS := agu backlog jobq swr
