@@ -1600,8 +1600,10 @@ def random_test(seed, rounds=8, max_log_n=16, chain=False):
 
 # Arithmetic at the edges of the specification
 
-# Words at or above p, which a point load must refuse
-HIGH_WORDS = [m.P, m.P + 1, m.P + (1 << 31), (1 << 64) - 2, (1 << 64) - 1]
+# Words at or above p, which a point load must refuse. The first and the last
+# sit next to a guarded operand.
+HIGH_WORDS = [m.P, m.P + 1, m.P + (1 << 31), (1 << 64) - 2, m.P + 2, (1 << 64) - (1 << 31), m.P + 0xFFFF,
+              (1 << 64) - 1]
 ODD_WIDTHS = {8: 13, 9: 17, 10: 21, 11: 11, 12: 15, 13: 19, 14: 9, 15: 13, 16: 17}
 
 
@@ -1616,12 +1618,11 @@ def guarded(s, data, offset, fill):
     return addr
 
 
-def high_fill(s):
-    return s.rng.choice(HIGH_WORDS).to_bytes(8, "little") * 8
-
-
 def words(values):
     return b"".join(v.to_bytes(8, "little") for v in values)
+
+
+HIGH_FILL = words(HIGH_WORDS)
 
 
 def int_mul_edge_jobs(s, log_n, bits, tag):
@@ -1698,8 +1699,8 @@ def point_edge_jobs(s, log_n, tag):
     """
     rng = s.rng
     n = 1 << log_n
-    mixed = guarded(s, words(rng.choice([0, 1, m.P - 1]) for _ in range(n)), 8 * rng.randrange(8), high_fill(s))
-    minus = guarded(s, words([m.P - 1] * n), 8 * rng.randrange(8), high_fill(s))
+    mixed = guarded(s, words(rng.choice([0, 1, m.P - 1]) for _ in range(n)), 8 * rng.randrange(8), HIGH_FILL)
+    minus = guarded(s, words([m.P - 1] * n), 8 * rng.randrange(8), HIGH_FILL)
     full = 8 * n
 
     # A load that meets a word at or above p writes nothing, so its result range stays unloaded
@@ -1711,7 +1712,7 @@ def point_edge_jobs(s, log_n, tag):
             (m.NTT_INV, (mixed + full, 8), None, True),
             (m.POLY_CYCLIC, (minus, full), (mixed + 8, full), True)]
     if log_n <= 15:
-        ones = guarded(s, words([1] * n), 8 * rng.randrange(8), high_fill(s))
+        ones = guarded(s, words([1] * n), 8 * rng.randrange(8), HIGH_FILL)
         zero = s.buffer(full)
         plan += [(m.NTT_FWD, (minus, full), None, False),
                  (m.NTT_INV, (mixed, full), None, False),
@@ -1732,11 +1733,10 @@ def point_edge_jobs(s, log_n, tag):
     # Results over their own operands: an inverse transform in place, and a
     # negacyclic product written over B
     if log_n <= 14:
-        own = guarded(s, words(rng.choice([0, 1, m.P - 1]) for _ in range(n)), 8 * rng.randrange(8), high_fill(s))
+        own = guarded(s, words(rng.choice([0, 1, m.P - 1]) for _ in range(n)), 8 * rng.randrange(8), HIGH_FILL)
         jobs.append(m.Desc(m.NTT_INV, 0, log_n, 0, tag + len(jobs), own, 0, own, full, 0))
-        high = high_fill(s)
-        other = guarded(s, words(rng.choice([0, 1, m.P - 1]) for _ in range(n // 2)) + high * (n // 16),
-                        8 * rng.randrange(8), high)
+        other = guarded(s, words(rng.choice([0, 1, m.P - 1]) for _ in range(n // 2)) + HIGH_FILL * (n // 16),
+                        8 * rng.randrange(8), HIGH_FILL)
         jobs.append(m.Desc(m.POLY_NEGACYCLIC, 0, log_n, 0, tag + len(jobs), minus, other, other, full, full // 2))
     return jobs
 
