@@ -1690,6 +1690,25 @@ def int_mul_edges(log_ns):
     return run
 
 
+# Every digit width at N = 256 and 1,024: all-ones operands at the largest
+# length, and random operands a few bytes shorter at odd addresses
+def test_int_mul_widths(s, case):
+    s.cfg(rd_latency=30, r_gap=3, w_stall=3, interleave=1, lite_delay=0)
+    s.cmd(BUDGET, 6_000_000)
+    s.setup_queue(0, sq_log=6, cq_log=6)
+    for log_n in (8, 10):
+        descs = []
+        for bits in range(8, m.b_max(log_n) + 1):
+            full = (1 << (log_n - 1)) * bits // 8
+            tag = 0xB0000 | log_n << 8 | bits
+            descs.append(s.int_mul(log_n, bits, b"\xff" * full, b"\xff" * full, tag, offsets=(0, 1, 2)))
+            short = full - s.rng.randrange(1, 8)
+            descs.append(s.int_mul(log_n, bits, s.rng.randbytes(short), s.rng.randbytes(full), tag | 0x80,
+                                   offsets=(bits, 63 - bits, 2 * bits + 1)))
+        s.submit(0, descs)
+        s.wait_done(0)
+
+
 def point_edge_jobs(s, log_n, tag):
     """Point jobs whose coefficients are 0, 1 and p - 1, and loads that meet a word at or above p.
 
@@ -1870,6 +1889,7 @@ TESTS = {
     **{f"int_mul_edges_{1 << log_n}": int_mul_edges((log_n,)) for log_n in range(11, 17)},
     **{f"point_edges_{1 << log_n}": point_edges(log_n) for log_n in range(8, 17)},
     "desc_limits": test_desc_limits,
+    "int_mul_widths": test_int_mul_widths,
 }
 
 
