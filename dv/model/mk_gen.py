@@ -1437,6 +1437,7 @@ class RandomMix:
         jobs = {q: [] for q in active}
         parts = {}
         self.sources = {q: [] for q in range(4)}
+        self.round_reads = []
         for q in active:
             queue = s.queues[q]
             capacity = min(1 << queue.sq_log, 1 << queue.cq_log) - 1
@@ -1532,12 +1533,18 @@ class RandomMix:
         elif 0.09 <= kind < 0.12 and not (desc.opcode == m.INT_MUL and not s.build.carry_support):
             addr, length = rng.choice(m.operand_ranges(desc))
             lo, hi = m.lines_of(addr, length)
-            s.error_range(lo + 64 * rng.randrange((hi - lo) // 64), 64, rng.choice([RD_SLVERR, RD_DECERR]))
+            line = lo + 64 * rng.randrange((hi - lo) // 64)
+            error = rng.choice([RD_SLVERR, RD_DECERR])
+            # The error hits every read of the line, so we leave out a line
+            # that an older job of the round reads, whose status is already set
+            if not s.overlaps(self.round_reads, line, line + 64):
+                s.error_range(line, 64, error)
         elif 0.12 <= kind < 0.15:
             lo, hi = m.lines_of(*m.result_range(desc))
             s.error_range(lo + 64 * rng.randrange((hi - lo) // 64), 64, rng.choice([WR_SLVERR, WR_DECERR]))
         old_record = s.mem.read(cq_slot, 16)
         job = submit_tracked(s, q, desc)
+        self.round_reads += [m.lines_of(addr, length) for addr, length in m.operand_ranges(desc)]
         s.log.append(f"  opcode {desc.opcode} log_n {desc.log_n} b {desc.digit_bits} a {desc.a_addr:#x}+{desc.a_len} "
                      f"b {desc.b_addr:#x}+{desc.b_len} r {desc.r_addr:#x} flags {desc.flags}\n")
         if record_error:
@@ -1625,11 +1632,12 @@ def words(values):
 HIGH_FILL = words(HIGH_WORDS)
 
 
-def int_mul_edge_jobs(s, log_n, bits, tag):
+def int_mul_edge_jobs(s, log_n, bits, tag, keep=None):
     """INT_MUL operands at the edges of the digit bound, with 0xFF bytes around every operand.
 
-    At N = 65,536 only the jobs with the longest carries run, to keep the
-    staged bytes within the testbench's store.
+    keep selects patterns by index, the last being a result written over its
+    own operand A. At N = 65,536 only the jobs with the longest carries run,
+    to keep the staged bytes within the testbench's store.
     """
     rng = s.rng
     full = (1 << (log_n - 1)) * bits // 8
@@ -1650,25 +1658,24 @@ def int_mul_edge_jobs(s, log_n, bits, tag):
         (rng.randbytes(1), rng.randbytes(2)),
         (rng.randbytes(full - 1), b"\xff" * (full - 2)),
     ]
-    if log_n == 16:
-        operands = [operands[index] for index in (2, 3, 7, 8, 11)]
+    in_place = len(operands)
+    if keep is None:
+        keep = (2, 3, 7, 8, 11) if log_n == 16 else range(in_place + 1)
     descs = []
-    for index, (a, b) in enumerate(operands):
-        if index % 2:
-            a, b = b, a
+    for index in keep:
+        tag_index = tag + len(descs)
+        if index == in_place:
+            # Result over its own operand A, which the engine must have read whole before the first write
+            a, b = rng.randbytes(full), rng.randbytes(rng.randint(1, full))
+            a_addr = guarded(s, a + rng.randbytes(len(b)), rng.randrange(64), b"\xff" * 64)
+            b_addr = guarded(s, b, rng.randrange(64), b"\xff" * 64)
+            descs.append(m.Desc(m.INT_MUL, 0, log_n, bits, tag_index, a_addr, b_addr, a_addr, len(a), len(b)))
+            continue
+        a, b = operands[index] if index % 2 == 0 else operands[index][::-1]
         a_addr = guarded(s, a, rng.randrange(64), b"\xff" * 64)
         b_addr = guarded(s, b, rng.randrange(64), b"\xff" * 64)
         r_addr = s.result_buffer(len(a) + len(b), rng.randrange(64))
-        descs.append(m.Desc(m.INT_MUL, 0, log_n, bits, tag + index, a_addr, b_addr, r_addr, len(a), len(b)))
-
-    if log_n == 16:
-        return descs
-
-    # Result over its own operand A, which the engine must have read whole before the first write
-    a, b = rng.randbytes(full), rng.randbytes(rng.randint(1, full))
-    a_addr = guarded(s, a + rng.randbytes(len(b)), rng.randrange(64), b"\xff" * 64)
-    b_addr = guarded(s, b, rng.randrange(64), b"\xff" * 64)
-    descs.append(m.Desc(m.INT_MUL, 0, log_n, bits, tag + len(descs), a_addr, b_addr, a_addr, len(a), len(b)))
+        descs.append(m.Desc(m.INT_MUL, 0, log_n, bits, tag_index, a_addr, b_addr, r_addr, len(a), len(b)))
     return descs
 
 
@@ -1676,18 +1683,27 @@ def int_mul_edge_jobs(s, log_n, bits, tag):
 # N: all-ones and single-digit operands, leading zero digits, unequal
 # lengths, a zero operand, a long carry ripple and the top bit alone, every
 # full operand at the largest length that the digit bound allows
-def int_mul_edges(log_ns):
+def int_mul_edges(log_n):
     def run(s, case):
         s.cfg(rd_latency=30, r_gap=3, w_stall=3, interleave=1, lite_delay=0)
         s.cmd(BUDGET, 6_000_000)
         s.setup_queue(0, sq_log=5, cq_log=5)
-        for log_n in log_ns:
-            widths = sorted({8, ODD_WIDTHS[log_n], m.b_max(log_n)})
-            for bits in widths:
-                s.submit(0, int_mul_edge_jobs(s, log_n, bits, log_n << 16 | bits << 8))
-                s.wait_done(0)
+        for bits in sorted({8, ODD_WIDTHS[log_n], m.b_max(log_n)}):
+            s.submit(0, int_mul_edge_jobs(s, log_n, bits, log_n << 16 | bits << 8))
+            s.wait_done(0)
         s.rd32(qreg(0, STATUS), 1, 0x703)
     return run
+
+
+# The patterns above at N = 256, short enough for CI: each pattern once, at
+# b = 8, 13 and 28 in turn
+def test_int_mul_edges(s, case):
+    s.cfg(rd_latency=30, r_gap=3, w_stall=3, interleave=1, lite_delay=0)
+    s.setup_queue(0, sq_log=5, cq_log=5)
+    for turn, bits in enumerate((8, 13, 28)):
+        s.submit(0, int_mul_edge_jobs(s, 8, bits, 0x80000 | bits << 8, keep=range(turn, 13, 3)))
+    s.wait_done(0)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
 
 
 # Every digit width at N = 256 and 1,024: all-ones operands at the largest
@@ -1709,12 +1725,13 @@ def test_int_mul_widths(s, case):
         s.wait_done(0)
 
 
-def point_edge_jobs(s, log_n, tag):
+def point_edge_jobs(s, log_n, tag, compact=False):
     """Point jobs whose coefficients are 0, 1 and p - 1, and loads that meet a word at or above p.
 
     Each operand has a line of words at or above p on either side, so the
     engine must drop what it reads past the operand. From 32,768 points on the
-    list is shorter, to keep the staged bytes within the testbench's store.
+    list is shorter, to keep the staged bytes within the testbench's store, and
+    the compact list leaves out the all-one and all-zero operands.
     """
     rng = s.rng
     n = 1 << log_n
@@ -1730,7 +1747,7 @@ def point_edge_jobs(s, log_n, tag):
             (m.NTT_FWD, (minus, 8), None, False),
             (m.NTT_INV, (mixed + full, 8), None, True),
             (m.POLY_CYCLIC, (minus, full), (mixed + 8, full), True)]
-    if log_n <= 15:
+    if log_n <= 15 and not compact:
         ones = guarded(s, words([1] * n), 8 * rng.randrange(8), HIGH_FILL)
         zero = s.buffer(full)
         plan += [(m.NTT_FWD, (minus, full), None, False),
@@ -1740,8 +1757,9 @@ def point_edge_jobs(s, log_n, tag):
                  (m.POLY_CYCLIC, (minus, full), (minus, full), False),
                  (m.POLY_NEGACYCLIC, (minus, full), (ones, full), False),
                  (m.POLY_NEGACYCLIC, (minus, 8), (mixed, full - 8), False),
-                 (m.POLY_CYCLIC, (ones, 8), (zero, 8), False),
-                 (m.NTT_FWD, (mixed + 8, full), None, True),
+                 (m.POLY_CYCLIC, (ones, 8), (zero, 8), False)]
+    if log_n <= 15:
+        plan += [(m.NTT_FWD, (mixed + 8, full), None, True),
                  (m.POLY_NEGACYCLIC, (mixed - 8, 16), (minus, full), True)]
     jobs = []
     for opcode, (a_addr, a_len), b, refused in plan:
@@ -1754,18 +1772,19 @@ def point_edge_jobs(s, log_n, tag):
     if log_n <= 14:
         own = guarded(s, words(rng.choice([0, 1, m.P - 1]) for _ in range(n)), 8 * rng.randrange(8), HIGH_FILL)
         jobs.append(m.Desc(m.NTT_INV, 0, log_n, 0, tag + len(jobs), own, 0, own, full, 0))
+    if log_n <= 14 and not compact:
         other = guarded(s, words(rng.choice([0, 1, m.P - 1]) for _ in range(n // 2)) + HIGH_FILL * (n // 16),
                         8 * rng.randrange(8), HIGH_FILL)
         jobs.append(m.Desc(m.POLY_NEGACYCLIC, 0, log_n, 0, tag + len(jobs), minus, other, other, full, full // 2))
     return jobs
 
 
-def point_edges(log_n):
+def point_edges(log_n, compact=False):
     def run(s, case):
         s.cfg(rd_latency=40, r_gap=3, w_stall=3, interleave=1, lite_delay=0)
         s.cmd(BUDGET, 6_000_000)
         s.setup_queue(0, sq_log=5, cq_log=5)
-        s.submit(0, point_edge_jobs(s, log_n, 0xE0000 | log_n << 8))
+        s.submit(0, point_edge_jobs(s, log_n, 0xE0000 | log_n << 8, compact))
         s.wait_done(0)
         s.rd32(qreg(0, STATUS), 1, 0x703)
     return run
@@ -1885,9 +1904,10 @@ TESTS = {
     "stale_256": test_stale_256,
     "perf_mul_65536": test_perf_mul_65536,
     **{f"perf_ntt_{1 << log_n}": perf_ntt_test(log_n) for log_n in range(8, 17)},
-    "int_mul_edges": int_mul_edges((8, 9, 10)),
-    **{f"int_mul_edges_{1 << log_n}": int_mul_edges((log_n,)) for log_n in range(11, 17)},
+    "int_mul_edges": test_int_mul_edges,
+    **{f"int_mul_edges_{1 << log_n}": int_mul_edges(log_n) for log_n in range(8, 17)},
     **{f"point_edges_{1 << log_n}": point_edges(log_n) for log_n in range(8, 17)},
+    "point_edges": point_edges(9, compact=True),
     "desc_limits": test_desc_limits,
     "int_mul_widths": test_int_mul_widths,
 }
