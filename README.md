@@ -71,8 +71,9 @@ map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 | `make formal` | the CI set of proofs of dv/formal/, three at a time, each with its own time limit |
 | `make mutants` | the mutation table of dv/mutants/ |
 | `make top-verilator`, `make top-event`, `make perf-event` | parts of `make test` on their own; `make top-verilator-dp1 TOP_TESTS="$(cat dv/tests/top_tests.txt)"` runs the whole list on a reduced build under Verilator |
-| `make top-event-dp1`, `make top-event-nocarry` | the top-level tests on a reduced build in the event simulator |
+| `make top-event-dp1`, `make top-event-nocarry` | the top-level tests on a reduced build in the event simulator, or those named in `TOP_TESTS` |
 | `make random-long` | the longer list of seeds of the random and chained job mixes (dv/tests/random_long.txt) |
+| `make edge-long` | the arithmetic edge tests at every N from 256 to 65,536 (dv/tests/edge_long.txt) |
 | `make formal-deep`, `make formal-sim` | the proofs of dv/formal/deep.txt; the proof harnesses' properties as concurrent assertions in the event simulator |
 | `make synth BUILD_SEL=default\|dp1\|nocarry\|layout`, `make synth-units` | synthesis and timing at the slow corner of a build or of each unit |
 | `make pnr`, `make equiv` | layout of units of the layout build, and equivalence of each routed netlist with its RTL |
