@@ -188,12 +188,22 @@ What stands between main and release 1.0 is marked (release).
   backpressure on B and R, which the engine never applies because the DMA
   holds both readies high.
 - The random job mix runs seeds 1 to 3 and the chained mix seeds 1 and 2 in
-  CI. The longer list (`make random-long`, seeds 4 to 33 of the mix and 3 to
-  12 of the chained mix) runs outside CI in the event simulator only, so it
-  adds no coverage. On the final RTL (commit dd26402) the whole list passed,
-  40 of 40. Seed 15 had failed earlier on a fault of the memory model (it
-  failed every record sharing a 64-byte line with the record it was told to
-  fail), which is fixed.
+  CI. The longer list (`make random-long`, seeds 4 to 83 of the mix and 3 to
+  32 of the chained mix) runs outside CI in the event simulator only, so it
+  adds no coverage, and `make random-long` runs it on the default build only.
+  On the final RTL (commit dd26402) seeds 4 to 33 and 3 to 12 passed, 40 of
+  40. On the same RTL, seeds 34 to 83 and 13 to 32 passed on the default and
+  one-datapath builds (70 of 70 each), and seeds 34 to 63 and 13 to 27 on the
+  no-carry build (45 of 45), with the rest of those seeds not run there. Chained
+  seed 15 had failed on the no-carry build because the test put a read error
+  on a line of a chained operand that an older job of the round also read,
+  which is fixed. Seed 15 of the mix had failed earlier on a fault of the
+  memory model (it failed every record sharing a 64-byte line with the record
+  it was told to fail), which is fixed.
+- The arithmetic edge tests at every N (`make edge-long`, outside CI) passed
+  on the default build, 19 of 19, and have not been run whole on the reduced
+  builds. The three edge tests of the CI list pass on the default,
+  one-datapath, no-carry and layout builds in the event simulator.
 - The mixed-radix cycle figure read literally, 2·log16 N·(N/16 + 48) with
   log16 N = m/4, is below the time needed to stream N points through a stage
   at 16 points per cycle (at N = 32,768 it allows 15,720 cycles for 16,384
