@@ -201,8 +201,8 @@ What stands between main and release 1.0 is marked (release).
   memory model (it failed every record sharing a 64-byte line with the record
   it was told to fail), which is fixed.
 - The arithmetic edge tests at every N (`make edge-long`, outside CI) passed
-  on the default build, 19 of 19, and have not been run whole on the reduced
-  builds. The three edge tests of the CI list pass on the default,
+  on the default build, 19 of 19. On the one-datapath and no-carry builds the
+  eight up to N = 2,048 passed and the larger sizes were not run. The three edge tests of the CI list pass on the default,
   one-datapath, no-carry and layout builds in the event simulator.
 - The mixed-radix cycle figure read literally, 2·log16 N·(N/16 + 48) with
   log16 N = m/4, is below the time needed to stream N points through a stage
