@@ -136,31 +136,59 @@ pnr-unit-%: | $(BUILD)
 	  || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
 	@bash tools/pnr_summary.sh $(PNR_DIR)
 
-# Equivalence of each routed netlist with its RTL: the reference and the
-# netlist lie one folder below the checker's working folder, as it requires.
+# Equivalence of each routed netlist with its RTL, in two proofs that chain:
+# the synthesized netlist against the reference with the synthesis steps as
+# hints, then the routed netlist against the synthesized one, which differ
+# only by the flow's buffers, sizing and hold cells. Mode replace is one way
+# (each power-up of the candidate acts as one of the golden), so the two make
+# the routed netlist equal to the RTL. The first proof needs no layout and
+# can start as soon as synthesis ends. Each job's inputs lie one folder
+# below the checker's working folder, as it requires.
 EQ_BUDGET_S ?= 1800
+EQ_ROUTE_BUDGET_S ?= $(EQ_BUDGET_S)
+EQ_THREADS ?= $(JOBS)
 comma := ,
 empty :=
 space := $(empty) $(empty)
 EQ_DIR = $(abspath $(BUILD))/pnr/mk_$*/eq
+EQ_ROUTE_DIR = $(abspath $(BUILD))/pnr/mk_$*/eq_route
+EQ_LIBS = [$(subst $(space),$(comma)$(space),$(patsubst %,'%',$(SYN_LIBS) $(PNR_MACRO_LIBS)))]
+EQ_RUN = $(SYN_TIME) -o time.txt $(EQCHECK) --config job.yaml >eqcheck.log 2>&1; status=$$?; tail -5 eqcheck.log; \
+  cat time.txt; echo "eqcheck mk_$* exit $$status"; test $$status -eq 0
 
 .PHONY: equiv
 equiv: $(addprefix equiv-unit-,$(PNR_UNITS))
 
-equiv-unit-%: | $(BUILD)
+equiv-unit-%:
+	$(MAKE) equiv-syn-unit-$*
+	$(MAKE) equiv-route-unit-$*
+
+# The reference and the synthesized netlist
+equiv-syn-unit-%: | $(BUILD)
 	rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
-	cp $(PNR_DIR)/results/asap7/mk_$*/base/6_final.v $(EQ_DIR)/in/net.v
+	cp $(PNR_DIR)/syn/mk_$*.v $(EQ_DIR)/in/net.v
 	cp -r $(PNR_DIR)/syn/stages $(EQ_DIR)/in/stages
 	$(GATESYN) ref --top mk_$* $(addprefix --lib ,$(SYN_LIBS) $(PNR_MACRO_LIBS)) \
 	  --ignore-assertions --findings $(EQ_DIR)/in/findings.txt \
 	  -f $(PNR_FILES) -o $(EQ_DIR)/in/ref.v >$(EQ_DIR)/ref.log 2>&1 || { tail -20 $(EQ_DIR)/ref.log; exit 1; }
 	printf '%s\n' "input_paths:" "  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/net.v', 'in/ref.v.boxes']" \
-	  "verilog_design1_top: 'mk_$*'" "verilog_design2_top: 'mk_$*'" \
-	  "liberty_files: [$(subst $(space),$(comma)$(space),$(patsubst %,'%',$(SYN_LIBS) $(PNR_MACRO_LIBS)))]" \
+	  "verilog_design1_top: 'mk_$*'" "verilog_design2_top: 'mk_$*'" "liberty_files: $(EQ_LIBS)" \
 	  "mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['clk_i']" "hints: ['in/stages']" \
-	  "budget_wall_s: $(EQ_BUDGET_S)" "report_json: report.json" >$(EQ_DIR)/job.yaml
-	cd $(EQ_DIR) && $(EQCHECK) --config job.yaml >eqcheck.log 2>&1; status=$$?; tail -5 eqcheck.log; \
-	  echo "eqcheck mk_$* exit $$status"; test $$status -eq 0
+	  "threads: $(EQ_THREADS)" "budget_wall_s: $(EQ_BUDGET_S)" "report_json: report.json" >$(EQ_DIR)/job.yaml
+	cd $(EQ_DIR) && $(EQ_RUN)
+
+# The synthesized netlist and the routed one, both in the kit's cells
+equiv-route-unit-%: | $(BUILD)
+	test -s $(EQ_DIR)/in/ref.v.boxes || { echo "no reference in $(EQ_DIR): run make equiv-syn-unit-$*"; exit 1; }
+	rm -rf $(EQ_ROUTE_DIR) && mkdir -p $(EQ_ROUTE_DIR)/in
+	cp $(PNR_DIR)/syn/mk_$*.v $(EQ_ROUTE_DIR)/in/syn.v
+	cp $(PNR_DIR)/results/asap7/mk_$*/base/6_final.v $(EQ_ROUTE_DIR)/in/net.v
+	cp $(EQ_DIR)/in/ref.v.boxes $(EQ_ROUTE_DIR)/in/boxes
+	printf '%s\n' "input_paths:" "  - ['in/syn.v', 'in/boxes']" "  - ['in/net.v', 'in/boxes']" \
+	  "verilog_design1_top: 'mk_$*'" "verilog_design2_top: 'mk_$*'" "liberty_files: $(EQ_LIBS)" \
+	  "mode: replace" "golden_x: free" "clock: ['clk_i']" \
+	  "threads: $(EQ_THREADS)" "budget_wall_s: $(EQ_ROUTE_BUDGET_S)" "report_json: report.json" >$(EQ_ROUTE_DIR)/job.yaml
+	cd $(EQ_ROUTE_DIR) && $(EQ_RUN)
 
 # ---------------------------------------------------------------------------
 # Gate level: the synthesized netlist of the whole engine (layout build, from
