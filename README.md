@@ -110,7 +110,7 @@ were run on; syn/README.rst has the details.
 | worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | −33.8 / −145.3 ps (layout estimates +5.9 / +1.4 ps), commit dd26402 | `make synth BUILD_SEL=dp1`, `nocarry` |
 | worst setup slack of each unit on its own | ≥ 0 ps | +10.8 ps (mk_crr) to +500.7 ps (mk_bu), every unit met | `make synth-unit-<unit>` |
 | units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | 9 of 10 units met every check (mk_agu, mk_jobq, mk_seq, mk_mulmod, mk_crr, mk_spm, mk_swr, mk_bu, mk_twg); mk_dma did not reach routing (known issues); the whole engine was not laid out | `make pnr-unit-<unit>` |
-| routed netlists equal to their RTL | every laid-out unit | 8 of the 9 proved equal; the proof of mk_twg was stopped undecided | `make equiv-unit-<unit>` |
+| routed netlists equal to their RTL | every laid-out unit | 8 of the 9 proved equal; mk_twg not decided: its routed netlist is proved equal to its synthesized netlist (86 s), but the proof of that netlist against the RTL ended with no answer after 72 minutes, once the checker had dropped the synthesis steps for want of memory (syn/README.rst) | `make equiv-unit-<unit>` (`equiv-route-unit-twg`, `equiv-syn-unit-twg`) |
 | top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist of commit dba50a0 | `make gate-top`, `make gate-reset` |
 | line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % (1,504 of 1,513) / 99.0 % (849 of 858), every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt | `make coverage` |
 | cover points of the test plan | all hit | 152 of 168 hit; the 16 missed are in dv/coverage/known_issues.txt | `make coverage` |
@@ -163,9 +163,12 @@ What stands between main and release 1.0 is marked (release).
   These are input paths that no RTL change shortens, so the fix is in the
   constraints (an input delay that follows the clock tree of a unit this
   large, with its reason) or in a shallower clock tree; neither has been
-  tried. `mk_twg` meets every layout check, but its equivalence proof was
-  stopped undecided after 24 minutes. The whole engine has not been laid
-  out (1.6 million cells).
+  tried. `mk_twg` meets every layout check, and its routed netlist is proved
+  equal to its synthesized netlist, but the proof of that netlist against
+  the RTL has no answer: the checker needs about 10 GB to keep the
+  synthesis steps that relate the registers, and on the shared machine it
+  ran out of memory, dropped them and stopped after 72 minutes. The whole
+  engine has not been laid out (1.6 million cells).
 - (release) 400 MHz is missed in synthesis by the two reduced builds on the
   final RTL: the one-datapath build by 33.8 ps on the job queue's completion
   address add, the no-carry build by 145.3 ps from the sequencer's load
