@@ -107,17 +107,26 @@ module mk_jobq_queue
   // The occupied span runs from the head to the record whose write was issued
   // last, one past CQ_TAIL while a write is outstanding. A host that finds
   // that record by its phase may consume it before the response comes back.
+  // Acceptance reads the span from a register that follows the tail, the
+  // head and the outstanding write, and compares the jobs in flight with the
+  // free part of the ring, so that no ring arithmetic sits in front of the
+  // arbiter. The free part is the complement within the mask because the
+  // span never exceeds it.
   index_t cq_issued;
   span_t  cq_used;
   span_t  cq_reserved;
   span_t  cq_capacity;
+  index_t cq_issued_q;
+  index_t cq_used_q;
+  index_t cq_free;
   logic   cq_room;
 
   assign cq_issued = (cq_tail_q + index_t'(outstanding_q)) & cq_mask;
   assign cq_used = span_t'(index_t'((cq_issued - cq_head_q) & cq_mask));
   assign cq_reserved = cq_used + span_t'(inflight_q);
   assign cq_capacity = span_t'(cq_mask);
-  assign cq_room = (cq_reserved < cq_capacity);
+  assign cq_free = ~cq_used_q & cq_mask;
+  assign cq_room = (span_t'(inflight_q) < span_t'(cq_free));
 
   // Acceptance
   logic quiet;
@@ -149,6 +158,11 @@ module mk_jobq_queue
                           || reg_offset_i == QregCqSize);
   assign write_control = reg_write_i && (reg_offset_i == QregControl);
   assign write_abort = reg_write_i && (reg_offset_i == QregAbort) && reg_wdata_i[0];
+
+  logic head_write;
+
+  assign head_write = reg_write_i && reg_offset_i == QregCqHead && !write_cq_config
+                    && span_t'(reg_wdata_i[RingIdxWidth-1:0]) <= span_t'(cq_mask);
 
   // Finished jobs and their records
   logic   retire;
@@ -295,6 +309,31 @@ module mk_jobq_queue
     end
   end
 
+  // Issued index and occupied span
+  index_t cq_used_written;
+  index_t cq_used_held;
+
+  assign cq_used_written = (cq_issued_q - reg_wdata_i[RingIdxWidth-1:0]) & cq_mask;
+  assign cq_used_held = head_write ? cq_used_written : cq_used_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cq_issued_q <= '0;
+      cq_used_q   <= '0;
+    end else if (write_cq_config) begin
+      cq_issued_q <= '0;
+      cq_used_q   <= '0;
+    end else if (record_load_i) begin
+      cq_issued_q <= (cq_issued_q + 1'b1) & cq_mask;
+      cq_used_q   <= (cq_used_held + 1'b1) & cq_mask;
+    end else if (record_error_i) begin
+      cq_issued_q <= (cq_issued_q - 1'b1) & cq_mask;
+      cq_used_q   <= (cq_used_held - 1'b1) & cq_mask;
+    end else begin
+      cq_used_q <= cq_used_held;
+    end
+  end
+
   // Record address
   // The address of the record at CQ_TAIL is kept in a register and steps by
   // one record as the tail moves, so the ring base add stays off the path
@@ -421,12 +460,9 @@ module mk_jobq_queue
   // record write that the host had already consumed. The queue then accepts
   // nothing until its records bring the reservation back within the ring,
   // and from there on it must stay within.
-  logic head_write;
   logic head_in_span;
   logic reservation_kept_q;
 
-  assign head_write = reg_write_i && reg_offset_i == QregCqHead && !write_cq_config
-                    && span_t'(reg_wdata_i[RingIdxWidth-1:0]) <= span_t'(cq_mask);
   assign head_in_span = span_t'(index_t'((reg_wdata_i[RingIdxWidth-1:0] - cq_head_q) & cq_mask))
                       <= cq_used;
 
@@ -457,6 +493,8 @@ module mk_jobq_queue
       RecordAddrAtTail,
       {record_addr_q, CqBaseLow'(0)} == {cq_base_q, CqBaseLow'(0)} + (64'(cq_tail_q) << CqBaseLow),
       clk_i, rst_ni)
+  `MK_ASSERT(IssuedKept, cq_issued_q == cq_issued, clk_i, rst_ni)
+  `MK_ASSERT(UsedKept, span_t'(cq_used_q) == cq_used, clk_i, rst_ni)
   `MK_ASSERT(StoppedQuiet, state_q == QueueStopped |-> !enable_q, clk_i, rst_ni)
 
 endmodule
