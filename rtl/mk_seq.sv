@@ -458,12 +458,15 @@ module mk_seq
 
   // ---------------------------------------------------------------------------
   // Forward and inverse phases
-  // Each phase reads only the fields of the job that it needs
-  // verilator lint_off UNUSEDSIGNAL
-  slot_t comp_job;
-  // verilator lint_on UNUSEDSIGNAL
+  // Copies of the opcode and size at the load and compute pointers
+  typedef struct packed {
+    opcode_e opcode;
+    log_n_t  log_n;
+  } pass_job_t;
+
+  pass_job_t [2:0] pass_job_q;
+
   logic comp_has_job, comp_ready, comp_skip, comp_start;
-  logic comp_two_operand;
   logic comp_failed;
   logic comp_active, comp_finish, comp_flush;
   logic comp_issue;
@@ -476,10 +479,8 @@ module mk_seq
   dp_route_e comp_route;
   dp_route_e dp_route_q;
 
-  assign comp_job = slot_q[compute_ptr_q];
   assign comp_has_job = valid_q[compute_ptr_q] && !compute_done_q[compute_ptr_q] &&
       load_a_done_q[compute_ptr_q] && load_b_done_q[compute_ptr_q];
-  assign comp_two_operand = is_two_operand(comp_job.opcode);
   assign comp_skip = comp_has_job && (status_q[compute_ptr_q] != StOk);
   assign comp_ready = comp_has_job && (status_q[compute_ptr_q] == StOk);
   assign comp_failed = status_q[compute_ptr_q] != StOk;
@@ -491,8 +492,8 @@ module mk_seq
       .rst_ni        (rst_ni),
       .start_i       (comp_start && !comp_active),
       .failed_i      (comp_failed),
-      .opcode_i      (comp_job.opcode),
-      .log_n_i       (comp_job.log_n),
+      .opcode_i      (pass_job_q[2].opcode),
+      .log_n_i       (pass_job_q[2].log_n),
       .route_i       (dp_route_q),
       .pass_ready_i  (pass_ready_i),
       .pass_done_i   (pass_done_i),
@@ -514,6 +515,43 @@ module mk_seq
       compute_ptr_q <= '0;
     end else if (comp_finish || (!comp_active && comp_skip)) begin
       compute_ptr_q <= compute_ptr_q + 1'b1;
+    end
+  end
+
+  // Jobs at the load and compute pointers
+  // The pass commands take the opcode and size from registered copies, so
+  // no pointer mux sits in front of the address generators' decode. Each
+  // copy follows its pointer and takes a job written into its slot.
+  pass_job_t new_pass_job;
+  slot_idx_t [2:0] pass_ptr;
+  logic [2:0] pass_step;
+
+  assign new_pass_job.opcode = opcode_e'(chk_job.desc.opcode);
+  assign new_pass_job.log_n = log_n_t'(chk_job.desc.log_n);
+  assign pass_ptr = {compute_ptr_q, load_b_ptr_q, load_a_ptr_q};
+  assign pass_step = {
+    comp_finish || (!comp_active && comp_skip),
+    load_done_set[1] || load_ptr_advance[1],
+    load_done_set[0] || load_ptr_advance[0]
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_job_q <= '0;
+    end else begin
+      for (int p = 0; p < 3; p++) begin
+        automatic slot_idx_t here = pass_ptr[p];
+        automatic slot_idx_t ahead = pass_ptr[p] + 1'b1;
+        automatic pass_job_t stay = '{opcode: slot_q[here].opcode, log_n: slot_q[here].log_n};
+        automatic pass_job_t move = '{opcode: slot_q[ahead].opcode, log_n: slot_q[ahead].log_n};
+        if (alloc && tail_q == here) begin
+          stay = new_pass_job;
+        end
+        if (alloc && tail_q == ahead) begin
+          move = new_pass_job;
+        end
+        pass_job_q[p] <= pass_step[p] ? move : stay;
+      end
     end
   end
 
@@ -828,17 +866,17 @@ module mk_seq
     for (int s = 0; s < 2; s++) begin
       if (load_pass_open[s]) begin
         pass_cmd_o[s].op = AguLoad;
-        pass_cmd_o[s].log_n = slot_q[load_ptr[s]].log_n;
-        pass_cmd_o[s].twist = slot_q[load_ptr[s]].opcode == OpPolyNegacyclic;
+        pass_cmd_o[s].log_n = pass_job_q[s].log_n;
+        pass_cmd_o[s].twist = pass_job_q[s].opcode == OpPolyNegacyclic;
         pass_cmd_o[s].xform = XformMulForward;
-        pass_cmd_o[s].solo = Solo && is_two_operand(slot_q[load_ptr[s]].opcode);
+        pass_cmd_o[s].solo = Solo && is_two_operand(pass_job_q[s].opcode);
       end else begin
         pass_cmd_o[s].op = AguStage;
         pass_cmd_o[s].xform = comp_xform;
-        pass_cmd_o[s].log_n = comp_job.log_n;
+        pass_cmd_o[s].log_n = pass_job_q[2].log_n;
         pass_cmd_o[s].stage = comp_stage;
-        pass_cmd_o[s].negacyclic = comp_job.opcode == OpPolyNegacyclic;
-        pass_cmd_o[s].solo = Solo && comp_two_operand;
+        pass_cmd_o[s].negacyclic = pass_job_q[2].opcode == OpPolyNegacyclic;
+        pass_cmd_o[s].solo = Solo && is_two_operand(pass_job_q[2].opcode);
         pass_cmd_o[s].operand_b = comp_operand_b;
       end
     end
@@ -917,6 +955,12 @@ module mk_seq
              !(load_pass_open[0] && (store_pass_open || (comp_issue && comp_use[0]))), clk_i,
              rst_ni)
   `MK_ASSERT(LoadPassAloneB, !(load_pass_open[1] && comp_issue && comp_use[1]), clk_i, rst_ni)
+  for (genvar p = 0; p < 3; p++) begin : g_pass_job_check
+    `MK_ASSERT(PassJobKept,
+               valid_q[pass_ptr[p]] |-> pass_job_q[p].opcode == slot_q[pass_ptr[p]].opcode
+               && pass_job_q[p].log_n == slot_q[pass_ptr[p]].log_n,
+               clk_i, rst_ni)
+  end
   `MK_ASSERT(StorePassAlone, !(store_pass_open && comp_issue && comp_use[0]), clk_i, rst_ni)
   `MK_ASSERT(LoadAndStagePassApart, !(load_valid_o[1] && comp_issue && comp_use[1]), clk_i, rst_ni)
   `MK_ASSERT(DatapathOneUser, !(comp_issue && (twist_issue != '0)) && (twist_issue != 2'b11),
