@@ -13,7 +13,7 @@ VLSI Design of Large Integer Multipliers for Fully Homomorphic Encryption"
 This is not yet release 1.0. The section "Known issues" lists what stands
 between main and the release: the layout of the DMA and of the whole engine,
 the equivalence proof of the twiddle generator's layout, and the clock of the
-two reduced builds in synthesis (−33.8 and −145.3 ps).
+default build in synthesis (−30.8 ps).
 
 ```
    AXI4-Lite ──► mk_jobq ──jobs──► mk_seq ──passes──► mk_agu[0], mk_agu[1]
@@ -105,13 +105,13 @@ were run on; syn/README.rst has the details.
 | operand read bus use, two point operands, N = 65,536, 200-cycle reads | 90 % | 95.5 % | `make perf-event` (perf_ntt_65536), `make unit-dma` |
 | operand read bus use, two integer operands, b = 24, N = 65,536 | none given | 86.6 % | `make unit-dma` |
 | result write bus use, N = 65,536 points | 90 % | 100.0 % | `make perf-event` (perf_ntt_65536) |
-| worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +105.3 ps (layout estimate +135 ps), commit 2eccb75, one commit before the last carry-resolution change | `make synth BUILD_SEL=default` |
-| worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +70.5 ps (layout estimate +37 ps), commit dba50a0 | `make synth BUILD_SEL=layout` |
-| worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | −33.8 / −145.3 ps (layout estimates +5.9 / +1.4 ps), commit dd26402 | `make synth BUILD_SEL=dp1`, `nocarry` |
+| worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | −30.8 ps, missed (layout estimate +9 ps), commit 79eb3f1; −56.3 ps on ecd4916; see known issues | `make synth BUILD_SEL=default` |
+| worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +64.0 ps (layout estimate +12 ps), commit ecd4916 | `make synth BUILD_SEL=layout` |
+| worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | +2.2 ps (layout estimate +2 ps), commit ecd4916 / +121.9 ps (layout estimate +36 ps), commit af185b2, one commit before the job queue's ring span change | `make synth BUILD_SEL=dp1`, `nocarry` |
 | worst setup slack of each unit on its own | ≥ 0 ps | +10.8 ps (mk_crr) to +500.7 ps (mk_bu), every unit met | `make synth-unit-<unit>` |
 | units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | 9 of 10 units met every check (mk_agu, mk_jobq, mk_seq, mk_mulmod, mk_crr, mk_spm, mk_swr, mk_bu, mk_twg); mk_dma did not reach routing (known issues); the whole engine was not laid out | `make pnr-unit-<unit>` |
 | routed netlists equal to their RTL | every laid-out unit | 8 of the 9 proved equal; the proof of mk_twg was stopped undecided | `make equiv-unit-<unit>` |
-| top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist of commit dba50a0 | `make gate-top`, `make gate-reset` |
+| top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist of commit ecd4916 (255 s and 27 s on one simulator thread, shared machine) | `make gate-top`, `make gate-reset` |
 | line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % (1,504 of 1,513) / 99.0 % (849 of 858), every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt | `make coverage` |
 | cover points of the test plan | all hit | 152 of 168 hit; the 16 missed are in dv/coverage/known_issues.txt | `make coverage` |
 | mutation table, 30 rows | every survivor killed, proved or waived (two waivers at most) | run whole in CI on the final RTL (commit dd26402): 22 killed, 6 survivors proved equivalent (18, 22, 23, 24, 25, 32), 2 waived (6, 17), none open; 795 s with eight rows at once | `make mutants` |
@@ -166,15 +166,14 @@ What stands between main and release 1.0 is marked (release).
   tried. `mk_twg` meets every layout check, but its equivalence proof was
   stopped undecided after 24 minutes. The whole engine has not been laid
   out (1.6 million cells).
-- (release) 400 MHz is missed in synthesis by the two reduced builds on the
-  final RTL: the one-datapath build by 33.8 ps on the job queue's completion
-  address add, the no-carry build by 145.3 ps from the sequencer's load
-  pointer to the second address generator's configuration register
-  (`make synth BUILD_SEL=dp1`, `nocarry`, commit dd26402; syn/README.rst).
-  These are their best figures after three rounds of timing fixes. The
-  default build met the clock (+105.3 ps) on the commit before the last
-  carry-resolution change, which made the layout build meet it (+70.5 ps);
-  it has not been synthesized on that change.
+- (release) 400 MHz is missed in synthesis by the default build, by 30.8 ps
+  on the 64-bit low add of carry resolution (`g_crr.u_crr.high_prev_q` to
+  `add_low_q[63]`, one ripple chain of full adders), commit 79eb3f1
+  (`make synth BUILD_SEL=default`, syn/README.rst). The fourth round of
+  timing fixes moved the job queue's and the sequencer's paths out of the
+  way, which left this one in front. The same path is met in the layout
+  build (+64.0 ps on ecd4916). The one-datapath build meets the clock by only
+  2.2 ps (commit ecd4916), on the group sum of carry resolution.
 - Layout needed many hold buffers in the larger units: about 25,400 in
   `mk_spm` (its hold repair runs with the flow's cap lifted, with the reason
   in syn/config.mk), 22,278 in `mk_bu` and 39,533 in `mk_twg`, for the same
