@@ -25,6 +25,7 @@ ERR_RANGE, WAIT, CFG, RESET, IRQ_EXPECT, WAIT_TRAFFIC, RESET_ACCESS = range(9, 1
 FLIP, ERR_CLEAR, BUDGET = 16, 17, 18
 RD32_GE, MEM_GE, SKIP_UNLESS, ARM, WAIT_BEATS, FLIP_ALL, PERF, NO_STORE, BYTE_IN = range(19, 28)
 WAIT_COMPUTE, IN_COMPUTE, WORD_IN, WAIT_STORE, WAIT_RECORD, COMPARE, CHECK_EITHER = range(28, 35)
+FETCH_LOG, FETCH_CHECK, ACCESS_PAIR = range(35, 38)
 
 # Measurements
 PERF_DOORBELL, PERF_PHASES, PERF_READ, PERF_STORE = range(4)
@@ -34,7 +35,7 @@ RD_SLVERR, RD_DECERR, WR_SLVERR, WR_DECERR, RD_FORBIDDEN = 1, 2, 3, 4, 5
 
 # Memory model settings
 (RD_LATENCY, RD_JITTER, AR_STALL, AW_STALL, W_STALL, R_GAP, B_GAP, B_LATENCY,
- COMMIT_AT_B, INTERLEAVE, LITE_DELAY) = range(11)
+ COMMIT_AT_B, INTERLEAVE, LITE_DELAY, WRITE_STROBE) = range(12)
 
 # Registers
 ID, VERSION, CAPABILITY, ECC_COUNT = 0x000, 0x004, 0x008, 0x00C
@@ -151,9 +152,9 @@ class Scenario:
         return b"".join(self.rng.randrange(top).to_bytes(8, "little") for _ in range(count))
 
     # Queues
-    def setup_queue(self, q, sq_log=4, cq_log=4, weight=1, irq_enable=0):
-        sq_base = self.buffer(64 << sq_log)
-        cq_base = self.buffer(16 << cq_log)
+    def setup_queue(self, q, sq_log=4, cq_log=4, weight=1, irq_enable=0, sq_base=None, cq_base=None):
+        sq_base = self.buffer(64 << sq_log) if sq_base is None else sq_base
+        cq_base = self.buffer(16 << cq_log) if cq_base is None else cq_base
         self.load(sq_base, bytes(64 << sq_log))
         self.load(cq_base, b"\xee" * (16 << cq_log))
         self.cmd(ALLOW, cq_base, 16 << cq_log)
@@ -970,6 +971,36 @@ def test_abort_phases(s, case):
     s.rd32(qreg(0, STATUS), 1, 0x703)
 
 
+# Aborts of one product at a time during its compute phase, N = 2,048 to
+# 16,384. The abort cycles step through the first pass boundaries, where the
+# next pass's twiddle requests can wait for the generator.
+def test_abort_compute(s, case):
+    s.cfg(rd_latency=30, lite_delay=0)
+    s.setup_queue(0, sq_log=3, cq_log=3, irq_enable=2)
+    step = int(case.get("step", ["13"])[0])
+    for log_n in [int(size) for size in case.get("sizes", ["11", "12", "13", "14"])]:
+        per_pass = (1 << log_n) // 16 + 48
+        for delay in range(per_pass - 52, per_pass + 40, step):
+            job = submit_tracked(s, 0, s.product(log_n, m.b_max(log_n), (log_n << 12) + delay))
+            s.cmd(ARM)
+            s.wr32(qreg(0, SQ_TAIL), s.queues[0].sq_tail)
+            s.cmd(WAIT_COMPUTE, delay, 200_000)
+            s.wr32(qreg(0, ABORT), 1)
+            s.cmd(NO_STORE)
+            s.poll(qreg(0, STATUS), 2, 0x703)
+            s.rd32(qreg(0, IRQ_STATUS), 2, 2)
+            s.cmd(IRQ_EXPECT, 1)
+            check_abortable(s, 0, [job])
+            s.check_queue(0)
+            s.wr32(qreg(0, CQ_HEAD), s.queues[0].cq_tail)
+            s.wr32(qreg(0, IRQ_STATUS), 7)
+            s.cmd(IRQ_EXPECT, 0)
+            s.wr32(qreg(0, CONTROL), 1)
+    s.submit(0, [s.product(13, m.b_max(13), 0xAE000)])
+    s.wait_done(0)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
+
+
 # Result stores under heavy W backpressure (ready low half of the cycles)
 def test_store_stall(s, case):
     s.cfg(rd_latency=20, w_stall=50)
@@ -1256,6 +1287,7 @@ class RandomMix:
         self.large = 0
         self.chain = chain
         self.sources = {q: [] for q in range(4)}
+        self.event_weights = [45, 22, 10, 11, 12]
 
     def run(self):
         s = self.s
@@ -1431,12 +1463,13 @@ class RandomMix:
         s, rng = self.s, self.rng
         self.random_memory()
         active = sorted(rng.sample(range(4), rng.randint(1, 4)))
-        event = rng.choices(["none", "abort", "pause", "record_error", "reset"], [45, 22, 10, 11, 12])[0]
+        event = rng.choices(["none", "abort", "pause", "record_error", "reset"], self.event_weights)[0]
         target = rng.choice(active)
         s.log.append(f"round: queues {active}, event {event}" + (f" on queue {target}\n" if event != "reset" else "\n"))
         jobs = {q: [] for q in active}
         parts = {}
         self.sources = {q: [] for q in range(4)}
+        self.round_reads = []
         for q in active:
             queue = s.queues[q]
             capacity = min(1 << queue.sq_log, 1 << queue.cq_log) - 1
@@ -1462,6 +1495,7 @@ class RandomMix:
             for q in active:
                 if parts[q] < len(jobs[q]):
                     s.wr32(qreg(q, SQ_TAIL), s.queues[q].sq_tail)
+        self.in_flight()
 
         if event == "reset":
             self.reset()
@@ -1512,6 +1546,9 @@ class RandomMix:
             s.wr32(qreg(target, CONTROL), 1 | (queue.weight - 1) << 8)
             s.rd32(qreg(target, STATUS), 1, 0x703)
 
+    def in_flight(self):
+        """Called once the round's doorbells are written, while its jobs run."""
+
     def add_job(self, q, flags, record_error=False):
         s, rng = self.s, self.rng
         queue = s.queues[q]
@@ -1532,12 +1569,18 @@ class RandomMix:
         elif 0.09 <= kind < 0.12 and not (desc.opcode == m.INT_MUL and not s.build.carry_support):
             addr, length = rng.choice(m.operand_ranges(desc))
             lo, hi = m.lines_of(addr, length)
-            s.error_range(lo + 64 * rng.randrange((hi - lo) // 64), 64, rng.choice([RD_SLVERR, RD_DECERR]))
+            line = lo + 64 * rng.randrange((hi - lo) // 64)
+            error = rng.choice([RD_SLVERR, RD_DECERR])
+            # The error hits every read of the line, so we leave out a line
+            # that an older job of the round reads, whose status is already set
+            if not s.overlaps(self.round_reads, line, line + 64):
+                s.error_range(line, 64, error)
         elif 0.12 <= kind < 0.15:
             lo, hi = m.lines_of(*m.result_range(desc))
             s.error_range(lo + 64 * rng.randrange((hi - lo) // 64), 64, rng.choice([WR_SLVERR, WR_DECERR]))
         old_record = s.mem.read(cq_slot, 16)
         job = submit_tracked(s, q, desc)
+        self.round_reads += [m.lines_of(addr, length) for addr, length in m.operand_ranges(desc)]
         s.log.append(f"  opcode {desc.opcode} log_n {desc.log_n} b {desc.digit_bits} a {desc.a_addr:#x}+{desc.a_len} "
                      f"b {desc.b_addr:#x}+{desc.b_len} r {desc.r_addr:#x} flags {desc.flags}\n")
         if record_error:
@@ -1598,6 +1641,699 @@ def random_test(seed, rounds=8, max_log_n=16, chain=False):
     return run
 
 
+# The registers of the given number of queues, unmapped offsets, ignored writes
+# and strobes, the rules for ring registers by queue state, and a read beside a
+# write. Under Verilator every access costs far more than in the event
+# simulator, so the CI test takes two queues and a sample of unmapped offsets.
+def regs_map_test(queue_count, unmapped_count, pair_count):
+    return lambda s, case: test_regs_map(s, queue_count, unmapped_count, pair_count)
+
+
+def test_regs_map(s, queue_count, unmapped_count, pair_count):
+    rng = s.rng
+    s.cfg(lite_delay=3)
+    queues = sorted(rng.sample(range(4), queue_count))
+
+    # Global registers
+    for addr, value in [(ID, 0x4D4B4E54), (VERSION, 0x00010000), (CAPABILITY, capability(s.build))]:
+        s.wr32(addr, ~value & 0xFFFF_FFFF)
+        s.rd32(addr, value)
+        s.rd32(addr | rng.randint(1, 3), value)
+    s.wr32(ECC_COUNT, 0xFFFF_FFFF)
+    s.rd32(ECC_COUNT, 0)
+
+    # Unmapped offsets read zero and ignore writes
+    unmapped = [0x010, 0x0FC, 0x200, 0x23C, 0x240, 0xFFC]
+    unmapped += rng.sample(range(0x014, 0x0FC, 4), unmapped_count // 4)
+    unmapped += rng.sample(range(0x204, 0xFFC, 4), unmapped_count - unmapped_count // 4)
+    for addr in unmapped:
+        s.wr32(addr, rng.randrange(1, 1 << 32))
+        s.rd32(addr | rng.randint(0, 3), 0)
+    for q in queues:
+        for offset in range(0, 0x40, 4):
+            s.rd32(qreg(q, offset), 0)
+    s.cmd(IRQ_EXPECT, 0)
+
+    for q in queues:
+        # Base and size fields
+        high = rng.randrange(1, 1 << 32)
+        s.wr32(qreg(q, SQ_BASE_LO), 0xFFFF_FFFF)
+        s.rd32(qreg(q, SQ_BASE_LO), 0xFFFF_FFC0)
+        s.wr32(qreg(q, SQ_BASE_HI), high)
+        s.rd32(qreg(q, SQ_BASE_HI), high)
+        s.wr32(qreg(q, CQ_BASE_LO), 0xFFFF_FFFF)
+        s.rd32(qreg(q, CQ_BASE_LO), 0xFFFF_FFF0)
+        s.wr32(qreg(q, CQ_BASE_HI), high ^ 0xFFFF_FFFF)
+        s.rd32(qreg(q, CQ_BASE_HI), high ^ 0xFFFF_FFFF)
+        s.rd32(qreg(q, CQ_TAIL), 1 << 16)
+        s.wr32(qreg(q, IRQ_ENABLE), 0xFFFF_FFFF)
+        s.rd32(qreg(q, IRQ_ENABLE), 7, 7)
+        s.wr32(qreg(q, IRQ_ENABLE), 0)
+
+        # Doorbell and head writes need a ring size and a value below it
+        s.wr32(qreg(q, SQ_TAIL), 1)
+        s.rd32(qreg(q, SQ_TAIL), 0, 0xFFFF)
+        s.wr32(qreg(q, CQ_HEAD), 1)
+        s.rd32(qreg(q, CQ_HEAD), 0, 0xFFFF)
+        s.wr32(qreg(q, CONTROL), 1)
+        s.rd32(qreg(q, CONTROL), 0, 1)
+        s.rd32(qreg(q, STATUS), 0, 0x703)
+        sq_log, cq_log = rng.randint(1, 15), rng.randint(1, 15)
+        s.wr32(qreg(q, SQ_SIZE), sq_log)
+        s.rd32(qreg(q, SQ_SIZE), sq_log, 0xF)
+        s.wr32(qreg(q, CQ_SIZE), cq_log)
+        s.rd32(qreg(q, CQ_SIZE), cq_log, 0xF)
+        s.wr32(qreg(q, SQ_TAIL), 1 << sq_log)
+        s.rd32(qreg(q, SQ_TAIL), 0, 0xFFFF)
+        s.wr32(qreg(q, SQ_TAIL), (1 << sq_log) - 1)
+        s.rd32(qreg(q, SQ_TAIL), (1 << sq_log) - 1, 0xFFFF)
+        s.wr32(qreg(q, CQ_HEAD), 1 << cq_log)
+        s.rd32(qreg(q, CQ_HEAD), 0, 0xFFFF)
+        s.wr32(qreg(q, CQ_HEAD), (1 << cq_log) - 1)
+        s.rd32(qreg(q, CQ_HEAD), (1 << cq_log) - 1, 0xFFFF)
+
+        # Read-only registers ignore writes
+        for offset in (SQ_HEAD, CQ_TAIL, STATUS, CPL_ERROR):
+            s.wr32(qreg(q, offset), 0xFFFF_FFFF)
+        s.rd32(qreg(q, SQ_HEAD), 0, 0xFFFF)
+        s.rd32(qreg(q, CQ_TAIL), 1 << 16)
+        s.rd32(qreg(q, STATUS), 0)
+        s.rd32(qreg(q, CPL_ERROR), 0)
+
+        # Writing a base or size clears the ring's indices
+        s.wr32(qreg(q, SQ_SIZE), sq_log)
+        s.rd32(qreg(q, SQ_TAIL), 0, 0xFFFF)
+        s.wr32(qreg(q, CQ_BASE_HI), high)
+        s.rd32(qreg(q, CQ_HEAD), 0, 0xFFFF)
+        s.rd32(qreg(q, CQ_TAIL), 1 << 16)
+
+        # A size field of 0 is stored and keeps the queue from running
+        s.wr32(qreg(q, CQ_SIZE), 0)
+        s.rd32(qreg(q, CQ_SIZE), 0, 0xF)
+        s.wr32(qreg(q, CONTROL), 1)
+        s.rd32(qreg(q, CONTROL), 0, 1)
+        s.wr32(qreg(q, CQ_SIZE), cq_log)
+
+        # An empty running queue takes no ring writes
+        weight = rng.randint(1, 16)
+        s.wr32(qreg(q, CONTROL), 1 | (weight - 1) << 8)
+        s.rd32(qreg(q, CONTROL), 1 | (weight - 1) << 8, 0xF01)
+        s.rd32(qreg(q, STATUS), 1, 0x703)
+        s.wr32(qreg(q, SQ_BASE_LO), 0x1234_5678)
+        s.wr32(qreg(q, SQ_BASE_HI), 0)
+        s.wr32(qreg(q, SQ_SIZE), 0)
+        s.wr32(qreg(q, CQ_BASE_LO), 0x1234_5678)
+        s.wr32(qreg(q, CQ_BASE_HI), 0)
+        s.wr32(qreg(q, CQ_SIZE), 0)
+        s.rd32(qreg(q, SQ_BASE_LO), 0xFFFF_FFC0)
+        s.rd32(qreg(q, SQ_BASE_HI), high)
+        s.rd32(qreg(q, SQ_SIZE), sq_log, 0xF)
+        s.rd32(qreg(q, CQ_BASE_LO), 0xFFFF_FFF0)
+        s.rd32(qreg(q, CQ_BASE_HI), high)
+        s.rd32(qreg(q, CQ_SIZE), cq_log, 0xF)
+        s.wr32(qreg(q, CQ_HEAD), 1)
+        s.rd32(qreg(q, CQ_HEAD), 1, 0xFFFF)
+        s.wr32(qreg(q, CQ_HEAD), 0)
+
+        # Disable, then abort of the idle queue, STOPPED and its interrupt
+        s.wr32(qreg(q, CONTROL), (weight - 1) << 8)
+        s.poll(qreg(q, STATUS), 0, 0x703)
+        s.wr32(qreg(q, IRQ_ENABLE), 2)
+        s.wr32(qreg(q, ABORT), 1)
+        s.rd32(qreg(q, ABORT), 0)
+        s.poll(qreg(q, STATUS), 2, 0x703)
+        s.rd32(qreg(q, IRQ_STATUS), 2)
+        s.cmd(IRQ_EXPECT, 1 << q)
+        s.wr32(qreg(q, IRQ_ENABLE), 5)
+        s.cmd(IRQ_EXPECT, 0)
+        s.wr32(qreg(q, IRQ_ENABLE), 2)
+        s.cmd(IRQ_EXPECT, 1 << q)
+        s.wr32(qreg(q, IRQ_STATUS), 5)
+        s.rd32(qreg(q, IRQ_STATUS), 2)
+        s.wr32(qreg(q, IRQ_STATUS), 2)
+        s.rd32(qreg(q, IRQ_STATUS), 0)
+        s.cmd(IRQ_EXPECT, 0)
+
+        # An abort of a stopped queue enters STOPPED again
+        s.wr32(qreg(q, ABORT), 1)
+        s.rd32(qreg(q, STATUS), 2, 0x703)
+        s.rd32(qreg(q, IRQ_STATUS), 2)
+        s.wr32(qreg(q, IRQ_STATUS), 2)
+
+        # A stopped queue takes ring writes, and ENABLE resumes it
+        s.wr32(qreg(q, SQ_BASE_LO), 0x0000_1040)
+        s.rd32(qreg(q, SQ_BASE_LO), 0x0000_1040)
+        s.wr32(qreg(q, CONTROL), 1)
+        s.rd32(qreg(q, STATUS), 1, 0x703)
+        s.wr32(qreg(q, CONTROL), 0)
+        s.poll(qreg(q, STATUS), 0, 0x703)
+
+    # Strobes other than all ones write the full word, and the low address bits are ignored
+    for q in queues:
+        value = rng.randrange(1 << 32)
+        s.cfg(write_strobe=rng.choice([0x0, 0x1, 0x6, 0x8, 0xE]))
+        s.wr32(qreg(q, SQ_BASE_HI), value)
+        s.cfg(write_strobe=0xF)
+        s.rd32(qreg(q, SQ_BASE_HI), value)
+        s.wr32(qreg(q, IRQ_ENABLE) | rng.randint(1, 3), 5)
+        s.rd32(qreg(q, IRQ_ENABLE), 5, 7)
+
+    # A read and a write presented together are served one after the other
+    for _ in range(pair_count):
+        s.cfg(lite_delay=rng.randint(0, 4))
+        q, other = rng.sample(queues, 2)
+        value = rng.randrange(1 << 32)
+        s.cmd(ACCESS_PAIR, qreg(other, IRQ_ENABLE), 5, qreg(q, CQ_BASE_HI), value)
+        s.rd32(qreg(q, CQ_BASE_HI), value)
+        s.cmd(ACCESS_PAIR, ID, 0x4D4B4E54, rng.choice(unmapped), value)
+
+    # Reset returns every register to its reset value
+    s.cmd(RESET, 3)
+    s.cmd(IRQ_EXPECT, 0)
+    for q in queues:
+        for offset in range(0, 0x40, 4):
+            s.rd32(qreg(q, offset), 0)
+
+
+class CapturedJob:
+    def __init__(self, checks, tail, irq):
+        self.checks, self.tail, self.irq = checks, tail, irq
+
+
+def submit_captured(s, q, desc):
+    """Submits one descriptor without a doorbell and keeps the bytes its record and result must hold.
+
+    The expected bytes are taken at once, because a later job of a wrapping ring
+    writes its record into the same slot of the model's memory.
+    """
+    queue = s.queues[q]
+    before = len(queue.unchecked)
+    queue.irq = 0
+    s.submit(q, [desc], doorbell=False)
+    checks = []
+    for kind, addr, length in queue.unchecked[before:]:
+        if kind == "record":
+            checks.append((addr, s.mem.read(addr, length)))
+        elif not s.overlaps(s.undefined, addr, addr + length):
+            checks.append((addr - 64, s.mem.read(addr - 64, length + 128)))
+    del queue.unchecked[before:]
+    return CapturedJob(checks, s.cq_tail_value(q), bool(queue.irq))
+
+
+def short_job(s, mix, tag, flags, product_share):
+    """A descriptor that fails a check, a DESC_ERROR fetch or a short N = 256 job."""
+    kind = s.rng.random()
+    if kind < 0.1:
+        return mix.bad_job(tag, flags), s.rng.choice([RD_SLVERR, RD_DECERR])
+    if kind < 1 - product_share:
+        return mix.bad_job(tag, flags), None
+    return s.product(8, s.rng.choice([8, 16, 28]), tag, flags, full_size=False), None
+
+
+# Rings that wrap many times: bases that carry into the high word, a ring that
+# ends at the top of the 48-bit space, a completion ring smaller than its
+# submission ring so that the engine waits for CQ_HEAD, and doorbells written
+# one descriptor at a time while the engine fetches
+def ring_wrap_test(rounds, product_share):
+    return lambda s, case: test_ring_wrap(s, rounds, product_share)
+
+
+def test_ring_wrap(s, rounds, product_share):
+    rng = s.rng
+    mix = RandomMix(s, 0, 12)
+    mix.forbid()
+    s.cfg(rd_latency=30, rd_jitter=20, ar_stall=20, aw_stall=20, w_stall=20, r_gap=10, b_gap=10,
+          b_latency=30, interleave=1, lite_delay=1)
+    layout = [
+        # sq_log, cq_log, sq_base, cq_base, batch
+        (1, 1, 0xA5A5_0000_1000, 0xA5A5_0000_2000, 1),
+        (2, 3, 0x1_FFFF_FFC0, 0x2_FFFF_FFC0, 3),
+        (3, 2, 0xFFFF_FFFF_FE00, 0xFFFF_FFFF_FDC0, 7),
+        (4, 5, 0x3_FFFF_FE00, 0x4_FFFF_FF00, 12),
+    ]
+    irq_enable = {0: 1, 1: 0, 2: 1, 3: 7}
+    for q, (sq_log, cq_log, sq_base, cq_base, _) in enumerate(layout):
+        s.setup_queue(q, sq_log, cq_log, weight=rng.randint(1, 16), irq_enable=irq_enable[q],
+                      sq_base=sq_base, cq_base=cq_base)
+    tag = 0x3A00
+    for round_index in range(rounds):
+        jobs = {}
+        for q, (sq_log, cq_log, _, _, batch) in enumerate(layout):
+            queue = s.queues[q]
+            jobs[q] = []
+            for _ in range(batch if round_index % 2 == 0 else rng.randint(1, batch)):
+                desc, error = short_job(s, mix, tag, rng.randint(0, 1), product_share)
+                tag += 1
+                if error:
+                    s.error_range(queue.sq_base + 64 * queue.sq_tail, 64, error)
+                jobs[q].append(submit_captured(s, q, desc))
+                s.wr32(qreg(q, SQ_TAIL), queue.sq_tail)
+                s.cmd(WAIT, rng.choice([0, 0, 3, 17]))
+
+            # A slot that SQ_HEAD has passed is the host's again, so its job keeps the fetched descriptor
+            if q == 0:
+                s.poll(qreg(q, SQ_HEAD), queue.sq_tail, 0xFFFF)
+                s.load(queue.sq_base + 64 * ((queue.sq_tail - 1) % (1 << queue.sq_log)), rng.randbytes(64))
+
+        # Each ring is read back in steps of at most its free entries
+        for q in rng.sample(range(4), 4):
+            queue = s.queues[q]
+            room = (1 << queue.cq_log) - 1
+            for start in range(0, len(jobs[q]), room):
+                step = jobs[q][start:start + room]
+                s.poll(qreg(q, CQ_TAIL), step[-1].tail, 0x1FFFF)
+                for job in step:
+                    for addr, data in job.checks:
+                        s.check_bytes(addr, data)
+                s.wr32(qreg(q, CQ_HEAD), step[-1].tail & 0xFFFF)
+            s.rd32(qreg(q, SQ_HEAD), queue.sq_tail, 0xFFFF)
+            s.rd32(qreg(q, STATUS), 1, 0x703)
+            irq = any(job.irq for job in jobs[q])
+            s.rd32(qreg(q, IRQ_STATUS), int(irq))
+        s.cmd(IRQ_EXPECT, sum(1 << q for q in range(4) if any(job.irq for job in jobs[q]) and irq_enable[q] & 1))
+        for q in range(4):
+            s.wr32(qreg(q, IRQ_STATUS), 1)
+        s.cmd(IRQ_EXPECT, 0)
+        s.cmd(ERR_CLEAR)
+        s.read_errors = []
+        mix.forbid()
+
+
+# Weighted round robin over four queues that stay eligible: each queue's ring
+# is filled before its doorbell, and the order of the descriptor fetches must
+# give every queue exactly its weight of consecutive acceptances in turn
+def wrr_test(set_count, jobs_per_queue):
+    return lambda s, case: test_wrr_weights(s, set_count, jobs_per_queue)
+
+
+def test_wrr_weights(s, set_count, jobs_per_queue):
+    rng = s.rng
+    mix = RandomMix(s, 0, 12)
+    mix.forbid()
+    sq_log, cq_log = 6, 7
+    stride = 64 << sq_log
+    base = s.buffer(4 * stride)
+    weight_sets = [[1, 16, 2, 7], [3, 1, 1, 5], [rng.randint(1, 16) for _ in range(4)], [16, 16, 16, 16]]
+    weight_sets = weight_sets[:set_count]
+    for q in range(4):
+        s.setup_queue(q, sq_log, cq_log, sq_base=base + q * stride)
+    enables = [rng.randrange(8) for _ in range(4)]
+    for q in range(4):
+        s.wr32(qreg(q, IRQ_ENABLE), enables[q])
+    for weights in weight_sets:
+        s.cfg(rd_latency=rng.choice([4, 12, 40]), rd_jitter=rng.choice([0, 10]), b_latency=rng.choice([0, 4]),
+              ar_stall=rng.choice([0, 10]), aw_stall=rng.choice([0, 10]), lite_delay=0)
+        first_slots = 0
+        irq = 0
+        for q in range(4):
+            queue = s.queues[q]
+            queue.irq = 0
+            first_slots |= queue.sq_tail << (16 * q)
+            s.wr32(qreg(q, CONTROL), 1 | (weights[q] - 1) << 8)
+            for _ in range(jobs_per_queue):
+                desc, error = mix.bad_job(rng.randrange(1 << 32), rng.randint(0, 1)), None
+                if rng.random() < 0.05:
+                    error = rng.choice([RD_SLVERR, RD_DECERR])
+                    s.error_range(queue.sq_base + 64 * queue.sq_tail, 64, error)
+                s.submit(q, [desc], doorbell=False)
+        s.cmd(FETCH_LOG, 1)
+        for q in range(4):
+            s.wr32(qreg(q, SQ_TAIL), s.queues[q].sq_tail)
+        s.cmd(FETCH_LOG, 2)
+        for q in range(4):
+            s.wait_done(q)
+            s.rd32(qreg(q, IRQ_STATUS), s.queues[q].irq)
+            if s.queues[q].irq & enables[q]:
+                irq |= 1 << q
+        s.cmd(FETCH_LOG, 0)
+        s.cmd(FETCH_CHECK, base, stride, sum(w << (8 * q) for q, w in enumerate(weights)) | sq_log << 32,
+              sum(jobs_per_queue << (16 * q) for q in range(4)), first_slots)
+        s.cmd(IRQ_EXPECT, irq)
+        for q in range(4):
+            s.wr32(qreg(q, IRQ_STATUS), 7)
+        s.cmd(IRQ_EXPECT, 0)
+        s.cmd(ERR_CLEAR)
+        s.read_errors = []
+        mix.forbid()
+
+
+# A failed record write puts the queue in ERROR while later jobs of the queue
+# are accepted. They retire without records and are counted in CPL_ERROR. An
+# abort in ERROR then gives STOPPED with CPL_ERROR kept, and the queue runs
+# again once its completion ring is programmed. Queue 1 must go on throughout.
+def test_error_abort(s, case):
+    rng = s.rng
+    mix = RandomMix(s, 0, 12)
+    mix.forbid()
+    s.cfg(rd_latency=20, lite_delay=0)
+    s.setup_queue(0, sq_log=4, cq_log=4, irq_enable=4)
+    s.setup_queue(1, sq_log=3, cq_log=3, irq_enable=1)
+    for later_long, latency in ((False, 800), (True, 300)):
+        queue = s.queues[0]
+        s.cfg(b_latency=latency)
+        cq_tail, phase = queue.cq_tail, queue.phase
+        slots = [queue.cq_base + 16 * ((cq_tail + i) % (1 << queue.cq_log)) for i in range(4)]
+        old = [s.mem.read(slot, 16) for slot in slots]
+        first = queue.sq_tail
+        failing = mix.bad_job(rng.randrange(1 << 32), 0)
+        status = m.check(failing, s.build)
+        s.error_range(slots[0], 16, rng.choice([WR_SLVERR, WR_DECERR]))
+        later = [s.product(10, 27, 0xE1A0) if later_long else mix.bad_job(rng.randrange(1 << 32), 1)]
+        later += [mix.bad_job(rng.randrange(1 << 32), 1) for _ in range(2)]
+        s.submit(0, [failing] + later)
+        queue.unchecked, queue.cq_tail, queue.phase = [], cq_tail, phase
+        for slot, data in zip(slots, old):
+            s.mem.write(slot, data)
+        s.submit(1, [s.random_int_mul(8, 16, 0xE1B0 + later_long, flags=1)])
+
+        s.poll(qreg(0, STATUS), 3, 0x3)
+        s.rd32(qreg(0, CONTROL), 0, 1)
+        if later_long:
+            s.wr32(qreg(0, ABORT), 1)
+            s.poll(qreg(0, STATUS), 2, 0x703)
+            s.rd32(qreg(0, CPL_ERROR), first | status << 16, 0xFF_FFFF)
+        else:
+            s.poll(qreg(0, STATUS), 3, 0x703)
+            s.rd32(qreg(0, CPL_ERROR), first | status << 16 | 3 << 24)
+            s.rd32(qreg(0, IRQ_STATUS), 4)
+            s.wr32(qreg(0, ABORT), 1)
+            s.poll(qreg(0, STATUS), 2, 0x703)
+            s.rd32(qreg(0, CPL_ERROR), first | status << 16 | 3 << 24)
+        s.rd32(qreg(0, IRQ_STATUS), 6)
+        s.rd32(qreg(0, CONTROL), 0, 1)
+        s.rd32(qreg(0, CQ_TAIL), cq_tail | phase << 16)
+        s.rd32(qreg(0, SQ_HEAD), queue.sq_tail, 0xFFFF)
+        for slot, data in zip(slots, old):
+            s.check_bytes(slot, data)
+        s.wait_done(1)
+        s.rd32(qreg(1, IRQ_STATUS), 1)
+        s.cmd(IRQ_EXPECT, 0b11)
+        for q in range(2):
+            s.wr32(qreg(q, IRQ_STATUS), 7)
+        s.cmd(IRQ_EXPECT, 0)
+        s.cmd(ERR_CLEAR)
+        s.write_errors = []
+        s.cfg(b_latency=0)
+        mix.forbid()
+
+        # The ring programmed again, and the queue runs from SQ_HEAD
+        s.wr32(qreg(0, CQ_BASE_LO), queue.cq_base & 0xFFFF_FFFF)
+        s.rd32(qreg(0, CQ_TAIL), 1 << 16)
+        queue.cq_tail, queue.phase = 0, 1
+        s.wr32(qreg(0, CONTROL), 1)
+        s.rd32(qreg(0, STATUS), 1, 0x703)
+        s.submit(0, [s.random_int_mul(8, 20, 0xE1C0 + later_long), mix.bad_job(0xE1D0, 0)])
+        s.wait_done(0)
+        s.rd32(qreg(0, STATUS), 1, 0x703)
+        s.rd32(qreg(0, IRQ_STATUS), 0)
+
+
+class StressMix(RandomMix):
+    """The job mix under heavy stalls on every channel, long and jittered
+    latencies, and more aborts, resets and record errors. The memory settings
+    are drawn again while each round's jobs run."""
+
+    def __init__(self, s, rounds, max_log_n):
+        super().__init__(s, rounds, max_log_n)
+        self.event_weights = [25, 30, 10, 15, 20]
+
+    def random_memory(self):
+        rng = self.rng
+        stall = lambda: rng.choice([0, 10, 30, 60, 85])
+        self.s.cfg(rd_latency=rng.choice([1, 2, 40, 150, 400]), rd_jitter=rng.choice([0, 30, 200]),
+                   ar_stall=stall(), aw_stall=stall(), w_stall=stall(), r_gap=stall(), b_gap=stall(),
+                   b_latency=rng.choice([0, 1, 50, 300, 700]), commit_at_b=rng.randint(0, 1),
+                   interleave=rng.randint(0, 1), lite_delay=rng.randint(0, 10))
+
+    def in_flight(self):
+        self.s.cmd(WAIT, self.rng.randint(0, 800))
+        self.random_memory()
+
+
+def stress_test(seed):
+    def run(s, case):
+        s.rng = random.Random(1_000_000 + seed)
+        StressMix(s, 8, 12).run()
+    return run
+
+
+# Arithmetic at the edges of the specification
+
+# Words at or above p, which a point load must refuse. The first and the last
+# sit next to a guarded operand.
+HIGH_WORDS = [m.P, m.P + 1, m.P + (1 << 31), (1 << 64) - 2, m.P + 2, (1 << 64) - (1 << 31), m.P + 0xFFFF,
+              (1 << 64) - 1]
+ODD_WIDTHS = {8: 13, 9: 17, 10: 21, 11: 11, 12: 15, 13: 19, 14: 9, 15: 13, 16: 17}
+
+
+def guarded(s, data, offset, fill):
+    """Loads data at offset into a fresh buffer with a line of fill bytes on each side.
+
+    The engine reads whole lines, so the bytes around an operand reach it and
+    must be dropped.
+    """
+    addr = s.buffer(len(data) + 64, 64 + offset)
+    s.load(addr - 64, fill[:64] + data + fill[:64])
+    return addr
+
+
+def words(values):
+    return b"".join(v.to_bytes(8, "little") for v in values)
+
+
+HIGH_FILL = words(HIGH_WORDS)
+
+
+def int_mul_edge_jobs(s, log_n, bits, tag, keep=None):
+    """INT_MUL operands at the edges of the digit bound, with 0xFF bytes around every operand.
+
+    keep selects patterns by index, the last being a result written over its
+    own operand A. At N = 65,536 only the jobs with the longest carries run,
+    to keep the staged bytes within the testbench's store.
+    """
+    rng = s.rng
+    full = (1 << (log_n - 1)) * bits // 8
+    digit = max(1, bits // 8)
+    ones = b"\xff" * full
+    low = rng.randbytes(max(1, full // 4))
+    operands = [
+        (ones, ones),
+        (rng.randbytes(full), b"\x01" + bytes(full - 1)),
+        (low + bytes(full - len(low)), rng.randbytes(full // 2) + bytes(full - full // 2)),
+        (ones, b"\xff"),
+        (b"\xff" * digit, b"\xff" * digit),
+        (b"\xff" * digit, rng.randbytes(full)),
+        (bytes(full), rng.randbytes(full)),
+        (ones, b"\x01" + bytes(full - 2) + b"\x01"),
+        (bytes(full - 1) + b"\x80", bytes(full - 1) + b"\x80"),
+        (rng.randbytes(full), rng.randbytes(rng.randint(1, max(1, full // 7)))),
+        (rng.randbytes(1), rng.randbytes(2)),
+        (rng.randbytes(full - 1), b"\xff" * (full - 2)),
+    ]
+    in_place = len(operands)
+    if keep is None:
+        keep = (2, 3, 7, 8, 11) if log_n == 16 else range(in_place + 1)
+    descs = []
+    for index in keep:
+        tag_index = tag + len(descs)
+        if index == in_place:
+            # Result over its own operand A, which the engine must have read whole before the first write
+            a, b = rng.randbytes(full), rng.randbytes(rng.randint(1, full))
+            a_addr = guarded(s, a + rng.randbytes(len(b)), rng.randrange(64), b"\xff" * 64)
+            b_addr = guarded(s, b, rng.randrange(64), b"\xff" * 64)
+            descs.append(m.Desc(m.INT_MUL, 0, log_n, bits, tag_index, a_addr, b_addr, a_addr, len(a), len(b)))
+            continue
+        a, b = operands[index] if index % 2 == 0 else operands[index][::-1]
+        a_addr = guarded(s, a, rng.randrange(64), b"\xff" * 64)
+        b_addr = guarded(s, b, rng.randrange(64), b"\xff" * 64)
+        r_addr = s.result_buffer(len(a) + len(b), rng.randrange(64))
+        descs.append(m.Desc(m.INT_MUL, 0, log_n, bits, tag_index, a_addr, b_addr, r_addr, len(a), len(b)))
+    return descs
+
+
+# INT_MUL at the smallest and largest digit width and one odd width for each
+# N: all-ones and single-digit operands, leading zero digits, unequal
+# lengths, a zero operand, a long carry ripple and the top bit alone, every
+# full operand at the largest length that the digit bound allows
+def int_mul_edges(log_n):
+    def run(s, case):
+        s.cfg(rd_latency=30, r_gap=3, w_stall=3, interleave=1, lite_delay=0)
+        s.cmd(BUDGET, 6_000_000)
+        s.setup_queue(0, sq_log=5, cq_log=5)
+        for bits in sorted({8, ODD_WIDTHS[log_n], m.b_max(log_n)}):
+            s.submit(0, int_mul_edge_jobs(s, log_n, bits, log_n << 16 | bits << 8))
+            s.wait_done(0)
+        s.rd32(qreg(0, STATUS), 1, 0x703)
+    return run
+
+
+# The patterns above at N = 256, short enough for CI: each pattern once, at
+# b = 8, 13 and 28 in turn
+def test_int_mul_edges(s, case):
+    s.cfg(rd_latency=30, r_gap=3, w_stall=3, interleave=1, lite_delay=0)
+    s.setup_queue(0, sq_log=5, cq_log=5)
+    for turn, bits in enumerate((8, 13, 28)):
+        s.submit(0, int_mul_edge_jobs(s, 8, bits, 0x80000 | bits << 8, keep=range(turn, 13, 3)))
+    s.wait_done(0)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
+
+
+# Every digit width at N = 256 and 1,024: all-ones operands at the largest
+# length, and random operands a few bytes shorter at odd addresses
+def test_int_mul_widths(s, case):
+    s.cfg(rd_latency=30, r_gap=3, w_stall=3, interleave=1, lite_delay=0)
+    s.cmd(BUDGET, 6_000_000)
+    s.setup_queue(0, sq_log=6, cq_log=6)
+    for log_n in (8, 10):
+        descs = []
+        for bits in range(8, m.b_max(log_n) + 1):
+            full = (1 << (log_n - 1)) * bits // 8
+            tag = 0xB0000 | log_n << 8 | bits
+            descs.append(s.int_mul(log_n, bits, b"\xff" * full, b"\xff" * full, tag, offsets=(0, 1, 2)))
+            short = full - s.rng.randrange(1, 8)
+            descs.append(s.int_mul(log_n, bits, s.rng.randbytes(short), s.rng.randbytes(full), tag | 0x80,
+                                   offsets=(bits, 63 - bits, 2 * bits + 1)))
+        s.submit(0, descs)
+        s.wait_done(0)
+
+
+def point_edge_jobs(s, log_n, tag, compact=False):
+    """Point jobs whose coefficients are 0, 1 and p - 1, and loads that meet a word at or above p.
+
+    Each operand has a line of words at or above p on either side, so the
+    engine must drop what it reads past the operand. From 32,768 points on the
+    list is shorter, to keep the staged bytes within the testbench's store, and
+    the compact list leaves out the all-one and all-zero operands.
+    """
+    rng = s.rng
+    n = 1 << log_n
+    mixed = guarded(s, words(rng.choice([0, 1, m.P - 1]) for _ in range(n)), 8 * rng.randrange(8), HIGH_FILL)
+    minus = guarded(s, words([m.P - 1] * n), 8 * rng.randrange(8), HIGH_FILL)
+    full = 8 * n
+
+    # A load that meets a word at or above p writes nothing, so its result range stays unloaded
+    plan = [(m.NTT_FWD, (mixed, full), None, False),
+            (m.NTT_INV, (minus, full), None, False),
+            (m.POLY_CYCLIC, (minus, full), (mixed, full), False),
+            (m.POLY_NEGACYCLIC, (mixed, full), (mixed, full), False),
+            (m.NTT_FWD, (minus, 8), None, False),
+            (m.NTT_INV, (mixed + full, 8), None, True),
+            (m.POLY_CYCLIC, (minus, full), (mixed + 8, full), True)]
+    if log_n <= 15 and not compact:
+        ones = guarded(s, words([1] * n), 8 * rng.randrange(8), HIGH_FILL)
+        zero = s.buffer(full)
+        plan += [(m.NTT_FWD, (minus, full), None, False),
+                 (m.NTT_INV, (mixed, full), None, False),
+                 (m.NTT_INV, (ones, full), None, False),
+                 (m.NTT_FWD, (zero, full), None, False),
+                 (m.POLY_CYCLIC, (minus, full), (minus, full), False),
+                 (m.POLY_NEGACYCLIC, (minus, full), (ones, full), False),
+                 (m.POLY_NEGACYCLIC, (minus, 8), (mixed, full - 8), False),
+                 (m.POLY_CYCLIC, (ones, 8), (zero, 8), False)]
+    if log_n <= 15:
+        plan += [(m.NTT_FWD, (mixed + 8, full), None, True),
+                 (m.POLY_NEGACYCLIC, (mixed - 8, 16), (minus, full), True)]
+    jobs = []
+    for opcode, (a_addr, a_len), b, refused in plan:
+        b_addr, b_len = b if b else (0, 0)
+        r_addr = s.buffer(full) if refused else s.result_buffer(full, 8 * rng.randrange(8))
+        jobs.append(m.Desc(opcode, 0, log_n, 0, tag + len(jobs), a_addr, b_addr, r_addr, a_len, b_len))
+
+    # Results over their own operands: an inverse transform in place, and a
+    # negacyclic product written over B
+    if log_n <= 14:
+        own = guarded(s, words(rng.choice([0, 1, m.P - 1]) for _ in range(n)), 8 * rng.randrange(8), HIGH_FILL)
+        jobs.append(m.Desc(m.NTT_INV, 0, log_n, 0, tag + len(jobs), own, 0, own, full, 0))
+    if log_n <= 14 and not compact:
+        other = guarded(s, words(rng.choice([0, 1, m.P - 1]) for _ in range(n // 2)) + HIGH_FILL * (n // 16),
+                        8 * rng.randrange(8), HIGH_FILL)
+        jobs.append(m.Desc(m.POLY_NEGACYCLIC, 0, log_n, 0, tag + len(jobs), minus, other, other, full, full // 2))
+    return jobs
+
+
+def point_edges(log_n, compact=False):
+    def run(s, case):
+        s.cfg(rd_latency=40, r_gap=3, w_stall=3, interleave=1, lite_delay=0)
+        s.cmd(BUDGET, 6_000_000)
+        s.setup_queue(0, sq_log=5, cq_log=5)
+        s.submit(0, point_edge_jobs(s, log_n, 0xE0000 | log_n << 8, compact))
+        s.wait_done(0)
+        s.rd32(qreg(0, STATUS), 1, 0x703)
+    return run
+
+
+def limit_refusals(s, log_n):
+    """Descriptors one step past a limit at N = 2^log_n, or with a field whose low bits look legal."""
+    n = 1 << log_n
+    base = FORBIDDEN_BASE + 0x1000 * s.rng.randrange(64)
+    bits = m.b_max(log_n)
+    full = (n // 2) * bits // 8
+    mul = dict(opcode=m.INT_MUL, log_n=log_n, digit_bits=bits, a_addr=base + 1, b_addr=base + 0x3_0003,
+               r_addr=base + 0x6_0005, a_len=full, b_len=full)
+    point = dict(mul, opcode=m.POLY_NEGACYCLIC, digit_bits=0, a_addr=base, b_addr=base + 0x8_0000,
+                 r_addr=base + 0x10_0000, a_len=8 * n, b_len=8 * n)
+    ntt = dict(point, opcode=m.NTT_INV, b_addr=0, b_len=0)
+    nine = (n // 2) * 9 // 8
+    return [
+        dict(mul, digit_bits=bits + 1), dict(mul, digit_bits=7), dict(mul, digit_bits=0),
+        dict(mul, digit_bits=0xFF), dict(mul, digit_bits=0x80 | 8), dict(mul, digit_bits=0x20 | bits),
+        dict(mul, a_len=full + 1), dict(mul, b_len=full + 1), dict(mul, digit_bits=8, a_len=n // 2 + 1, b_len=1),
+        dict(mul, digit_bits=9, a_len=1, b_len=nine + 1), dict(mul, a_len=1 << 29), dict(mul, b_len=(1 << 29) + 16),
+        dict(mul, a_len=0xFFFF_FFFF), dict(mul, b_len=0x8000_0000 | full),
+        dict(point, a_len=8 * n + 8), dict(point, b_len=8 * n + 1), dict(point, a_len=0xFFFF_FFF8),
+        dict(point, b_len=0x8000_0000 | 8 * n), dict(point, a_len=8 * n | 1 << 20), dict(ntt, a_len=1 << 31),
+        dict(ntt, a_len=8 * n + 64), dict(point, log_n=log_n + 0x10), dict(point, log_n=log_n | 0x80),
+        dict(mul, log_n=log_n + 0x20), dict(ntt, r_addr=TOP - 8 * n + 8), dict(point, r_addr=TOP - 8 * n + 64),
+        dict(mul, r_addr=TOP - 2 * full + 1), dict(mul, a_addr=TOP - full + 1), dict(mul, b_addr=(1 << 64) - 8),
+        dict(point, a_addr=(1 << 64) - 8 * n), dict(point, b_addr=1 << 63), dict(ntt, a_addr=TOP),
+        dict(mul, opcode=m.INT_MUL | 0x80), dict(mul, opcode=m.INT_MUL | 0x08),
+        dict(point, opcode=m.NTT_INV | 0x10),
+    ]
+
+
+# Descriptor fields at their limits. Each refused descriptor points into a
+# range whose reads fail the test and must complete with the status of the
+# first failing check. Accepted jobs sit at the limits: the largest lengths,
+# the smallest N, operands and results that end exactly at the top of the
+# address space or start at address zero, and an all-ones tag.
+def test_desc_limits(s, case):
+    s.cfg(rd_latency=20, r_gap=2, lite_delay=0)
+    s.error_range(FORBIDDEN_BASE, 1 << 22, RD_FORBIDDEN)
+    s.setup_queue(0, sq_log=6, cq_log=6, irq_enable=1)
+    for log_n in range(8, 17):
+        descs = []
+        for index, fields in enumerate(limit_refusals(s, log_n)):
+            desc = m.Desc(**dict(fields, tag=0xD0000 | log_n << 8 | index, flags=index & 1))
+            assert m.check(desc, s.build) != m.OK, (log_n, index)
+            descs.append(desc)
+        s.submit(0, descs)
+        s.wait_done(0)
+
+    rng = s.rng
+    n = 256
+    full = 128 * 28 // 8
+    a, b = b"\xff" * full, rng.randbytes(full - 5)
+    s.load(TOP - full, a)
+    s.load(TOP - full - 64 - len(b) - 3, b)
+    r_addr = TOP - 4096 - len(a) - len(b)
+    s.load(r_addr - 64, rng.randbytes(len(a) + len(b) + 128))
+    top_mul = m.Desc(m.INT_MUL, 1, 8, 28, 0xFFFF_FFFF, TOP - full, TOP - full - 64 - len(b) - 3, r_addr, full, len(b))
+    points = words(rng.choice([0, 1, m.P - 1]) for _ in range(n))
+    s.load(0, points)
+    s.load(TOP - 8 * n - 64, rng.randbytes(64))
+    top_poly = m.Desc(m.POLY_CYCLIC, 1, 8, 0, 0, 0, 0, TOP - 8 * n, 8 * n, 8 * n)
+    s.load(TOP - 0x2_0000, points)
+    top_ntt = m.Desc(m.NTT_FWD, 1, 8, 0, 0x8000_0000, TOP - 0x2_0000, 0, 0x1_0000, 8 * n, 0)
+    s.load(0x1_0000 - 64, rng.randbytes(8 * n + 128))
+    jobs = [top_mul, top_poly, top_ntt]
+    for desc in jobs:
+        assert m.check(desc, s.build) == m.OK or not s.build.carry_support
+    s.submit(0, jobs)
+    s.wait_done(0)
+    s.rd32(qreg(0, IRQ_STATUS), 1)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
+
+
 TESTS = {
     "regs": lambda s, case: test_regs(s),
     "int_mul_256_ones": test_int_mul_256_ones,
@@ -1621,6 +2357,7 @@ TESTS = {
     "ecc_scrub": test_ecc_scrub,
     "poly_65536": test_poly_65536,
     "abort_phases": test_abort_phases,
+    "abort_compute": test_abort_compute,
     "store_stall": test_store_stall,
     "load_errors": test_load_errors,
     "store_error_late": test_store_error_late,
@@ -1633,6 +2370,13 @@ TESTS = {
     "cq_head_past_tail": test_cq_head_past_tail,
     "abort_record": test_abort_record,
     "store_depth": test_store_depth,
+    "regs_map": regs_map_test(2, 16, 6),
+    "regs_map_all": regs_map_test(4, 160, 24),
+    "ring_wrap": ring_wrap_test(3, 0.1),
+    "ring_wrap_long": ring_wrap_test(10, 0.35),
+    "wrr_weights": wrr_test(2, 24),
+    "wrr_weights_all": wrr_test(4, 63),
+    "error_abort": test_error_abort,
     **{f"ones_{1 << log_n}": ones_test(log_n) for log_n in (10, 12, 14, 15, 16)},
     "mixed_512": mixed_test(9),
     "mixed_2048": mixed_test(11),
@@ -1640,6 +2384,12 @@ TESTS = {
     "stale_256": test_stale_256,
     "perf_mul_65536": test_perf_mul_65536,
     **{f"perf_ntt_{1 << log_n}": perf_ntt_test(log_n) for log_n in range(8, 17)},
+    "int_mul_edges": test_int_mul_edges,
+    **{f"int_mul_edges_{1 << log_n}": int_mul_edges(log_n) for log_n in range(8, 17)},
+    **{f"point_edges_{1 << log_n}": point_edges(log_n) for log_n in range(8, 17)},
+    "point_edges": point_edges(9, compact=True),
+    "desc_limits": test_desc_limits,
+    "int_mul_widths": test_int_mul_widths,
 }
 
 
@@ -1662,6 +2412,8 @@ def main():
         scenario = Scenario(name, int(case.get("seed", ["1"])[0]), build)
         if name.startswith("random_") and name[7:].isdigit():
             test = random_test(int(name[7:]))
+        elif name.startswith("stress_") and name[7:].isdigit():
+            test = stress_test(int(name[7:]))
         elif name.startswith("chain_") and name[6:].isdigit():
             test = random_test(int(name[6:]), rounds=6, max_log_n=12, chain=True)
         elif name in TESTS:

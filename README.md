@@ -13,7 +13,7 @@ VLSI Design of Large Integer Multipliers for Fully Homomorphic Encryption"
 This is not yet release 1.0. The section "Known issues" lists what stands
 between main and the release: the layout of the DMA and of the whole engine,
 the equivalence proof of the twiddle generator's layout, and the clock of the
-two reduced builds in synthesis (−33.8 and −145.3 ps).
+default build in synthesis (−30.8 ps).
 
 ```
    AXI4-Lite ──► mk_jobq ──jobs──► mk_seq ──passes──► mk_agu[0], mk_agu[1]
@@ -71,8 +71,9 @@ map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 | `make formal` | the CI set of proofs of dv/formal/, three at a time, each with its own time limit |
 | `make mutants` | the mutation table of dv/mutants/ |
 | `make top-verilator`, `make top-event`, `make perf-event` | parts of `make test` on their own; `make top-verilator-dp1 TOP_TESTS="$(cat dv/tests/top_tests.txt)"` runs the whole list on a reduced build under Verilator |
-| `make top-event-dp1`, `make top-event-nocarry` | the top-level tests on a reduced build in the event simulator |
-| `make random-long` | the longer list of seeds of the random and chained job mixes (dv/tests/random_long.txt) |
+| `make top-event-dp1`, `make top-event-nocarry` | the top-level tests on a reduced build in the event simulator, or those named in `TOP_TESTS` |
+| `make random-long` | the longer list (dv/tests/random_long.txt): seeds of the random, chained and stress job mixes, the compute-phase abort sweep and the full register, ring and round robin tests |
+| `make edge-long` | the arithmetic edge tests at every N from 256 to 65,536 (dv/tests/edge_long.txt) |
 | `make formal-deep`, `make formal-sim` | the proofs of dv/formal/deep.txt; the proof harnesses' properties as concurrent assertions in the event simulator |
 | `make synth BUILD_SEL=default\|dp1\|nocarry\|layout`, `make synth-units` | synthesis and timing at the slow corner of a build or of each unit |
 | `make pnr`, `make equiv` | layout of units of the layout build, and equivalence of each routed netlist with its RTL |
@@ -105,13 +106,13 @@ were run on; syn/README.rst has the details.
 | operand read bus use, two point operands, N = 65,536, 200-cycle reads | 90 % | 95.5 % | `make perf-event` (perf_ntt_65536), `make unit-dma` |
 | operand read bus use, two integer operands, b = 24, N = 65,536 | none given | 86.6 % | `make unit-dma` |
 | result write bus use, N = 65,536 points | 90 % | 100.0 % | `make perf-event` (perf_ntt_65536) |
-| worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +105.3 ps (layout estimate +135 ps), commit 2eccb75, one commit before the last carry-resolution change | `make synth BUILD_SEL=default` |
-| worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +70.5 ps (layout estimate +37 ps), commit dba50a0 | `make synth BUILD_SEL=layout` |
-| worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | −33.8 / −145.3 ps (layout estimates +5.9 / +1.4 ps), commit dd26402 | `make synth BUILD_SEL=dp1`, `nocarry` |
+| worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | −30.8 ps, missed (layout estimate +9 ps), commit 79eb3f1; −56.3 ps on ecd4916; see known issues | `make synth BUILD_SEL=default` |
+| worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +64.0 ps (layout estimate +12 ps), commit ecd4916 | `make synth BUILD_SEL=layout` |
+| worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | +2.2 ps (layout estimate +2 ps), commit ecd4916 / +121.9 ps (layout estimate +36 ps), commit af185b2, one commit before the job queue's ring span change | `make synth BUILD_SEL=dp1`, `nocarry` |
 | worst setup slack of each unit on its own | ≥ 0 ps | +10.8 ps (mk_crr) to +500.7 ps (mk_bu), every unit met | `make synth-unit-<unit>` |
-| units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | 9 of 10 units met every check (mk_agu, mk_jobq, mk_seq, mk_mulmod, mk_crr, mk_spm, mk_swr, mk_bu, mk_twg); mk_dma did not reach routing (known issues); the whole engine was not laid out | `make pnr-unit-<unit>` |
-| routed netlists equal to their RTL | every laid-out unit | 8 of the 9 proved equal; the proof of mk_twg was stopped undecided | `make equiv-unit-<unit>` |
-| top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist of commit dba50a0 | `make gate-top`, `make gate-reset` |
+| units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | 9 of 10 units met every check (mk_agu, mk_jobq, mk_seq, mk_mulmod, mk_crr, mk_spm, mk_swr, mk_bu, mk_twg); mk_dma is routed with hold met but 3,882 routing violations at the pins of its 128 × 64 register-file macros, commit 9b0f41b (known issues); the whole engine was not laid out | `make pnr-unit-<unit>` |
+| routed netlists equal to their RTL | every laid-out unit | 8 of the 9 proved equal; mk_twg not decided: its routed netlist is proved equal to its synthesized netlist (86 s), but the proof of that netlist against the RTL ended with no answer after 72 minutes, once the checker had dropped the synthesis steps for want of memory (syn/README.rst) ; the routed netlist of mk_dma, which fails layout, is proved equal (commit 9b0f41b) | `make equiv-unit-<unit>` (`equiv-route-unit-twg`, `equiv-syn-unit-twg`) |
+| top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist of commit ecd4916 (255 s and 27 s on one simulator thread, shared machine) | `make gate-top`, `make gate-reset` |
 | line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % (1,504 of 1,513) / 99.0 % (849 of 858), every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt | `make coverage` |
 | cover points of the test plan | all hit | 152 of 168 hit; the 16 missed are in dv/coverage/known_issues.txt | `make coverage` |
 | mutation table, 30 rows | every survivor killed, proved or waived (two waivers at most) | run whole in CI on the final RTL (commit dd26402): 22 killed, 6 survivors proved equivalent (18, 22, 23, 24, 25, 32), 2 waived (6, 17), none open; 795 s with eight rows at once | `make mutants` |
@@ -153,32 +154,35 @@ no bank FIFO is written when full, which the backlog proofs show.
 
 What stands between main and release 1.0 is marked (release).
 
-- (release) `mk_dma` has not been laid out. Its one run (commit d620091)
-  was stopped in global routing after two hours: its clock tree has an
-  insertion delay of 343 to 652 ps, about four times that of the small units
-  for which the constraints' 100 ps early input delay was chosen, so the
-  registers and macro pins fed from its inputs (the read data register and
-  the point FIFO's write data) missed hold by up to 515 ps, and after the
-  hold repairs the setup repair broke 1,716 hold ends again (worst −597 ps).
-  These are input paths that no RTL change shortens, so the fix is in the
-  constraints (an input delay that follows the clock tree of a unit this
-  large, with its reason) or in a shallower clock tree; neither has been
-  tried. `mk_twg` meets every layout check, but its equivalence proof was
-  stopped undecided after 24 minutes. The whole engine has not been laid
-  out (1.6 million cells).
-- (release) 400 MHz is missed in synthesis by the two reduced builds on the
-  final RTL: the one-datapath build by 33.8 ps on the job queue's completion
-  address add, the no-carry build by 145.3 ps from the sequencer's load
-  pointer to the second address generator's configuration register
-  (`make synth BUILD_SEL=dp1`, `nocarry`, commit dd26402; syn/README.rst).
-  These are their best figures after three rounds of timing fixes. The
-  default build met the clock (+105.3 ps) on the commit before the last
-  carry-resolution change, which made the layout build meet it (+70.5 ps);
-  it has not been synthesized on that change.
+- (release) `mk_dma` does not pass layout (`make pnr-unit-dma`, commit
+  9b0f41b, syn/README.rst, section The DMA). It is routed with every net
+  wired and hold met on estimated wires, but detailed routing ends with 3,882 violations, all
+  among its 48 register-file macros of 128 × 64, so the report step stops at
+  extraction. The kit's abstract of that macro draws its M4 supply stripes
+  0.024 um from its edge pins, where the rule asks for 0.072 um, so we
+  expect no layout setting to close it. Building the wrapper's banks above
+  64 words from 64 × 64 macros would avoid it and has not been tried. The
+  hold problem of its first run is closed by a shorter clock tree, an early
+  input delay of 190 ps that follows that tree (this unit only) and the
+  scratchpad's hold repair with the cap lifted. `mk_twg` meets every layout check, and its routed netlist is proved
+  equal to its synthesized netlist, but the proof of that netlist against
+  the RTL has no answer: the checker needs about 10 GB to keep the
+  synthesis steps that relate the registers, and on the shared machine it
+  ran out of memory, dropped them and stopped after 72 minutes. The whole
+  engine has not been laid out (1.6 million cells).
+- (release) 400 MHz is missed in synthesis by the default build, by 30.8 ps
+  on the 64-bit low add of carry resolution (`g_crr.u_crr.high_prev_q` to
+  `add_low_q[63]`, one ripple chain of full adders), commit 79eb3f1
+  (`make synth BUILD_SEL=default`, syn/README.rst). The fourth round of
+  timing fixes moved the job queue's and the sequencer's paths out of the
+  way, which left this one in front. The same path is met in the layout
+  build (+64.0 ps on ecd4916). The one-datapath build meets the clock by only
+  2.2 ps (commit ecd4916), on the group sum of carry resolution.
 - Layout needed many hold buffers in the larger units: about 25,400 in
-  `mk_spm` (its hold repair runs with the flow's cap lifted, with the reason
-  in syn/config.mk), 22,278 in `mk_bu` and 39,533 in `mk_twg`, for the same
-  reason as `mk_dma`. `mk_spm`'s hold slack at BC is +19.6 ps, just under
+  `mk_spm` and 65,450 in `mk_dma` (their hold repair runs with the flow's cap
+  lifted, with the reasons in syn/config.mk), 22,278 in `mk_bu` and 39,533 in
+  `mk_twg`, because their clock trees are far slower than those of the
+  small units. `mk_spm`'s hold slack at BC is +19.6 ps, just under
   the flow's 20 ps repair margin.
 - Sixteen cover points of the test plan are missed and listed with their
   reasons in dv/coverage/known_issues.txt (`make coverage`): jobs at
@@ -187,12 +191,30 @@ What stands between main and release 1.0 is marked (release).
   backpressure on B and R, which the engine never applies because the DMA
   holds both readies high.
 - The random job mix runs seeds 1 to 3 and the chained mix seeds 1 and 2 in
-  CI. The longer list (`make random-long`, seeds 4 to 33 of the mix and 3 to
-  12 of the chained mix) runs outside CI in the event simulator only, so it
-  adds no coverage. On the final RTL (commit dd26402) the whole list passed,
-  40 of 40. Seed 15 had failed earlier on a fault of the memory model (it
-  failed every record sharing a 64-byte line with the record it was told to
-  fail), which is fixed.
+  CI. The longer list (`make random-long`: seeds 4 to 83 of the mix, 3 to 32
+  of the chained mix, 1 to 12 of the stress mix, `abort_compute` and the full
+  register map, ring and round robin tests) runs outside CI in the event
+  simulator only, so it adds no coverage, and `make random-long` runs it on
+  the default build only. On commit dd26402 seeds 4 to 33 and 3 to 12 passed,
+  40 of 40. On the RTL of this round before its timing changes, seeds 34 to
+  83 and 13 to 32 passed on the default and one-datapath builds (70 of 70
+  each), and seeds 34 to 63 and 13 to 27 on the no-carry build (45 of 45),
+  with the rest not run there; the stress seeds and the three full tests
+  passed on the default, one-datapath and no-carry builds (run with
+  `run_top.py --files` on each build's list). Three faults of the tests were
+  found and fixed on the way: the memory model stopped answering reads for
+  good when its interleave setting was turned on in mid-burst (stress seed 9),
+  a ring of the ring test overlapped its own completion ring, and the chained
+  mix put a read error on a line of a chained operand that an older job of
+  the round also read (chained seed 15, no-carry build). Seed 15 of the mix
+  had failed earlier on a fault of the memory model (it failed every record
+  sharing a 64-byte line with the record it was told to fail), which is
+  fixed.
+- The arithmetic edge tests at every N (`make edge-long`, outside CI) passed
+  on the default build, 19 of 19. On the one-datapath and no-carry builds the
+  eight up to N = 2,048 passed and the larger sizes were not run. The three
+  edge tests of the CI list pass on the default, one-datapath, no-carry and
+  layout builds in the event simulator.
 - The mixed-radix cycle figure read literally, 2·log16 N·(N/16 + 48) with
   log16 N = m/4, is below the time needed to stream N points through a stage
   at 16 points per cycle (at N = 32,768 it allows 15,720 cycles for 16,384
