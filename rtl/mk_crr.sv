@@ -201,12 +201,15 @@ module mk_crr
   assign group_live = group_valid && tree_live_q[TreeLatency-1] && !abort_i;
 
   // Split at 16*b and add the previous group's high part
-  logic [HighWidth-1:0] high;
-  sum_t                 low_part;
-  logic [HighWidth-1:0] low_sum;
-  logic                 low_carry;
-  logic [SumChunks-3:0] upper_ones;
-  logic [HighWidth-1:0] high_prev_q;
+  logic [         HighWidth-1:0] high;
+  sum_t                          low_part;
+  logic [         HighWidth-1:0] low_sum;
+  logic                          low_carry;
+  logic                          low_half_carry;
+  logic [HighWidth-ChunkWidth:0] upper_plain;
+  logic [HighWidth-ChunkWidth:0] upper_carried;
+  logic [         SumChunks-3:0] upper_ones;
+  logic [         HighWidth-1:0] high_prev_q;
 
   always_comb begin
     logic [GroupWidth-1:0] shifted;
@@ -219,8 +222,16 @@ module mk_crr
     high = shifted[HighWidth-1:0];
     low_part = group_sum[SumWidth-1:0] & split_mask;
     // The split is at 16*b >= 128 bits, so the low add takes the group sum
-    // unmasked and keeps the mask's compare off its carry chain.
-    {low_carry, low_sum} = {1'b0, group_sum[HighWidth-1:0]} + {1'b0, high_prev_q};
+    // unmasked and keeps the mask's compare off its carry chain. Its upper
+    // half is added for both carries in, so no carry ripples through all
+    // 64 bits.
+    {low_half_carry, low_sum[ChunkWidth-1:0]} =
+        {1'b0, group_sum[ChunkWidth-1:0]} + {1'b0, high_prev_q[ChunkWidth-1:0]};
+    upper_plain = {1'b0, group_sum[HighWidth-1:ChunkWidth]}
+                + {1'b0, high_prev_q[HighWidth-1:ChunkWidth]};
+    upper_carried = {1'b0, group_sum[HighWidth-1:ChunkWidth]}
+                  + {1'b0, high_prev_q[HighWidth-1:ChunkWidth]} + (HighWidth - ChunkWidth + 1)'(1);
+    {low_carry, low_sum[HighWidth-1:ChunkWidth]} = low_half_carry ? upper_carried : upper_plain;
     for (int j = 2; j < int'(SumChunks); j++) begin
       upper_ones[j-2] = &low_part[j*ChunkWidth+:ChunkWidth];
     end
