@@ -16,8 +16,10 @@ module mk_ram_2p_macro #(
     output logic [    Width-1:0] rdata_o
 );
 
-  // Macro shape: 32 or 64 words if that holds the array, else banks of 128
-  localparam int unsigned MacroDepth = (Depth <= 32) ? 32 : (Depth <= 64) ? 64 : 128;
+  // Macro shape: 32 words if that holds the array, else banks of 64. The
+  // 128 x 64 macro is not used because its edge pins sit too close to its
+  // supply stripes for the router to reach them without spacing violations.
+  localparam int unsigned MacroDepth = (Depth <= 32) ? 32 : 64;
   localparam int unsigned MacroWidth = (Depth <= 32) ? 46 : 64;
   localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
   localparam int unsigned Banks = (Depth + MacroDepth - 1) / MacroDepth;
@@ -72,20 +74,8 @@ module mk_ram_2p_macro #(
             .raddr_in (raddr_full[MacroAddrWidth-1:0]),
             .rdata_out(rdata_padded[b][c*MacroWidth+:MacroWidth])
         );
-      end else if (MacroDepth == 64) begin : g_64x64
+      end else begin : g_64x64
         fakeregfile_64x64 u_macro (
-            .wclk     (clk_i),
-            .wen_in   (bank_we),
-            .waddr_in (waddr_full[MacroAddrWidth-1:0]),
-            .wdata_in (wdata_padded[c*MacroWidth+:MacroWidth]),
-            .wmask_in ('1),
-            .rclk     (clk_i),
-            .ren_in   (bank_re),
-            .raddr_in (raddr_full[MacroAddrWidth-1:0]),
-            .rdata_out(rdata_padded[b][c*MacroWidth+:MacroWidth])
-        );
-      end else begin : g_128x64
-        fakeregfile_128x64 u_macro (
             .wclk     (clk_i),
             .wen_in   (bank_we),
             .waddr_in (waddr_full[MacroAddrWidth-1:0]),
