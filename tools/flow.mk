@@ -111,7 +111,7 @@ PNR_MACROS_spm := fakeram7_128x64
 PNR_MACROS_crr := fakeregfile_32x46
 PNR_MACROS_swr := fakeregfile_32x46
 PNR_MACROS_twg := fakeregfile_32x46 fakeregfile_64x64
-PNR_MACROS_dma := fakeregfile_32x46 fakeregfile_128x64
+PNR_MACROS_dma := fakeregfile_32x46 fakeregfile_64x64
 PNR_MACRO_LIBS = $(foreach m,$(PNR_MACROS_$*),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 # Units without the MaxLogN parameter read the sources without the build's setting
 PNR_PLAIN_UNITS := mulmod bu crr swr twg
