@@ -113,6 +113,15 @@ unit-spm-macros: | $(BUILD)
 	  (cd $(BUILD)/unit/spm-macros-$$logn && ./sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)) || exit 1; \
 	done
 
+# The DMA's unit test on the register-file macros' models, whose read slots
+# are built from banks of 64 words
+unit-dma-macros: | $(BUILD)
+	mkdir -p $(BUILD)/unit/dma-macros
+	$(VERILATOR_SIM) -f dv/unit/dma/files.f +define+MK_RAM_MACROS rtl/mk_ram_2p_macro.sv rtl/asap7/fakeregfile_*.sv \
+	  --top-module tb_mk_dma -Mdir $(BUILD)/unit/dma-macros -o sim \
+	  >$(BUILD)/unit/dma-macros.build.log 2>&1 || { tail -40 $(BUILD)/unit/dma-macros.build.log; exit 1; }
+	cd $(BUILD)/unit/dma-macros && ./sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
 # Top-level tests under Verilator: one binary per build, each built once and
 # running the whole list TOP_JOBS tests at a time. The builds run side by side
 # and share the compile jobs.
