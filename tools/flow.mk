@@ -4,7 +4,7 @@
 GATESYN ?= gatesyn
 POPPY ?= poppy
 
-.PHONY: elab test-poppy top-event perf-event random-long formal-sim
+.PHONY: elab test-poppy top-event top-event-macros perf-event random-long formal-sim
 
 # Elaboration check: the synthesis tool reads each build whole and refuses
 # latches, combinational loops, undriven and multiply driven nets.
@@ -46,6 +46,13 @@ random-long: $(BUILD)/venv/.done
 top-event-%: $(BUILD)/venv/.done
 	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --sim '$(EVENT_SIM)' --seed $(SEED) \
 	  --jobs $(TOP_JOBS) --files rtl/build_$*.f
+
+# The layout build with the RAM wrappers on the macros' simulation models
+MACRO_MODELS := $(sort $(wildcard rtl/asap7/*.sv))
+
+top-event-macros: $(BUILD)/venv/.done
+	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --sim '$(subst -f {files},-f {files} $(MACRO_MODELS),$(EVENT_SIM))' \
+	  --seed $(SEED) --jobs $(TOP_JOBS) --files rtl/build_layout_macros.f $(TOP_TESTS)
 
 # The proof harnesses' properties as concurrent assertions, one run per harness
 FORMAL_SIMS := agu backlog jobq swr
