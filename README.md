@@ -72,6 +72,7 @@ map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 | `make mutants` | the mutation table of dv/mutants/ |
 | `make top-verilator`, `make top-event`, `make perf-event` | parts of `make test` on their own; `make top-verilator-dp1 TOP_TESTS="$(cat dv/tests/top_tests.txt)"` runs the whole list on a reduced build under Verilator |
 | `make top-event-dp1`, `make top-event-nocarry` | the top-level tests on a reduced build in the event simulator |
+| `make unit-spm-macros`, `make unit-dma-macros`, `make top-event-macros` | the scratchpad's and the DMA's unit tests, and the top-level tests of the layout build, on the simulation models of the RAM macros |
 | `make random-long` | the longer list of seeds of the random and chained job mixes (dv/tests/random_long.txt) |
 | `make formal-deep`, `make formal-sim` | the proofs of dv/formal/deep.txt; the proof harnesses' properties as concurrent assertions in the event simulator |
 | `make synth BUILD_SEL=default\|dp1\|nocarry\|layout`, `make synth-units` | synthesis and timing at the slow corner of a build or of each unit |
@@ -109,8 +110,8 @@ were run on; syn/README.rst has the details.
 | worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +70.5 ps (layout estimate +37 ps), commit dba50a0 | `make synth BUILD_SEL=layout` |
 | worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | −33.8 / −145.3 ps (layout estimates +5.9 / +1.4 ps), commit dd26402 | `make synth BUILD_SEL=dp1`, `nocarry` |
 | worst setup slack of each unit on its own | ≥ 0 ps | +10.8 ps (mk_crr) to +500.7 ps (mk_bu), every unit met | `make synth-unit-<unit>` |
-| units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | 9 of 10 units met every check (mk_agu, mk_jobq, mk_seq, mk_mulmod, mk_crr, mk_spm, mk_swr, mk_bu, mk_twg); mk_dma is routed with hold met but 3,882 routing violations at the pins of its 128 × 64 register-file macros, commit 9b0f41b (known issues); the whole engine was not laid out | `make pnr-unit-<unit>` |
-| routed netlists equal to their RTL | every laid-out unit | 8 of the 9 proved equal; the proof of mk_twg was stopped undecided; the routed netlist of mk_dma, which fails layout, is also proved equal (commit 9b0f41b) | `make equiv-unit-<unit>` |
+| units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | 9 of 10 units met every check (mk_agu, mk_jobq, mk_seq, mk_mulmod, mk_crr, mk_spm, mk_swr, mk_bu, mk_twg); mk_dma does not pass: on 128 × 64 register-file macros it is routed with hold met but 3,882 routing violations at their pins (commit 9b0f41b), and on 64 × 64 macros global routing stops on congestion (commit 676552d, known issues); the whole engine was not laid out | `make pnr-unit-<unit>` |
+| routed netlists equal to their RTL | every laid-out unit | 8 of the 9 proved equal; the proof of mk_twg was stopped undecided; the routed netlist of mk_dma on 128 × 64 macros, which fails layout, is also proved equal (commit 9b0f41b); mk_dma on 64 × 64 macros has no routed netlist to check | `make equiv-unit-<unit>` |
 | top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist of commit dba50a0 | `make gate-top`, `make gate-reset` |
 | line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % (1,504 of 1,513) / 99.0 % (849 of 858), every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt | `make coverage` |
 | cover points of the test plan | all hit | 152 of 168 hit; the 16 missed are in dv/coverage/known_issues.txt | `make coverage` |
@@ -153,16 +154,21 @@ no bank FIFO is written when full, which the backlog proofs show.
 
 What stands between main and release 1.0 is marked (release).
 
-- (release) `mk_dma` does not pass layout (`make pnr-unit-dma`, commit
-  9b0f41b, syn/README.rst, section The DMA). It is routed with every net
-  wired and hold met on estimated wires, but detailed routing ends with 3,882 violations, all
-  among its 48 register-file macros of 128 × 64, so the report step stops at
-  extraction. The kit's abstract of that macro draws its M4 supply stripes
-  0.024 um from its edge pins, where the rule asks for 0.072 um, so we
-  expect no layout setting to close it. Building the wrapper's banks above
-  64 words from 64 × 64 macros would avoid it and has not been tried. The
-  hold problem of its first run is closed by a shorter clock tree, an early
-  input delay of 190 ps that follows that tree (this unit only) and the
+- (release) `mk_dma` does not pass layout (`make pnr-unit-dma`,
+  syn/README.rst, section The DMA). On the kit's 128 × 64 register-file
+  macros (commit 9b0f41b) it is routed with every net wired and hold met on
+  estimated wires, but detailed routing ends with 3,882 violations at those
+  macros, whose M4 supply stripes lie 0.024 um from their edge pins where
+  the rule asks for 0.072 um. The RAM wrapper now builds arrays above 64
+  words from 64 × 64 macros instead (96 for the DMA's read slots). On those
+  (commit 676552d) the die grows from 409 to 441 um, the clock tree is about
+  60 ps slower, and global routing stops on congestion (55,247 tracks of
+  overflow) in the corner that holds the point FIFO's macros and the hold
+  buffers on their write data, so there is no routed netlist and no
+  equivalence run. The floorplan of that corner is the next thing to try.
+  The unit keeps its shorter clock tree, an early input delay of 190 ps
+  that follows that tree (this unit only, an integration requirement on
+  the AXI read data, see syn/README.rst, section Constraints) and the
   scratchpad's hold repair with the cap lifted. `mk_twg` meets every layout
   check, but its equivalence proof was stopped undecided after 24 minutes.
   The whole engine has not been laid out (1.6 million cells).
@@ -175,6 +181,12 @@ What stands between main and release 1.0 is marked (release).
   default build met the clock (+105.3 ps) on the commit before the last
   carry-resolution change, which made the layout build meet it (+70.5 ps);
   it has not been synthesized on that change.
+- `make top-event-macros` fails `ecc_single` and `ecc_double` (39 of 41
+  tests pass, commit efcce06): no ECC error is counted after the errors the
+  tests inject. They fail the same way on the layout build with the
+  behavioural RAMs (`make top-event-layout`, not part of `make test`) and
+  pass on the default build, so the cause lies with the layout build's
+  128-word scratchpad banks or the tests, not the macros. Not yet traced.
 - Layout needed many hold buffers in the larger units: about 25,400 in
   `mk_spm` and 65,450 in `mk_dma` (their hold repair runs with the flow's cap
   lifted, with the reasons in syn/config.mk), 22,278 in `mk_bu` and 39,533 in
