@@ -4,7 +4,7 @@
 GATESYN ?= gatesyn
 POPPY ?= poppy
 
-.PHONY: elab test-poppy top-event perf-event random-long edge-long formal-sim
+.PHONY: elab test-poppy top-event top-event-macros perf-event random-long edge-long formal-sim
 
 # Elaboration check: the synthesis tool reads each build whole and refuses
 # latches, combinational loops, undriven and multiply driven nets.
@@ -51,6 +51,13 @@ edge-long: $(BUILD)/venv/.done
 top-event-%: $(BUILD)/venv/.done
 	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --sim '$(EVENT_SIM)' --seed $(SEED) \
 	  --jobs $(TOP_JOBS) --files rtl/build_$*.f $(TOP_TESTS)
+
+# The layout build with the RAM wrappers on the macros' simulation models
+MACRO_MODELS := $(sort $(wildcard rtl/asap7/*.sv))
+
+top-event-macros: $(BUILD)/venv/.done
+	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --sim '$(subst -f {files},-f {files} $(MACRO_MODELS),$(EVENT_SIM))' \
+	  --seed $(SEED) --jobs $(TOP_JOBS) --files rtl/build_layout_macros.f $(TOP_TESTS)
 
 # The proof harnesses' properties as concurrent assertions, one run per harness
 FORMAL_SIMS := agu backlog jobq swr
@@ -116,7 +123,7 @@ PNR_MACROS_spm := fakeram7_128x64
 PNR_MACROS_crr := fakeregfile_32x46
 PNR_MACROS_swr := fakeregfile_32x46
 PNR_MACROS_twg := fakeregfile_32x46 fakeregfile_64x64
-PNR_MACROS_dma := fakeregfile_32x46 fakeregfile_128x64
+PNR_MACROS_dma := fakeregfile_32x46 fakeregfile_64x64
 PNR_MACRO_LIBS = $(foreach m,$(PNR_MACROS_$*),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 # Units without the MaxLogN parameter read the sources without the build's setting
 PNR_PLAIN_UNITS := mulmod bu crr swr twg
