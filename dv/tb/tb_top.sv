@@ -25,6 +25,9 @@ module tb_top
   localparam int unsigned StageBytes = 1 << StageIndexWidth;
   localparam longint unsigned DefaultBudget = 2_000_000;
   localparam int unsigned SpmBanks = 1 << (LocWidth - SpmAddrWidth);
+  // A bank of this build holds N/32 words; a flip past its end would land on
+  // a word again, and an even count of flips leaves it clean
+  localparam int unsigned BuildSpmWords = 1 << (MaxLogN - LaneIdxWidth - 1);
 
   // Commands, as mk_gen.py writes them
   typedef enum logic [7:0] {
@@ -816,7 +819,7 @@ module tb_top
     for (int spm = 0; spm < 2; spm++) begin
       u_cover.ecc_injected(spm, second_bit != first_bit);
       for (int bank = 0; bank < SpmBanks; bank++) begin
-        for (int addr = 0; addr < (1 << SpmAddrWidth); addr++) begin
+        for (int addr = 0; addr < BuildSpmWords; addr++) begin
           for (int lane = 0; lane < Lanes; lane++) begin
             flip(64'(spm), 64'(bank), 64'(addr), 64'(lane), first_bit);
             if (second_bit != first_bit)
