@@ -184,12 +184,6 @@ What stands between main and release 1.0 is marked (release).
   way, which left this one in front. The same path is met in the layout
   build (+64.0 ps on ecd4916). The one-datapath build meets the clock by only
   2.2 ps (commit ecd4916), on the group sum of carry resolution.
-- `make top-event-macros` fails `ecc_single` and `ecc_double` (39 of 41
-  tests pass, commit efcce06): no ECC error is counted after the errors the
-  tests inject. They fail the same way on the layout build with the
-  behavioural RAMs (`make top-event-layout`, not part of `make test`) and
-  pass on the default build, so the cause lies with the layout build's
-  128-word scratchpad banks or the tests, not the macros. Not yet traced.
 - Layout needed many hold buffers in the larger units: about 25,400 in
   `mk_spm` and 65,450 in `mk_dma` (their hold repair runs with the flow's cap
   lifted, with the reasons in syn/config.mk), 22,278 in `mk_bu` and 39,533 in
