@@ -10,10 +10,10 @@ completion record. The arithmetic and memory scheme follow "Low-Complexity
 VLSI Design of Large Integer Multipliers for Fully Homomorphic Encryption"
 (Ye and Shieh), sections II to IV.
 
-This is not yet release 1.0. The section "Known issues" lists what stands
-between main and the release: the layout of the DMA and of the whole engine,
-the equivalence proof of the twiddle generator's layout, and the clock of the
-default build in synthesis (−30.8 ps).
+This is not yet release 1.0. The section "Known issues" marks what stands
+between main and the release: the layout of the DMA, the equivalence proof of
+the twiddle generator's layout and the clock of the one-datapath build in
+synthesis (−61.3 ps).
 
 ```
    AXI4-Lite ──► mk_jobq ──jobs──► mk_seq ──passes──► mk_agu[0], mk_agu[1]
@@ -107,17 +107,39 @@ were run on; syn/README.rst has the details.
 | operand read bus use, two point operands, N = 65,536, 200-cycle reads | 90 % | 95.5 % | `make perf-event` (perf_ntt_65536), `make unit-dma` |
 | operand read bus use, two integer operands, b = 24, N = 65,536 | none given | 86.6 % | `make unit-dma` |
 | result write bus use, N = 65,536 points | 90 % | 100.0 % | `make perf-event` (perf_ntt_65536) |
-| worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | −30.8 ps, missed (layout estimate +9 ps), commit 79eb3f1; −56.3 ps on ecd4916; see known issues | `make synth BUILD_SEL=default` |
-| worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +64.0 ps (layout estimate +12 ps), commit ecd4916 | `make synth BUILD_SEL=layout` |
-| worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | +2.2 ps (layout estimate +2 ps), commit ecd4916 / +121.9 ps (layout estimate +36 ps), commit af185b2, one commit before the job queue's ring span change | `make synth BUILD_SEL=dp1`, `nocarry` |
-| worst setup slack of each unit on its own | ≥ 0 ps | +10.8 ps (mk_crr) to +500.7 ps (mk_bu), every unit met | `make synth-unit-<unit>` |
-| units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | 9 of 10 units met every check (mk_agu, mk_jobq, mk_seq, mk_mulmod, mk_crr, mk_spm, mk_swr, mk_bu, mk_twg); mk_dma does not pass: on 128 × 64 register-file macros it is routed with hold met but 3,882 routing violations at their pins (commit 9b0f41b), and on 64 × 64 macros global routing stops on congestion (commit 676552d, known issues); the whole engine was not laid out | `make pnr-unit-<unit>` |
-| routed netlists equal to their RTL | every laid-out unit | 8 of the 9 proved equal; mk_twg not decided: its routed netlist is proved equal to its synthesized netlist (86 s), but the proof of that netlist against the RTL ended with no answer after 72 minutes, once the checker had dropped the synthesis steps for want of memory (syn/README.rst); the routed netlist of mk_dma on 128 × 64 macros, which fails layout, is also proved equal (commit 9b0f41b); mk_dma on 64 × 64 macros has no routed netlist to check | `make equiv-unit-<unit>` (`equiv-route-unit-twg`, `equiv-syn-unit-twg`) |
-| top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist of commit ecd4916 (255 s and 27 s on one simulator thread, shared machine) | `make gate-top`, `make gate-reset` |
-| line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % (1,504 of 1,513) / 99.0 % (849 of 858), every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt | `make coverage` |
+| worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +99.8 ps (layout estimate +2 ps), commit 207ef25 | `make synth BUILD_SEL=default` |
+| worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +166.9 ps (layout estimate +8 ps), commit 207ef25 | `make synth BUILD_SEL=layout` |
+| worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | one-datapath −61.3 ps, missed (layout estimate +14 ps), commit 207ef25, best +2.2 ps on ecd4916 (known issues); no-carry +103.5 ps (layout estimate +16 ps), commit 207ef25 | `make synth BUILD_SEL=dp1`, `nocarry` |
+| worst setup slack of each unit on its own | ≥ 0 ps | +84.9 ps (mk_jobq) to +500.7 ps (mk_bu), every unit met; mk_crr +132.8 ps on 207ef25, mk_jobq and mk_seq on their RTL before this round's timing changes | `make synth-unit-<unit>` |
+| units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | 9 of 10 units meet every check, each on main's RTL (table below); mk_dma does not pass (known issues); the whole engine was not laid out | `make pnr-unit-<unit>` |
+| routed netlists equal to their RTL | every laid-out unit | 8 of the 9 proved equal; mk_twg not decided: its routed netlist is proved equal to its synthesized netlist, but the proof of that netlist against the RTL ended with no answer after 72 minutes (known issues) | `make equiv-unit-<unit>` (`equiv-syn-unit-<unit>`, `equiv-route-unit-<unit>`) |
+| top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist of commit 207ef25 (`gate-top`: 21 checks in 381 s on two simulator threads; `gate-reset` passes) | `make gate-top`, `make gate-reset` |
+| line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % (1,546 of 1,555) / 99.0 % (871 of 880), every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt, on the data of the CI run of f6e1618 | `make coverage` |
 | cover points of the test plan | all hit | 152 of 168 hit; the 16 missed are in dv/coverage/known_issues.txt | `make coverage` |
-| mutation table, 30 rows | every survivor killed, proved or waived (two waivers at most) | run whole in CI on the final RTL (commit dd26402): 22 killed, 6 survivors proved equivalent (18, 22, 23, 24, 25, 32), 2 waived (6, 17), none open; 795 s with eight rows at once | `make mutants` |
-| CI, `bash .ci/run` on a clean clone with an empty HOME, machine otherwise idle | 30 minutes aimed at, 60 at most | 2,145 s (35.8 minutes), commit dd26402: test 1,345 s, coverage 5 s, mutants 795 s, with lint (171 s), elab (3 s) and formal (1,095 s) beside the tests | `.ci/run` |
+| mutation table, 30 rows | every survivor killed, proved or waived (two waivers at most) | run whole in CI on commit f6e1618: 22 killed, 6 survivors proved equivalent (18, 22, 23, 24, 25, 32, each proof rerun on main's RTL), 2 waived (6, 17), none open; 810 s with eight rows at once | `make mutants` |
+| CI, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes aimed at, 60 at most | 2,145 s (35.8 minutes) on commit dd26402 on an idle machine; 2,354 s (39.2 minutes) on commit f6e1618 beside a synthesis run and simulations: test 1,540 s, coverage 4 s, mutants 810 s, with lint (234 s), elab (4 s) and formal (1,537 s) beside the tests | `.ci/run` |
+
+Layout of each unit of the layout build (`make pnr-unit-<unit>`, then `make
+equiv-unit-<unit>`), at 2,500 ps at the WC and BC corners. Every row but
+mk_dma has every net routed and no DRC violation. The commit is the one each
+run used. Later commits changed these units' files only in text (named
+widths, comments, assertions), and the RAM wrapper on macros only in its
+branch for arrays above 64 words, which only mk_dma uses (syn/README.rst,
+section Layout). The mk_dma row is its run on 128 × 64 macros; main builds
+those arrays from 64 × 64 macros, whose run stopped in global routing.
+
+| unit | commit | cells (macros) | area (um²) | setup WC / BC (ps) | hold WC / BC (ps) | equivalence |
+|---|---|---|---|---|---|---|
+| mk_agu | 58558ee | 20,845 | 2,506 | +763.0 / +880.4 | +39.1 / +25.4 | proved |
+| mk_jobq | 57e1845 | 15,133 | 2,050 | +491.2 / +873.1 | +38.2 / +34.1 | proved |
+| mk_seq | 57e1845 | 21,419 | 2,887 | +261.0 / +824.4 | +43.8 / +34.8 | proved |
+| mk_mulmod | 207ef25 | 18,586 | 2,423 | +774.8 / +1,287.5 | +53.3 / +23.9 | proved |
+| mk_crr | 207ef25 | 52,817 (12) | 8,225 | +501.0 / +1,175.9 | +53.6 / +16.8 | proved |
+| mk_spm | 18015f1 | 56,647 (36) | 19,401 | +559.8 / +1,275.6 | +77.9 / +19.6 | proved |
+| mk_swr | 18015f1 | 45,745 (80) | 13,525 | +293.8 / +718.5 | +88.0 / +29.8 | proved |
+| mk_bu | 18015f1 | 134,457 | 18,847 | +788.0 / +1,347.3 | +45.8 / +19.3 | proved |
+| mk_twg | 4aaa0c3 | 577,440 (62) | 82,828 | +259.8 / +1,095.5 | +43.8 / +19.1 | not decided |
+| mk_dma | 9b0f41b | 312,739 (84) | 57,658 | +62.9 / +579.0, estimated wires | +31.8 / +20.3, estimated wires | proved; 3,882 routing violations |
 
 ## Proofs
 
@@ -126,9 +148,9 @@ The proofs and their harnesses are described in
 first group below, `make formal-deep` the second. An induction proof holds
 for every reachable state; a bounded proof holds for the stated number of
 cycles from reset. The times in the table are wall-clock with two proofs at
-once on a shared machine (load average 30 to 60). In the CI run of `.ci/run`
-on the final RTL, the fourteen proofs of the CI set passed in 402 s, three at
-a time beside the tests.
+once on a shared machine (load average 30 to 60). In the run of `.ci/run` on
+commit f6e1618, on a loaded machine, the fourteen proofs of the CI set passed
+in 1,537 s, three at a time beside the tests.
 
 The harnesses of the address generator, the backlog and the switcher state
 their checks as clocked assertions, which the proof tool checks one cycle
@@ -155,41 +177,52 @@ no bank FIFO is written when full, which the backlog proofs show.
 
 What stands between main and release 1.0 is marked (release).
 
-- (release) `mk_dma` does not pass layout (`make pnr-unit-dma`,
-  syn/README.rst, section The DMA). On the kit's 128 × 64 register-file
-  macros (commit 9b0f41b) it is routed with every net wired and hold met on
-  estimated wires, but detailed routing ends with 3,882 violations at those
-  macros, whose M4 supply stripes lie 0.024 um from their edge pins where
-  the rule asks for 0.072 um. The RAM wrapper now builds arrays above 64
-  words from 64 × 64 macros instead (96 for the DMA's read slots). On those
-  (commit 676552d) the die grows from 409 to 441 um, the clock tree is about
-  60 ps slower, and global routing stops on congestion (55,247 tracks of
-  overflow) in the corner that holds the point FIFO's macros and the hold
-  buffers on their write data, so there is no routed netlist and no
-  equivalence run. The floorplan of that corner is the next thing to try.
-  The unit keeps its shorter clock tree, an early input delay of 190 ps
-  that follows that tree (this unit only, an integration requirement on
-  the AXI read data, see syn/README.rst, section Constraints) and the
-  scratchpad's hold repair with the cap lifted. `mk_twg` meets every layout check, and its routed netlist is proved
-  equal to its synthesized netlist, but the proof of that netlist against
-  the RTL has no answer: the checker needs about 10 GB to keep the
-  synthesis steps that relate the registers, and on the shared machine it
-  ran out of memory, dropped them and stopped after 72 minutes. The whole
-  engine has not been laid out (1.6 million cells).
-- (release) 400 MHz is missed in synthesis by the default build, by 30.8 ps
-  on the 64-bit low add of carry resolution (`g_crr.u_crr.high_prev_q` to
-  `add_low_q[63]`, one ripple chain of full adders), commit 79eb3f1
-  (`make synth BUILD_SEL=default`, syn/README.rst). The fourth round of
-  timing fixes moved the job queue's and the sequencer's paths out of the
-  way, which left this one in front. The same path is met in the layout
-  build (+64.0 ps on ecd4916). The one-datapath build meets the clock by only
-  2.2 ps (commit ecd4916), on the group sum of carry resolution.
+- (release) `mk_dma` does not pass layout after three runs (`make
+  pnr-unit-dma`, syn/README.rst, section The DMA). Its best run, on the
+  kit's 128 × 64 register-file macros (commit 9b0f41b), is routed with every
+  net wired, hold and setup met on estimated wires and the routed netlist
+  proved equal to its RTL, but detailed routing ends with 3,882 violations
+  at those macros, whose M4 supply stripes lie 0.024 um from their edge
+  pins where the rule asks for 0.072 um. The RAM wrapper therefore builds
+  arrays above 64 words from 64 × 64 macros (96 for the DMA's read slots).
+  On those (commit 676552d) the die grows from 409 to 441 um, the clock tree
+  is about 60 ps slower, and global routing stops on congestion (55,247
+  tracks of overflow) in the corner that holds the point FIFO's macros and
+  the hold buffers on their write data, so there is no routed netlist. The
+  floorplan of that corner is the next thing to try. The unit's layout
+  settings (a shorter clock tree, an early input delay of 190 ps that
+  follows that tree, and the scratchpad's hold repair with the cap lifted)
+  are in syn/config.mk with their reasons.
+- (release) `mk_twg` meets every layout check, and its routed netlist is
+  proved equal to its synthesized netlist (`make equiv-route-unit-twg`,
+  86 s), but the proof of that netlist against the RTL (`make
+  equiv-syn-unit-twg`, the second attempt) ended with no answer after 72
+  minutes. The checker needs about 10 GB to keep the synthesis steps that
+  relate the registers; on the shared machine it ran out of memory, dropped
+  them and could not relate the registers without them.
+- (release) 400 MHz is missed in synthesis by the one-datapath build, by
+  61.3 ps on commit 207ef25 (`make synth BUILD_SEL=dp1`), on the path from
+  the sequencer's store state through the choice of pass command into the
+  first address generator's decode (`u_seq.store_state_q[0]` to
+  `g_spm[0].u_agu.a_cfg_q[89]`). Its best figure is +2.2 ps on ecd4916,
+  before the sequencer's copies of the load and compute jobs moved the
+  command paths. The default, layout and no-carry builds meet the clock on
+  207ef25. Closing it needs the pass command presented from a register or
+  the decode split over two cycles, which changes when a pass starts.
+- The whole engine (1.6 million cells) and its top-level wiring have not
+  been laid out; `make pnr` lays out its units one at a time.
+- The DMA's early input delay of 190 ps assumes that the registers driving
+  its inputs, the AXI read data among them, are clocked at least 190 ps
+  after the clock root at the fast corner. An integrator whose interconnect
+  launches the read data earlier has to add that hold margin
+  (syn/README.rst, section Constraints).
 - Layout needed many hold buffers in the larger units: about 25,400 in
-  `mk_spm` and 65,450 in `mk_dma` (their hold repair runs with the flow's cap
-  lifted, with the reasons in syn/config.mk), 22,278 in `mk_bu` and 39,533 in
-  `mk_twg`, because their clock trees are far slower than those of the
-  small units. `mk_spm`'s hold slack at BC is +19.6 ps, just under
-  the flow's 20 ps repair margin.
+  `mk_spm` and 65,450 in `mk_dma`'s best run (their hold repair runs with
+  the flow's cap lifted, with the reasons in syn/config.mk), 22,278 in
+  `mk_bu` and 39,533 in `mk_twg`, because their clock trees are far slower
+  than those of the small units. Hold at BC is met but below the flow's
+  20 ps repair margin in `mk_crr` (+16.8 ps), `mk_twg` (+19.1 ps), `mk_bu`
+  (+19.3 ps) and `mk_spm` (+19.6 ps).
 - Sixteen cover points of the test plan are missed and listed with their
   reasons in dv/coverage/known_issues.txt (`make coverage`): jobs at
   N = 65,536 and most job types at 16,384 and 32,768, which run in the
@@ -207,7 +240,9 @@ What stands between main and release 1.0 is marked (release).
   each), and seeds 34 to 63 and 13 to 27 on the no-carry build (45 of 45),
   with the rest not run there; the stress seeds and the three full tests
   passed on the default, one-datapath and no-carry builds (run with
-  `run_top.py --files` on each build's list). Three faults of the tests were
+  `run_top.py --files` on each build's list). `make random-long` has not
+  been run whole on main's RTL; the CI list ran there on all three builds.
+  Three faults of the tests were
   found and fixed on the way: the memory model stopped answering reads for
   good when its interleave setting was turned on in mid-burst (stress seed 9),
   a ring of the ring test overlapped its own completion ring, and the chained
@@ -245,6 +280,36 @@ What stands between main and release 1.0 is marked (release).
     the array is not a power of two;
   - `abort_inverse` places its abort in the inverse phase by the forward
     phase's cycle count, as no port shows the phase;
+  - the sequencer's pass commands are right only while a load, a stage and
+    the store never offer a pass to the same address generator in one
+    cycle; simulation assertions (`LoadPassAloneA`, `LoadPassAloneB`,
+    `StorePassAlone`) check it, and no proof covers `mk_seq`;
+  - an abort may withdraw a twiddle request that the twiddle generator is
+    holding off, which the assertions allow until the next flush; only the
+    unit tests reach it, because the top-level traffic never fills the
+    generator's queue past 46 of its 64 words;
+  - the DMA's unpacker sums its held and in-flight words per lane in two
+    bits, which is enough while the asserted bound of two holds;
+  - `is_int_q` and `remaining_q` in the DMA's point packer and the load
+    command register of its issue stage are loaded at the start of a job
+    and not reset; every use is qualified by a reset valid, so no output
+    depends on them before the first job;
+  - the review also noted code that could be shared or named better, left
+    for a later change: three RAM-backed FIFOs with a register head
+    (`mk_dma_fifo`, `mk_twg_fifo`, `mk_swr_fifo`, of which carry resolution
+    uses `mk_twg_fifo`), state and struct types local to modules rather than
+    in a package, some bare widths in the sequencer, job queue, address
+    generator and DMA, and `mk_seq.sv` at about 590 lines of logic, close to
+    the 600 at which a file is split;
+  - the specification leaves three points open that the tests therefore do
+    not check: whether a queue that is the only eligible one keeps the grant
+    past its weight, whether `CPL_ERROR[31:24]` counts jobs that an abort
+    retires in ERROR, and whether writing `CQ_BASE` in STOPPED after an
+    error clears `CPL_ERROR`; nor do they check an AXI4-Lite access cut by
+    reset or a bit of `IRQ_STATUS` set and cleared in one cycle;
+  - one run of `random_47` on the one-datapath build took 2,753 s of wall
+    time and an identical rerun 32 s, both passing, on a heavily loaded
+    machine; the cause was not found;
   - the synthesis tool keeps 17,836 register bits as constants, some of them
     registers without reset, so the gate-level start from X does not treat
     them as unknown.
