@@ -240,8 +240,8 @@ What stands between main and release 1.0 is marked (release).
   each), and seeds 34 to 63 and 13 to 27 on the no-carry build (45 of 45),
   with the rest not run there; the stress seeds and the three full tests
   passed on the default, one-datapath and no-carry builds (run with
-  `run_top.py --files` on each build's list). `make random-long` has not
-  been run whole on main's RTL; the CI list ran there on all three builds.
+  `run_top.py --files` on each build's list). On commit bdff55b (main's
+  RTL) `make random-long` passed all 126 entries on the default build.
   Three faults of the tests were
   found and fixed on the way: the memory model stopped answering reads for
   good when its interleave setting was turned on in mid-burst (stress seed 9),
