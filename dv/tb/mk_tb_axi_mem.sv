@@ -105,6 +105,7 @@ module mk_tb_axi_mem
   int unsigned r_gap = 0;
   int unsigned b_gap = 0;
   int unsigned b_latency = 0;
+  int unsigned b_jitter = 4;
   bit commit_at_b = 1'b0;
   bit interleave = 1'b0;
 
@@ -312,7 +313,7 @@ module mk_tb_axi_mem
       if (w_beat == int'(aw.len)) begin
         void'(aws.pop_front());
         w_beat = 0;
-        building.due = now + 64'(b_latency) + 64'($urandom % 4);
+        building.due = now + 64'(b_latency) + 64'($urandom % (b_jitter == 0 ? 1 : b_jitter));
         if (!commit_at_b && building.resp == AxiRespOkay) begin
           commit(building);
           building.committed = 1'b1;

@@ -136,6 +136,47 @@ module mk_tb_axil_master
     rready_q  = 1'b0;
   endtask
 
+  // One access left open for a reset to cut: mode 0 presents only AW, 1 only
+  // W, 2 both with BREADY low, 3 AR with RREADY low. Returns once the channels
+  // are accepted and the response is valid, or after a time limit, since the
+  // subordinate may wait for AW and W together. Modes 4 (AW and W) and 5 (AR)
+  // return in the cycle after the handshake, before the response.
+  task automatic partial(input int unsigned mode, input logic [AxilAddrWidth-1:0] addr,
+                         input logic [31:0] data, output bit address_done, output bit data_done,
+                         output bit response);
+    int unsigned waited;
+    address_done = 1'b0;
+    data_done = 1'b0;
+    response = 1'b0;
+    waited = 0;
+    @(negedge clk_i);
+    awaddr_o = addr;
+    araddr_o = addr;
+    wdata_o  = data;
+    wstrb_o  = 4'hF;
+    while (waited < 16 && !response &&
+           !(mode == 4 && address_done && data_done || mode == 5 && address_done)) begin
+      awvalid_q = !address_done && (mode == 0 || mode == 2 || mode == 4);
+      wvalid_q  = !data_done && (mode == 1 || mode == 2 || mode == 4);
+      arvalid_q = !address_done && (mode == 3 || mode == 5);
+      @(posedge clk_i);
+      if (awvalid_q && awready_i || arvalid_q && arready_i) address_done = 1'b1;
+      if (wvalid_q && wready_i) data_done = 1'b1;
+      if (mode == 2 && bvalid_i || mode == 3 && rvalid_i) response = 1'b1;
+      waited++;
+      @(negedge clk_i);
+    end
+  endtask
+
+  // Every valid and ready dropped, as the manager does in a reset
+  function automatic void drop();
+    awvalid_q = 1'b0;
+    wvalid_q  = 1'b0;
+    arvalid_q = 1'b0;
+    bready_q  = 1'b0;
+    rready_q  = 1'b0;
+  endfunction
+
   // Subordinate side checks
   // Skips the first edge, where reset flops may not have seen their reset yet
   bit started = 1'b0;
@@ -170,6 +211,10 @@ module mk_tb_axil_master
       bit write_open, read_open;
       write_open = aw_count != b_count || w_count != b_count;
       read_open  = ar_count != r_count;
+      if (bvalid_i && (aw_count == b_count || w_count == b_count)) begin
+        fail("BVALID without an accepted AW and W");
+      end
+      if (rvalid_i && !read_open) fail("RVALID without an accepted AR");
       if (arvalid_o && arready_i && (awvalid_o && awready_i || wvalid_o && wready_i)) begin
         fail("AR accepted in the same cycle as a write");
       end

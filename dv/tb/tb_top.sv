@@ -68,7 +68,12 @@ module tb_top
     CmdCheckEither = 8'd34,
     CmdFetchLog = 8'd35,
     CmdFetchCheck = 8'd36,
-    CmdAccessPair = 8'd37
+    CmdAccessPair = 8'd37,
+    CmdFetchBound = 8'd38,
+    CmdLiteReset = 8'd39,
+    CmdIrqWatch = 8'd40,
+    CmdIrqSeen = 8'd41,
+    CmdIrqTally = 8'd42
   } cmd_e;
 
   // Measurements that CmdPerf prints
@@ -597,6 +602,121 @@ module tb_top
            "%0d fetches in weighted round robin order", queue_of.size()));
   endfunction
 
+  // The first fetch of a queue that got its doorbell at the mark, while another
+  // queue held the grant alone. The holder was eligible throughout, so its runs
+  // are exactly its weight long from its first fetch in the log, and the newcomer
+  // must come right after the run under way at the mark. The job table was full
+  // at the mark, so every acceptance before it shows in the log.
+  function automatic void fetch_bound(input logic [63:0] holder, input logic [63:0] newcomer,
+                                      input logic [63:0] weight, input logic [63:0] base,
+                                      input logic [63:0] stride);
+    int before_mark;
+    int before_first;
+    int first;
+    before_mark = 0;
+    before_first = 0;
+    first = -1;
+    foreach (fetch_log[i]) begin
+      int q;
+      q = int'((fetch_log[i] - base) / stride);
+      if (first < 0 && q == int'(newcomer)) first = i;
+      if (q == int'(holder) && first < 0) before_first++;
+      if (q == int'(holder) && i < fetch_mark) before_mark++;
+      if (q == int'(newcomer) && i < fetch_mark) begin
+        report(1'b0, $sformatf("queue %0d fetched before its doorbell", newcomer));
+        return;
+      end
+    end
+    if (first < 0) begin
+      report(1'b0, $sformatf("queue %0d never fetched", newcomer));
+      return;
+    end
+    report(
+        before_first % int'(weight) == 0 && before_first >= before_mark &&
+               before_first <= before_mark / int'(weight) * int'(weight) + int'(weight),
+        $sformatf(
+        "queue %0d first fetched after %0d fetches of queue %0d (weight %0d), %0d of them before its doorbell",
+        newcomer,
+        before_first,
+        holder,
+        weight,
+        before_mark
+        ));
+    $display("%s: queue %0d first fetched after %0d fetches of queue %0d, %0d before its doorbell",
+             test_name, newcomer, before_first, holder, before_mark);
+  endfunction
+
+  // A register access left open by a reset: mode and reset length in a, the open
+  // access's address and data in b, then a read and a write presented in the
+  // first cycle after the reset (address and value in c and d). No response may
+  // follow for the open access, so the read must return its own register.
+  task automatic lite_reset(input logic [63:0] a, input logic [63:0] b, input logic [63:0] c,
+                            input logic [63:0] d);
+    logic [1:0] read_resp, write_resp;
+    logic [31:0] data;
+    bit address_done, data_done, response;
+    int unsigned saved_delay;
+    saved_delay = u_axil.max_delay;
+    u_axil.max_delay = 0;
+    u_axil.partial(int'(a[7:0]), AxilAddrWidth'(b[31:0]), b[63:32], address_done, data_done,
+                   response);
+    $display("%s: open access mode %0d at %h: address %0b, data %0b, response %0b", test_name,
+             a[7:0], b[31:0], address_done, data_done, response);
+    u_axil.drop();
+    reset(64'(a[15:8]));
+    fork
+      u_axil.read32(AxilAddrWidth'(c[31:0]), data, read_resp);
+      u_axil.write32(AxilAddrWidth'(d[31:0]), d[63:32], write_resp);
+    join
+    u_axil.max_delay = saved_delay;
+    report(data == c[63:32] && read_resp == AxiRespOkay, $sformatf(
+           "first read after reset of %h: %h response %0d, expected %h",
+           c[31:0],
+           data,
+           read_resp,
+           c[63:32]
+           ));
+    report(write_resp == AxiRespOkay, $sformatf("first write after reset response %0d", write_resp
+           ));
+    repeat (50) @(posedge clk);
+  endtask
+
+  // A record's B response sets an IRQ_STATUS bit of the watched queue, either
+  // the bit itself or by the state it enters. The bit's enable is the only one
+  // set, so irq_o must be high in some cycle after the response, whether or
+  // not a clear met the setting.
+  int irq_queue = -1;
+  bit irq_pending = 1'b0;
+  int irq_ends_set = 0;
+  int irq_ends_clear = 0;
+  int irq_unordered = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && irq_queue >= 0) begin
+      if (irq_pending && irq[irq_queue]) irq_pending = 1'b0;
+      if (axi_bvalid && axi_bready && axi_bid == AxiIdWidth'(WrIdCompletion)) irq_pending = 1'b1;
+    end
+  end
+
+  task automatic irq_seen(input logic [63:0] cycles, input logic [63:0] addr,
+                          input logic [63:0] mask);
+    logic [31:0] data;
+    repeat (int'(cycles)) @(posedge clk);
+    report(!irq_pending, $sformatf(
+           "irq_o[%0d] stayed low after a record's response that set its bit", irq_queue));
+    irq_pending = 1'b0;
+    read_reg(addr, data);
+    // The sweep steps the clear one cycle later each time, so once a clear has
+    // come after the setting every later one must too
+    if ((data & mask[31:0]) != 0) begin
+      if (irq_ends_clear > 0) irq_unordered++;
+      irq_ends_set++;
+      report(irq[irq_queue], $sformatf("IRQ_STATUS %h with irq_o[%0d] low", data, irq_queue));
+    end else begin
+      irq_ends_clear++;
+    end
+  endtask
+
   // A read and a write issued together, which the subordinate must serve one at a time
   task automatic access_pair(input logic [63:0] read_addr, input logic [63:0] expected,
                              input logic [63:0] write_addr, input logic [63:0] value);
@@ -786,6 +906,7 @@ module tb_top
       9: u_mem.interleave = value[0];
       10: u_axil.max_delay = int'(value);
       11: u_axil.write_strobe = value[3:0];
+      12: u_mem.b_jitter = int'(value);
       default: report(1'b0, $sformatf("unknown setting %0d", key));
     endcase
   endtask
@@ -982,6 +1103,27 @@ module tb_top
         end
         CmdFetchCheck: fetch_check(a, b, c, d, e);
         CmdAccessPair: access_pair(a, b, c, d);
+        CmdFetchBound: fetch_bound(a, b, c, d, e);
+        CmdLiteReset: lite_reset(a, b, c, d);
+        CmdIrqWatch: begin
+          irq_queue   = int'(a);
+          irq_pending = 1'b0;
+        end
+        CmdIrqSeen: irq_seen(a, b, c);
+        CmdIrqTally: begin
+          // The sweep must have met the setting from both sides
+          report(irq_ends_set > 0 && irq_ends_clear > 0 && irq_unordered == 0, $sformatf(
+                 "clear before or at the setting %0d times, after it %0d times, %0d out of order",
+                 irq_ends_set,
+                 irq_ends_clear,
+                 irq_unordered
+                 ));
+          $display("%s: bit ended set %0d times, cleared %0d times", test_name, irq_ends_set,
+                   irq_ends_clear);
+          irq_ends_set   = 0;
+          irq_ends_clear = 0;
+          irq_unordered  = 0;
+        end
         default: begin
           report(1'b0, $sformatf("unknown command %0d", op));
           return;
