@@ -25,7 +25,7 @@ ERR_RANGE, WAIT, CFG, RESET, IRQ_EXPECT, WAIT_TRAFFIC, RESET_ACCESS = range(9, 1
 FLIP, ERR_CLEAR, BUDGET = 16, 17, 18
 RD32_GE, MEM_GE, SKIP_UNLESS, ARM, WAIT_BEATS, FLIP_ALL, PERF, NO_STORE, BYTE_IN = range(19, 28)
 WAIT_COMPUTE, IN_COMPUTE, WORD_IN, WAIT_STORE, WAIT_RECORD, COMPARE, CHECK_EITHER = range(28, 35)
-FETCH_LOG, FETCH_CHECK, ACCESS_PAIR = range(35, 38)
+FETCH_LOG, FETCH_CHECK, ACCESS_PAIR, FETCH_BOUND, LITE_RESET, IRQ_WATCH, IRQ_SEEN, IRQ_TALLY = range(35, 43)
 
 # Measurements
 PERF_DOORBELL, PERF_PHASES, PERF_READ, PERF_STORE = range(4)
@@ -35,7 +35,7 @@ RD_SLVERR, RD_DECERR, WR_SLVERR, WR_DECERR, RD_FORBIDDEN = 1, 2, 3, 4, 5
 
 # Memory model settings
 (RD_LATENCY, RD_JITTER, AR_STALL, AW_STALL, W_STALL, R_GAP, B_GAP, B_LATENCY,
- COMMIT_AT_B, INTERLEAVE, LITE_DELAY, WRITE_STROBE) = range(12)
+ COMMIT_AT_B, INTERLEAVE, LITE_DELAY, WRITE_STROBE, B_JITTER) = range(13)
 
 # Registers
 ID, VERSION, CAPABILITY, ECC_COUNT = 0x000, 0x004, 0x008, 0x00C
@@ -2048,6 +2048,258 @@ def test_error_abort(s, case):
         s.rd32(qreg(0, IRQ_STATUS), 0)
 
 
+# A queue that is the only eligible one keeps the grant past its weight, and a
+# queue whose doorbell comes during another queue's run is fetched once that
+# run has reached its weight
+def test_wrr_sole(s, case):
+    rng = s.rng
+    mix = RandomMix(s, 0, 12)
+    mix.forbid()
+    sq_log, cq_log = 6, 7
+    stride = 64 << sq_log
+    base = s.buffer(4 * stride)
+    for q in range(4):
+        s.setup_queue(q, sq_log, cq_log, sq_base=base + q * stride)
+
+    def descriptors(q, count):
+        s.submit(q, [mix.bad_job(rng.randrange(1 << 32), 0) for _ in range(count)], doorbell=False)
+
+    # Weight 1 alone, with the other queues RUNNING and empty
+    s.cfg(rd_latency=4, lite_delay=0)
+    first_slots = s.queues[0].sq_tail
+    descriptors(0, 8)
+    s.cmd(FETCH_LOG, 1)
+    s.wr32(qreg(0, SQ_TAIL), s.queues[0].sq_tail)
+    s.wait_done(0)
+    s.cmd(FETCH_LOG, 0)
+    s.cmd(FETCH_CHECK, base, stride, 0x01_01_01_01 | sq_log << 32, 8, first_slots)
+
+    # Queue 0 at weight 3 alone, then queue 1's doorbell while the job table is
+    # full, after 4, about 8 and about 12 fetches of queue 0. Last, queue 3's
+    # doorbell and then queue 1's, so queue 3 must also wait for queue 1's run.
+    s.cfg(rd_latency=300, rd_jitter=0, ar_stall=0, b_latency=0)
+    s.wr32(qreg(0, CONTROL), 1 | 2 << 8)
+    s.wr32(qreg(1, CONTROL), 1 | 1 << 8)
+    for delay, newcomers in ((0, [1]), (330, [1]), (660, [1]), (0, [3, 1])):
+        first_slots = sum(s.queues[q].sq_tail << (16 * q) for q in range(4))
+        counts = [24, 4, 0, 4 if 3 in newcomers else 0]
+        for q, count in enumerate(counts):
+            if count:
+                descriptors(q, count)
+        s.cmd(FETCH_LOG, 1)
+        s.wr32(qreg(0, SQ_TAIL), s.queues[0].sq_tail)
+        s.cmd(WAIT, delay)
+        s.cmd(WAIT_TRAFFIC, 4, 0, 2000)
+        s.cmd(FETCH_LOG, 2)
+        for q in newcomers:
+            s.wr32(qreg(q, SQ_TAIL), s.queues[q].sq_tail)
+        for q in [0] + newcomers:
+            s.wait_done(q)
+        s.cmd(FETCH_LOG, 0)
+        s.cmd(FETCH_BOUND, 0, 1, 3, base, stride)
+        s.cmd(FETCH_CHECK, base, stride, 0x01_01_02_03 | sq_log << 32, sum(c << (16 * q) for q, c in enumerate(counts)),
+              first_slots)
+    for q in range(4):
+        s.rd32(qreg(q, STATUS), 1, 0x703)
+
+
+# CPL_ERROR counts the jobs retired without a record, also those that an abort
+# in ERROR retires, and keeps the count in STOPPED. Programming the completion
+# ring in STOPPED or ERROR clears it and restarts the ring at entry 0 with
+# phase 1, while the submission ring keeps its head and tail.
+def test_cpl_error_ring(s, case):
+    rng = s.rng
+    mix = RandomMix(s, 0, 12)
+    mix.forbid()
+    s.cfg(rd_latency=20, lite_delay=0)
+    s.setup_queue(0, sq_log=4, cq_log=3, irq_enable=6)
+    s.setup_queue(1, sq_log=3, cq_log=3, irq_enable=1)
+    queue = s.queues[0]
+    s.submit(0, [mix.bad_job(rng.randrange(1 << 32), 0) for _ in range(3)])
+    s.wait_done(0)
+    rounds = ((True, True, CQ_BASE_LO, 300), (False, False, CQ_SIZE, 800), (True, False, CQ_BASE_HI, 800))
+    for abort, running, ring_reg, latency in rounds:
+        s.cfg(b_latency=latency)
+        cq_tail, phase = queue.cq_tail, queue.phase
+        slots = [queue.cq_base + 16 * ((cq_tail + i) % (1 << queue.cq_log)) for i in range(4)]
+        old = [s.mem.read(slot, 16) for slot in slots]
+        first = queue.sq_tail
+        failing = mix.bad_job(rng.randrange(1 << 32), 0)
+        status = m.check(failing, s.build)
+        s.error_range(slots[0], 16, rng.choice([WR_SLVERR, WR_DECERR]))
+        later = [s.product(12, 26, 0xC0A0) if running else mix.bad_job(rng.randrange(1 << 32), 1)]
+        later += [mix.bad_job(rng.randrange(1 << 32), 1) for _ in range(2)]
+        s.submit(0, [failing] + later)
+        queue.unchecked, queue.cq_tail, queue.phase = [], cq_tail, phase
+        for slot, data in zip(slots, old):
+            s.mem.write(slot, data)
+        s.submit(1, [s.random_int_mul(8, 16, 0xC0B0, flags=1)])
+        cpl_error = first | status << 16 | 3 << 24
+
+        if running:
+            # A ring write in ERROR with jobs in flight is ignored
+            s.poll(qreg(0, STATUS), 3, 0x3)
+            s.wr32(qreg(0, CQ_BASE_LO), (queue.cq_base + 0x1000) & 0xFFFF_FFFF)
+            s.cmd(RD32_GE, qreg(0, STATUS), 0x103, 0x703)
+            s.rd32(qreg(0, CQ_BASE_LO), queue.cq_base & 0xFFFF_FFFF)
+            s.rd32(qreg(0, CPL_ERROR), first | status << 16, 0xFF_FFFF)
+            s.rd32(qreg(0, CQ_TAIL), cq_tail | phase << 16)
+        else:
+            s.poll(qreg(0, STATUS), 3, 0x703)
+            s.rd32(qreg(0, CPL_ERROR), cpl_error)
+        s.rd32(qreg(0, CONTROL), 0, 1)
+        if abort:
+            s.wr32(qreg(0, ABORT), 1)
+            s.poll(qreg(0, STATUS), 2, 0x703)
+            s.rd32(qreg(0, IRQ_STATUS), 6)
+        else:
+            s.rd32(qreg(0, IRQ_STATUS), 4)
+        s.rd32(qreg(0, CPL_ERROR), cpl_error)
+        s.rd32(qreg(0, CQ_TAIL), cq_tail | phase << 16)
+        s.rd32(qreg(0, CQ_HEAD), cq_tail)
+        s.rd32(qreg(0, SQ_HEAD), queue.sq_tail, 0xFFFF)
+        for slot, data in zip(slots, old):
+            s.check_bytes(slot, data)
+        s.wait_done(1)
+        s.cmd(ERR_CLEAR)
+        s.write_errors = []
+        s.cfg(b_latency=0)
+        mix.forbid()
+
+        # Descriptors submitted before the ring is programmed wait at SQ_HEAD
+        head = queue.sq_tail
+        queue.cq_tail, queue.phase = 0, 1
+        s.submit(0, [mix.bad_job(rng.randrange(1 << 32), 1), s.random_int_mul(8, 20, 0xC0C0, flags=1)])
+        s.cmd(WAIT, 200)
+        s.rd32(qreg(0, SQ_HEAD), head, 0xFFFF)
+        value = {CQ_BASE_LO: queue.cq_base & 0xFFFF_FFFF, CQ_BASE_HI: queue.cq_base >> 32,
+                 CQ_SIZE: queue.cq_log}[ring_reg]
+        s.wr32(qreg(0, ring_reg), value)
+        s.rd32(qreg(0, CPL_ERROR), 0)
+        s.rd32(qreg(0, CQ_TAIL), 1 << 16)
+        s.rd32(qreg(0, CQ_HEAD), 0)
+        s.rd32(qreg(0, STATUS), 2 if abort else 0, 0x703)
+        s.rd32(qreg(0, SQ_HEAD), head, 0xFFFF)
+        s.rd32(qreg(0, SQ_TAIL), queue.sq_tail, 0xFFFF)
+        s.rd32(qreg(0, IRQ_STATUS), 6 if abort else 4)
+        s.wr32(qreg(0, IRQ_STATUS), 7)
+        s.wr32(qreg(0, CONTROL), 1)
+        s.rd32(qreg(0, STATUS), 1, 0x3)
+        s.wait_done(0)
+        s.rd32(qreg(0, STATUS), 1, 0x703)
+        s.rd32(qreg(0, IRQ_STATUS), 1)
+        s.rd32(qreg(1, IRQ_STATUS), 1)
+        for q in range(2):
+            s.wr32(qreg(q, IRQ_STATUS), 7)
+        s.cmd(IRQ_EXPECT, 0)
+
+
+# AXI4-Lite accesses cut by a reset: only AW, only W, both with B held, AR with
+# R held, and both kinds right after their handshakes. No response may follow,
+# every register must be back at its reset value, and a read and a write in the
+# first cycle after the reset are served.
+def test_reset_lite(s, case):
+    s.setup_queue(0)
+    s.cfg(lite_delay=0)
+    open_addr = qreg(1, SQ_BASE_LO)
+    first_addr = qreg(2, SQ_BASE_LO)
+    reset_values = [(ID, 0x4D4B4E54), (VERSION, 0x00010000), (CAPABILITY, capability(s.build)), (ECC_COUNT, 0)]
+    reset_values += [(qreg(q, offset), 0) for q in range(4) for offset in range(0, 0x40, 4)]
+    cases = [(mode, cycles) for cycles in (1, 4) for mode in range(6)]
+    for index, (mode, cycles) in enumerate(cases):
+        # Registers away from their reset values
+        s.wr32(qreg(3, SQ_SIZE), 5)
+        s.wr32(qreg(3, CQ_BASE_HI), 0x1234 + index)
+        s.wr32(qreg(3, CONTROL), 0xF00)
+        s.wr32(qreg(3, IRQ_ENABLE), 7)
+        s.wr32(qreg(1, SQ_BASE_HI), 0xA5A5_0000 + index)
+        open_value = 0x5A5A_5A40 + (index << 6)
+        first_value = 0x3C3C_3C00 + (index << 6)
+        if mode in (3, 5):
+            s.cmd(LITE_RESET, mode | cycles << 8, ID, VERSION | 0x00010000 << 32, first_addr | first_value << 32)
+        else:
+            s.cmd(LITE_RESET, mode | cycles << 8, open_addr | open_value << 32, ID | 0x4D4B4E54 << 32,
+                  first_addr | first_value << 32)
+        s.cmd(IRQ_EXPECT, 0)
+        s.rd32(first_addr, first_value)
+        for addr, value in reset_values:
+            if addr != first_addr:
+                s.rd32(addr, value)
+        s.wr32(first_addr, 0)
+    s.setup_queue(0)
+    s.submit(0, [s.random_int_mul(8, 20, 0x1E5E, flags=1)])
+    s.wait_done(0)
+    s.rd32(qreg(0, IRQ_STATUS), 1)
+
+
+# A write of one to an IRQ_STATUS bit swept over the cycles around the record
+# response that sets it: COMPLETION by a record with the IRQ flag, STOPPED by
+# the record that ends an abort, ERROR by a record write that fails. Whichever
+# comes first, irq_o must rise after the response.
+def test_irq_race(s, case):
+    rng = s.rng
+    mix = RandomMix(s, 0, 12)
+    mix.forbid()
+    s.cfg(lite_delay=0, rd_jitter=0, b_jitter=1, b_latency=4)
+    s.setup_queue(0, sq_log=7, cq_log=7, irq_enable=1)
+    s.setup_queue(2, sq_log=7, cq_log=7, irq_enable=2)
+    s.setup_queue(3, sq_log=4, cq_log=4, irq_enable=4)
+
+    # COMPLETION
+    s.cfg(rd_latency=8)
+    s.cmd(IRQ_WATCH, 0)
+    for delay in range(64):
+        s.submit(0, [mix.bad_job(rng.randrange(1 << 32), 1)])
+        s.cmd(WAIT, delay)
+        s.wr32(qreg(0, IRQ_STATUS), 1)
+        s.wait_done(0)
+        s.cmd(IRQ_SEEN, 4, qreg(0, IRQ_STATUS), 1)
+        s.wr32(qreg(0, IRQ_STATUS), 7)
+        s.cmd(IRQ_EXPECT, 0)
+    s.cmd(IRQ_TALLY)
+
+    # STOPPED, after an abort during the descriptor fetch
+    s.cfg(rd_latency=40)
+    s.cmd(IRQ_WATCH, 2)
+    queue = s.queues[2]
+    for delay in range(96):
+        job = submit_tracked(s, 2, mix.bad_job(rng.randrange(1 << 32), 0))
+        s.wr32(qreg(2, SQ_TAIL), queue.sq_tail)
+        s.cmd(WAIT, 8)
+        s.wr32(qreg(2, ABORT), 1)
+        s.cmd(WAIT, delay)
+        s.wr32(qreg(2, IRQ_STATUS), 2)
+        s.poll(qreg(2, STATUS), 2, 0x703)
+        s.cmd(IRQ_SEEN, 4, qreg(2, IRQ_STATUS), 2)
+        check_abortable(s, 2, [job])
+        s.wait_done(2)
+        s.wr32(qreg(2, IRQ_STATUS), 7)
+        s.cmd(IRQ_EXPECT, 0)
+        s.wr32(qreg(2, CONTROL), 1)
+    s.cmd(IRQ_TALLY)
+
+    # ERROR, with the record's entry failing every time
+    s.cfg(rd_latency=8)
+    s.cmd(IRQ_WATCH, 3)
+    queue = s.queues[3]
+    s.error_range(queue.cq_base, 16, WR_SLVERR)
+    for delay in range(64):
+        old = s.mem.read(queue.cq_base, 16)
+        s.submit(3, [mix.bad_job(rng.randrange(1 << 32), 0)])
+        queue.unchecked, queue.cq_tail, queue.phase = [], 0, 1
+        s.mem.write(queue.cq_base, old)
+        s.cmd(WAIT, delay)
+        s.wr32(qreg(3, IRQ_STATUS), 4)
+        s.poll(qreg(3, STATUS), 3, 0x703)
+        s.cmd(IRQ_SEEN, 4, qreg(3, IRQ_STATUS), 4)
+        s.check_bytes(queue.cq_base, old)
+        s.wr32(qreg(3, CQ_BASE_LO), queue.cq_base & 0xFFFF_FFFF)
+        s.wr32(qreg(3, IRQ_STATUS), 7)
+        s.cmd(IRQ_EXPECT, 0)
+        s.wr32(qreg(3, CONTROL), 1)
+    s.cmd(IRQ_TALLY)
+
+
 class StressMix(RandomMix):
     """The job mix under heavy stalls on every channel, long and jittered
     latencies, and more aborts, resets and record errors. The memory settings
@@ -2377,6 +2629,10 @@ TESTS = {
     "wrr_weights": wrr_test(2, 24),
     "wrr_weights_all": wrr_test(4, 63),
     "error_abort": test_error_abort,
+    "wrr_sole": test_wrr_sole,
+    "cpl_error_ring": test_cpl_error_ring,
+    "reset_lite": test_reset_lite,
+    "irq_race": test_irq_race,
     **{f"ones_{1 << log_n}": ones_test(log_n) for log_n in (10, 12, 14, 15, 16)},
     "mixed_512": mixed_test(9),
     "mixed_2048": mixed_test(11),
