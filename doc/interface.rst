@@ -171,8 +171,12 @@ a reset.
 
 The AXI4 and AXI4-Lite interconnect must be reset together with the engine,
 as AXI requires of an interface reset, so no transaction spans a reset. A
-register access or a doorbell presented in the first cycle after ``rst_ni``
-rises is accepted and served normally.
+register access that is in flight when ``rst_ni`` falls is dropped. The engine
+gives no B or R response for it after the reset, whether its address, its data
+or both had been accepted and whether its response was already valid, and the
+access leaves no trace in any register, so every register reads its reset
+value. A register access or a doorbell presented in the first cycle after
+``rst_ni`` rises is accepted and served normally.
 
 
 Registers
@@ -315,11 +319,15 @@ while the queue is IDLE or STOPPED with no job in flight (``CQ_BASE_*`` and
 ``CQ_SIZE`` also in ERROR with no job in flight), and writes at other times
 are ignored. Writing ``SQ_BASE_*`` or ``SQ_SIZE`` sets ``SQ_HEAD`` and
 ``SQ_TAIL`` to zero. Writing ``CQ_BASE_*`` or ``CQ_SIZE`` sets ``CQ_HEAD`` and
-``CQ_TAIL`` to zero and the phase to one, and moves a queue in ERROR to IDLE
-(it also clears ``CPL_ERROR``). A size field of 0 or above 15 is stored as
-written, and a queue with such a size cannot be enabled. A value written to
-``SQ_TAIL`` or ``CQ_HEAD`` that is not below the ring size is ignored, and so
-is every such write while the size field is 0 or above 15.
+``CQ_TAIL`` to zero, the phase to one and ``CPL_ERROR`` to zero, and leaves
+``SQ_HEAD`` and ``SQ_TAIL`` as they are. A queue in ERROR moves to IDLE, and a
+queue in STOPPED stays STOPPED, also one that got there by an abort in ERROR.
+Setting ENABLE then moves the queue to RUNNING and fetching resumes at
+``SQ_HEAD``. Descriptors that the host submitted in the meantime are fetched
+then, and their records start at entry 0 with phase one. A size field of 0 or
+above 15 is stored as written, and a queue with such a size cannot be enabled.
+A value written to ``SQ_TAIL`` or ``CQ_HEAD`` that is not below the ring size
+is ignored, and so is every such write while the size field is 0 or above 15.
 
 
 Queues
@@ -362,11 +370,26 @@ Arbitration
 
 The engine accepts at most one job per cycle, while the job table has a free
 slot (four jobs in all, from every queue). Eligible queues are served by
-weighted round robin: the queue that holds the grant keeps it for up to
-WEIGHT consecutive acceptances while it stays eligible, then the grant moves to
-the next eligible queue in the order q+1, q+2, and so on. Acceptance issues the
-descriptor read. ``SQ_HEAD`` advances when the descriptor has arrived, so the
-host can reuse a slot once ``SQ_HEAD`` has passed it.
+weighted round robin. The queue that holds the grant keeps it for a run of
+WEIGHT consecutive acceptances, counted from the run's first acceptance. A run
+also ends as soon as the holder stops being eligible. At the end of a run the
+grant moves to the next eligible queue in the order q+1, q+2, and so on. If no
+other queue is eligible, the holder starts a new run, so a queue that is the
+only eligible one is granted every acceptance whatever its weight.
+
+A queue that becomes eligible while another holds the grant waits until the
+holder's current run has ended and each eligible queue between the two in the
+order above has had one run. So from the cycle it becomes eligible to its
+first acceptance, every other queue gets at most its own WEIGHT acceptances.
+For example, with queue 0 at weight 3 running alone and queue 1's doorbell
+written after queue 0's fourth acceptance, queue 1 gets the seventh. If the
+doorbell comes after the third, queue 1 gets the fourth, or the seventh where
+queue 0 had already started its next run. The bound is in acceptances and not
+in cycles, because a full job table holds up acceptance for all queues alike.
+
+Acceptance issues the descriptor read. ``SQ_HEAD`` advances when the
+descriptor has arrived, so the host can reuse a slot once ``SQ_HEAD`` has
+passed it.
 
 Completion records
 ~~~~~~~~~~~~~~~~~~
@@ -391,18 +414,23 @@ after that point does not change its status.
 If a record write gets SLVERR or DECERR, ``CQ_TAIL`` does not advance, the
 queue enters ERROR, ENABLE reads zero, ``IRQ_STATUS.ERROR`` is set, and
 ``CPL_ERROR`` holds the job's SQ index and status. That register is the job's
-completion. The queue's later accepted jobs run to completion without writing
-records and are counted in ``CPL_ERROR[31:24]``. Other queues go on. An abort of a
-queue in ERROR lets its jobs drain and then enters STOPPED, and ``CPL_ERROR``
-keeps its value.
+completion. Every later accepted job of the queue is retired without a record
+and counted in ``CPL_ERROR[31:24]``, both a job that runs to its end and one
+that an abort in ERROR stops. Other queues go on. An abort of
+a queue in ERROR lets its jobs drain and then enters STOPPED, and
+``CPL_ERROR`` keeps its value, count included. For example, a failed record
+write with three later jobs in the job table, one of them still running when
+the abort comes, leaves ``CPL_ERROR[31:24]`` at 3 in STOPPED.
 
 Interrupts
 ~~~~~~~~~~
 
 ``IRQ_STATUS`` bits are set by the events above and by entering STOPPED or
-ERROR, and cleared by writing one. A bit that is set and cleared in the same
-cycle ends set. ``irq_o[q]`` follows ``IRQ_STATUS & IRQ_ENABLE`` one cycle
-later.
+ERROR, and cleared by writing one. ``irq_o[q]`` follows ``IRQ_STATUS &
+IRQ_ENABLE`` one cycle later. A bit that an event sets in the same cycle as a
+write of one clears it ends set, and ``irq_o[q]`` rises in the next cycle if
+the bit is enabled. So every event that sets an enabled bit raises
+``irq_o[q]`` for at least one cycle, however the host's clears are timed.
 
 
 Descriptor
@@ -720,11 +748,29 @@ Requests that meet
    * - Several queues eligible at once
      - Weighted round robin as above. The order of jobs of different queues
        is otherwise free.
+   * - A queue's run reaches WEIGHT while no other queue is eligible
+     - The queue starts a new run (Arbitration).
+   * - A queue becomes eligible during another queue's run
+     - It waits for the end of that run and one run of each eligible queue
+       between the two (Arbitration).
    * - ABORT and ENABLE written to the same queue
      - Registers are written in AXI4-Lite order, one access at a time.
+   * - ABORT of a queue in ERROR with jobs in the job table
+     - The jobs retire without records and are counted in
+       ``CPL_ERROR[31:24]``, which STOPPED keeps (Completion records).
+   * - ``CQ_BASE_*`` or ``CQ_SIZE`` written in STOPPED or ERROR
+     - With no job in flight the ring restarts and ``CPL_ERROR`` is cleared
+       (Queue registers). With a job in flight the write is ignored.
+   * - ``SQ_TAIL`` written in STOPPED or ERROR
+     - The value is taken. The descriptors are fetched from ``SQ_HEAD`` once
+       the queue is RUNNING again.
    * - An ``IRQ_STATUS`` bit set by hardware and cleared by the host in the
        same cycle
-     - The bit ends set.
+     - The bit ends set and ``irq_o`` rises one cycle later if it is enabled
+       (Interrupts).
+   * - A register access in flight when ``rst_ni`` falls
+     - Dropped, with no response after the reset and no register written
+       (Reset).
    * - A register access in the first cycle after reset
      - Served normally.
    * - ``CQ_HEAD`` written with a value outside the occupied span
