@@ -755,6 +755,10 @@ Requests that meet
        between the two (Arbitration).
    * - ABORT and ENABLE written to the same queue
      - Registers are written in AXI4-Lite order, one access at a time.
+   * - ABORT during a descriptor fetch
+     - The job gets its record as for any abort. ``SQ_HEAD`` has moved past
+       its slot by the time the queue enters STOPPED, so ENABLE does not
+       fetch the descriptor again.
    * - ABORT of a queue in ERROR with jobs in the job table
      - The jobs retire without records and are counted in
        ``CPL_ERROR[31:24]``, which STOPPED keeps (Completion records).
