@@ -745,6 +745,13 @@ Requests that meet
        completes as ``ABORTED`` unless it already has an error status.
    * - ENABLE cleared with jobs accepted
      - The accepted jobs complete normally. Nothing more is fetched.
+   * - ENABLE cleared or ABORT written in the cycle that a job of the queue
+       is accepted
+     - The order is free. A job accepted in that cycle completes normally
+       after ENABLE is cleared and is aborted after ABORT.
+   * - WEIGHT written while the queue holds the grant
+     - Whether the run in progress ends at the old or the new weight is free.
+       Later runs take the new weight.
    * - Several queues eligible at once
      - Weighted round robin as above. The order of jobs of different queues
        is otherwise free.
@@ -772,6 +779,8 @@ Requests that meet
        same cycle
      - The bit ends set and ``irq_o`` rises one cycle later if it is enabled
        (Interrupts).
+   * - ``ECC_COUNT`` written in the cycle that a correction counts
+     - The order is free, so the count ends at zero or one.
    * - A register access in flight when ``rst_ni`` falls
      - Dropped, with no response after the reset and no register written
        (Reset).
