@@ -25,7 +25,7 @@ ERR_RANGE, WAIT, CFG, RESET, IRQ_EXPECT, WAIT_TRAFFIC, RESET_ACCESS = range(9, 1
 FLIP, ERR_CLEAR, BUDGET = 16, 17, 18
 RD32_GE, MEM_GE, SKIP_UNLESS, ARM, WAIT_BEATS, FLIP_ALL, PERF, NO_STORE, BYTE_IN = range(19, 28)
 WAIT_COMPUTE, IN_COMPUTE, WORD_IN, WAIT_STORE, WAIT_RECORD, COMPARE, CHECK_EITHER = range(28, 35)
-FETCH_LOG, FETCH_CHECK, ACCESS_PAIR, FETCH_BOUND, LITE_RESET, IRQ_WATCH, IRQ_SEEN, IRQ_TALLY = range(35, 43)
+FETCH_LOG, FETCH_CHECK, ACCESS_PAIR, FETCH_BOUND, LITE_RESET, IRQ_WATCH, IRQ_SEEN, IRQ_TALLY, FETCH_SPAN = range(35, 44)
 
 # Measurements
 PERF_DOORBELL, PERF_PHASES, PERF_READ, PERF_STORE = range(4)
@@ -2073,6 +2073,18 @@ def test_wrr_sole(s, case):
     s.wait_done(0)
     s.cmd(FETCH_LOG, 0)
     s.cmd(FETCH_CHECK, base, stride, 0x01_01_01_01 | sq_log << 32, 8, first_slots)
+
+    # The four fetches that fill the job table, at weight 16 and then at weight
+    # 1, which must not take longer, as no slot goes to an empty queue
+    s.cfg(rd_latency=300)
+    for weight, mode in ((16, 0), (1, 1)):
+        s.wr32(qreg(0, CONTROL), 1 | (weight - 1) << 8)
+        descriptors(0, 4)
+        s.cmd(FETCH_LOG, 1)
+        s.wr32(qreg(0, SQ_TAIL), s.queues[0].sq_tail)
+        s.wait_done(0)
+        s.cmd(FETCH_LOG, 0)
+        s.cmd(FETCH_SPAN, 4, mode)
 
     # Queue 0 at weight 3 alone, then queue 1's doorbell while the job table is
     # full, after 4, about 8 and about 12 fetches of queue 0. Last, queue 3's

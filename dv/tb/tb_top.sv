@@ -73,7 +73,8 @@ module tb_top
     CmdLiteReset = 8'd39,
     CmdIrqWatch = 8'd40,
     CmdIrqSeen = 8'd41,
-    CmdIrqTally = 8'd42
+    CmdIrqTally = 8'd42,
+    CmdFetchSpan = 8'd43
   } cmd_e;
 
   // Measurements that CmdPerf prints
@@ -498,12 +499,15 @@ module tb_top
 
   // Descriptor fetches in AR order, for the ring order and arbitration checks
   logic [63:0] fetch_log[$];
+  longint unsigned fetch_cycles[$];
+  longint unsigned fetch_reference = 0;
   int fetch_mark = 0;
   bit fetch_logging = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n && fetch_logging && axi_arvalid && axi_arready && axi_arid == AxiIdWidth'(RdIdRing)) begin
       fetch_log.push_back(64'(axi_araddr));
+      fetch_cycles.push_back(cycle);
     end
   end
 
@@ -644,6 +648,26 @@ module tb_top
         ));
     $display("%s: queue %0d first fetched after %0d fetches of queue %0d, %0d before its doorbell",
              test_name, newcomer, before_first, holder, before_mark);
+  endfunction
+
+  // Cycles from the first logged fetch to fetch a. Mode 0 keeps them as the
+  // reference, and mode 1 must not take longer.
+  function automatic void fetch_span(input logic [63:0] count, input logic [63:0] mode);
+    longint unsigned span;
+    if (fetch_cycles.size() < int'(count)) begin
+      report(1'b0, $sformatf("%0d fetches logged, %0d expected", fetch_cycles.size(), count));
+      return;
+    end
+    span = fetch_cycles[int'(count)-1] - fetch_cycles[0];
+    $display("%s: %0d fetches in %0d cycles", test_name, count, span + 1);
+    if (mode == 0) begin
+      fetch_reference = span;
+    end else begin
+      report(
+          span <= fetch_reference, $sformatf(
+          "%0d fetches took %0d cycles, %0d in the reference", count, span + 1, fetch_reference + 1
+          ));
+    end
   endfunction
 
   // A register access left open by a reset: mode and reset length in a, the open
@@ -1097,6 +1121,7 @@ module tb_top
         CmdCheckEither: check_either(a, b, c, d);
         CmdFetchLog: begin
           if (a == 1) fetch_log.delete();
+          if (a == 1) fetch_cycles.delete();
           if (a == 1) fetch_mark = 0;
           if (a == 2) fetch_mark = fetch_log.size();
           fetch_logging = a != 0;
@@ -1110,6 +1135,7 @@ module tb_top
           irq_pending = 1'b0;
         end
         CmdIrqSeen: irq_seen(a, b, c);
+        CmdFetchSpan: fetch_span(a, b);
         CmdIrqTally: begin
           // The sweep must have met the setting from both sides
           report(irq_ends_set > 0 && irq_ends_clear > 0 && irq_unordered == 0, $sformatf(
