@@ -654,11 +654,13 @@ module tb_top
   // reference, and mode 1 must not take longer.
   function automatic void fetch_span(input logic [63:0] count, input logic [63:0] mode);
     longint unsigned span;
-    if (fetch_cycles.size() < int'(count)) begin
+    int last;
+    last = int'(count) - 1;
+    if (last < 0 || fetch_cycles.size() <= last) begin
       report(1'b0, $sformatf("%0d fetches logged, %0d expected", fetch_cycles.size(), count));
       return;
     end
-    span = fetch_cycles[int'(count)-1] - fetch_cycles[0];
+    span = fetch_cycles[last] - fetch_cycles[0];
     $display("%s: %0d fetches in %0d cycles", test_name, count, span + 1);
     if (mode == 0) begin
       fetch_reference = span;
