@@ -416,9 +416,9 @@ queue enters ERROR, ENABLE reads zero, ``IRQ_STATUS.ERROR`` is set, and
 ``CPL_ERROR`` holds the job's SQ index and status. That register is the job's
 completion. Every later accepted job of the queue is retired without a record
 and counted in ``CPL_ERROR[31:24]``, both a job that runs to its end and one
-that an abort in ERROR stops. Other queues go on. An abort of
-a queue in ERROR lets its jobs drain and then enters STOPPED, and
-``CPL_ERROR`` keeps its value, count included. For example, a failed record
+that an abort in ERROR stops. Other queues go on. An abort of a queue in
+ERROR lets its jobs drain and then enters STOPPED, and ``CPL_ERROR`` keeps
+its value, count included. For example, a failed record
 write with three later jobs in the job table, one of them still running when
 the abort comes, leaves ``CPL_ERROR[31:24]`` at 3 in STOPPED.
 
