@@ -422,6 +422,14 @@ its value, count included. For example, a failed record
 write with three later jobs in the job table, one of them still running when
 the abort comes, leaves ``CPL_ERROR[31:24]`` at 3 in STOPPED.
 
+A queue in ERROR ignores writes of ENABLE. It leaves ERROR only when its
+completion ring is programmed again, which moves it to IDLE, or by an abort,
+which moves it to STOPPED once its jobs have drained. ENABLE written in
+STOPPED without a new completion ring resumes the queue at ``CQ_TAIL``, and
+``CPL_ERROR`` keeps its value until the ring is programmed again or another
+record write fails. Such a failure loads that job's SQ index and status and
+starts the count again from zero.
+
 Interrupts
 ~~~~~~~~~~
 
@@ -772,6 +780,9 @@ Requests that meet
    * - ``CQ_BASE_*`` or ``CQ_SIZE`` written in STOPPED or ERROR
      - With no job in flight the ring restarts and ``CPL_ERROR`` is cleared
        (Queue registers). With a job in flight the write is ignored.
+   * - ENABLE written in ERROR
+     - Ignored. ENABLE reads zero and the queue stays in ERROR (Completion
+       records).
    * - ``SQ_TAIL`` written in STOPPED or ERROR
      - The value is taken. The descriptors are fetched from ``SQ_HEAD`` once
        the queue is RUNNING again.
