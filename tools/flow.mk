@@ -113,7 +113,10 @@ synth-unit-%: | $(BUILD)
 # the equivalence checker, then the stock flow on the router with syn/config.mk.
 LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
-PNR_UNITS ?= agu jobq seq mulmod spm crr swr bu twg
+# The DMA is laid out as its sub-units: the read path with its slot RAMs, the
+# write path with the point packer, and one load control and one unpacker,
+# each of the two alike.
+PNR_UNITS ?= agu jobq seq mulmod spm crr swr bu twg dma_issue dma_unpack dma_rd dma_wr
 PNR_JOBS ?= $(JOBS)
 PNR_DIR = $(abspath $(BUILD))/pnr/mk_$*
 # The flow up to its final report; PNR_TARGET=finish also merges the GDS
@@ -123,10 +126,12 @@ PNR_MACROS_spm := fakeram7_128x64
 PNR_MACROS_crr := fakeregfile_32x46
 PNR_MACROS_swr := fakeregfile_32x46
 PNR_MACROS_twg := fakeregfile_32x46 fakeregfile_64x64
-PNR_MACROS_dma := fakeregfile_32x46 fakeregfile_64x64
+PNR_MACROS_dma_rd := fakeregfile_64x64
+PNR_MACROS_dma_wr := fakeregfile_32x46
+PNR_MACROS_dma_pack := fakeregfile_32x46
 PNR_MACRO_LIBS = $(foreach m,$(PNR_MACROS_$*),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 # Units without the MaxLogN parameter read the sources without the build's setting
-PNR_PLAIN_UNITS := mulmod bu crr swr twg
+PNR_PLAIN_UNITS := mulmod bu crr swr twg dma_rd dma_wr dma_pack
 PNR_FILES = $(if $(filter $*,$(PNR_PLAIN_UNITS)),rtl/mk_engine,rtl/build_layout)$(if $(PNR_MACROS_$*),_macros).f
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(PNR_DIR) OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_JOBS) \
