@@ -40,29 +40,13 @@ export SETUP_SLACK_MARGIN ?= 0
 # against the 100 ps early input delay. The stock repair stops at 20 % added
 # buffers, well short of that, so the scratchpad repairs hold once more after
 # the clock tree and after global routing with the cap lifted.
-ifeq ($(PNR_TOP),mk_spm)
-export HOLD_BUFFER_PERCENT = 100
-export POST_CTS_TCL = $(abspath $(SYN_DIR)hold_cts.tcl)
-export POST_GLOBAL_ROUTE_TCL = $(abspath $(SYN_DIR)hold_grt.tcl)
-endif
-
-# The DMA's clock tree drives 52,300 sinks, 168 of them macro clock pins, on a
-# die of 409 um. With the stock settings it reaches them after 406 to 737 ps
-# at the slow corner and 242 to 451 ps at the fast one, so the input paths
-# missed hold by up to 613 ps against the 100 ps early input delay and the
-# first run spent two hours in hold repair. Repeaters every 120 um and sink
-# clusters of at most 20 um bring the tree to 336 to 639 ps (WC) and 212 to
-# 388 ps (BC) on the same placement. The registers that drive the inputs sit
-# on that tree too, so the early input delay is raised to 190 ps, below the
-# smallest insertion delay at the fast corner because the SDC serves both
-# corners. The input hold left over can still take more buffers than the
-# stock repair's 20 %, so the scratchpad's lifted cap and its two extra hold
-# repairs apply here as well. The one after global routing runs behind that
-# step's setup repair, which broke hold on 1,716 ends in the first run.
-ifeq ($(PNR_TOP),mk_dma)
-export CTS_BUF_DISTANCE = 120
-export CTS_CLUSTER_DIAMETER = 20
-export INPUT_MIN_DELAY = 190
+#
+# The DMA's write path is in the same position. Its tree reaches the sinks
+# after 175 to 397 ps at the slow corner, and the point FIFO's macros and the
+# AXI handshake registers take their data straight from the ports. With the
+# stock cap the repair stopped at 7,655 buffers after the clock tree and
+# 9,186 after global routing and left hold short by 78 ps at WC.
+ifneq ($(filter $(PNR_TOP),mk_spm mk_dma_wr),)
 export HOLD_BUFFER_PERCENT = 100
 export POST_CTS_TCL = $(abspath $(SYN_DIR)hold_cts.tcl)
 export POST_GLOBAL_ROUTE_TCL = $(abspath $(SYN_DIR)hold_grt.tcl)

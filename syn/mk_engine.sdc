@@ -14,15 +14,6 @@ set io_max [expr {0.3 * $period}]
 set io_min 0
 set input_min [expr {0.04 * $period}]
 
-# A layout whose clock tree is far slower than that may give its own early
-# input delay (INPUT_MIN_DELAY, in ps, from config.mk). It must not exceed the
-# smallest insertion delay of that tree at the fast corner, because the same
-# value is used at both corners and the launching registers hang on the same
-# tree.
-if {[info exists ::env(INPUT_MIN_DELAY)] && $::env(INPUT_MIN_DELAY) ne ""} {
-  set input_min $::env(INPUT_MIN_DELAY)
-}
-
 create_clock -name clk_i -period $period [get_ports $clock_port]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports [list $clock_port $reset_port]]]
