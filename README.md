@@ -11,9 +11,9 @@ VLSI Design of Large Integer Multipliers for Fully Homomorphic Encryption"
 (Ye and Shieh), sections II to IV.
 
 This is not yet release 1.0. The section "Known issues" marks what stands
-between main and the release: the layout of the DMA, the equivalence proof of
-the twiddle generator's layout and the clock of the one-datapath build in
-synthesis (−61.3 ps).
+between main and the release: the equivalence proof of the twiddle
+generator's layout and the clock of the one-datapath build in synthesis
+(−61.3 ps).
 
 ```
    AXI4-Lite ──► mk_jobq ──jobs──► mk_seq ──passes──► mk_agu[0], mk_agu[1]
@@ -111,8 +111,8 @@ were run on; syn/README.rst has the details.
 | worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +166.9 ps (layout estimate +8 ps), commit 207ef25 | `make synth BUILD_SEL=layout` |
 | worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | one-datapath −61.3 ps, missed (layout estimate +14 ps), commit 207ef25, best +2.2 ps on ecd4916 (known issues); no-carry +103.5 ps (layout estimate +16 ps), commit 207ef25 | `make synth BUILD_SEL=dp1`, `nocarry` |
 | worst setup slack of each unit on its own | ≥ 0 ps | +84.9 ps (mk_jobq) to +500.7 ps (mk_bu), every unit met; mk_crr +132.8 ps on 207ef25, mk_jobq and mk_seq on their RTL before this round's timing changes | `make synth-unit-<unit>` |
-| units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | 9 of 10 units meet every check, each on main's RTL (table below); mk_dma does not pass (known issues); the whole engine was not laid out | `make pnr-unit-<unit>` |
-| routed netlists equal to their RTL | every laid-out unit | 8 of the 9 proved equal; mk_twg not decided: its routed netlist is proved equal to its synthesized netlist, but the proof of that netlist against the RTL ended with no answer after 72 minutes (known issues) | `make equiv-unit-<unit>` (`equiv-syn-unit-<unit>`, `equiv-route-unit-<unit>`) |
+| units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | all 13 runs meet every check, nine units and the DMA's four sub-units, each on main's RTL (table below); the whole engine and the DMA's own top were not laid out | `make pnr-unit-<unit>` |
+| routed netlists equal to their RTL | every laid-out unit | 12 of the 13 proved equal; mk_twg not decided: its routed netlist is proved equal to its synthesized netlist, but the proof of that netlist against the RTL ended with no answer after 72 minutes (known issues) | `make equiv-unit-<unit>` (`equiv-syn-unit-<unit>`, `equiv-route-unit-<unit>`) |
 | top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist of commit 207ef25 (`gate-top`: 21 checks in 381 s on two simulator threads; `gate-reset` passes) | `make gate-top`, `make gate-reset` |
 | line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % (1,546 of 1,555) / 99.0 % (871 of 880), every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt, on the data of the CI run of f6e1618 | `make coverage` |
 | cover points of the test plan | all hit | 152 of 168 hit; the 16 missed are in dv/coverage/known_issues.txt | `make coverage` |
@@ -120,13 +120,14 @@ were run on; syn/README.rst has the details.
 | CI, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes aimed at, 60 at most | 2,145 s (35.8 minutes) on commit dd26402 on an idle machine; 2,354 s (39.2 minutes) on commit f6e1618 beside a synthesis run and simulations: test 1,540 s, coverage 4 s, mutants 810 s, with lint (234 s), elab (4 s) and formal (1,537 s) beside the tests | `.ci/run` |
 
 Layout of each unit of the layout build (`make pnr-unit-<unit>`, then `make
-equiv-unit-<unit>`), at 2,500 ps at the WC and BC corners. Every row but
-mk_dma has every net routed and no DRC violation. The commit is the one each
-run used. Later commits changed these units' files only in text (named
-widths, comments, assertions), and the RAM wrapper on macros only in its
-branch for arrays above 64 words, which only mk_dma uses (syn/README.rst,
-section Layout). The mk_dma row is its run on 128 × 64 macros; main builds
-those arrays from 64 × 64 macros, whose run stopped in global routing.
+equiv-unit-<unit>`), at 2,500 ps at the WC and BC corners. Every row has
+every net routed and no DRC violation. The commit is the one each run used.
+Later commits changed these units' files only in text (named widths,
+comments, assertions), and the RAM wrapper on macros only in its branch for
+arrays above 64 words, which only the DMA's read path uses (syn/README.rst,
+section Layout). The DMA is laid out as its four sub-units, the read path,
+the write path with the point packer, and one of its two alike load
+controls and unpackers (syn/README.rst, section The DMA).
 
 | unit | commit | cells (macros) | area (um²) | setup WC / BC (ps) | hold WC / BC (ps) | equivalence |
 |---|---|---|---|---|---|---|
@@ -139,7 +140,10 @@ those arrays from 64 × 64 macros, whose run stopped in global routing.
 | mk_swr | 18015f1 | 45,745 (80) | 13,525 | +293.8 / +718.5 | +88.0 / +29.8 | proved |
 | mk_bu | 18015f1 | 134,457 | 18,847 | +788.0 / +1,347.3 | +45.8 / +19.3 | proved |
 | mk_twg | 4aaa0c3 | 577,440 (62) | 82,828 | +259.8 / +1,095.5 | +43.8 / +19.1 | not decided |
-| mk_dma | 9b0f41b | 312,739 (84) | 57,658 | +62.9 / +579.0, estimated wires | +31.8 / +20.3, estimated wires | proved; 3,882 routing violations |
+| mk_dma_rd | 7513862 | 27,470 (96) | 25,146 | +295.4 / +657.6 | +35.0 / +34.9 | proved |
+| mk_dma_wr | 4946dda | 55,750 (36) | 10,066 | +263.2 / +646.8 | +36.8 / +24.3 | proved |
+| mk_dma_issue | 7513862 | 5,998 | 892 | +916.7 / +958.2 | +29.8 / +34.2 | proved |
+| mk_dma_unpack | 7513862 | 100,574 | 14,138 | +166.1 / +601.0 | +56.1 / +30.3 | proved |
 
 ## Proofs
 
@@ -177,22 +181,6 @@ no bank FIFO is written when full, which the backlog proofs show.
 
 What stands between main and release 1.0 is marked (release).
 
-- (release) `mk_dma` does not pass layout after three runs (`make
-  pnr-unit-dma`, syn/README.rst, section The DMA). Its best run, on the
-  kit's 128 × 64 register-file macros (commit 9b0f41b), is routed with every
-  net wired, hold and setup met on estimated wires and the routed netlist
-  proved equal to its RTL, but detailed routing ends with 3,882 violations
-  at those macros, whose M4 supply stripes lie 0.024 um from their edge
-  pins where the rule asks for 0.072 um. The RAM wrapper therefore builds
-  arrays above 64 words from 64 × 64 macros (96 for the DMA's read slots).
-  On those (commit 676552d) the die grows from 409 to 441 um, the clock tree
-  is about 60 ps slower, and global routing stops on congestion (55,247
-  tracks of overflow) in the corner that holds the point FIFO's macros and
-  the hold buffers on their write data, so there is no routed netlist. The
-  floorplan of that corner is the next thing to try. The unit's layout
-  settings (a shorter clock tree, an early input delay of 190 ps that
-  follows that tree, and the scratchpad's hold repair with the cap lifted)
-  are in syn/config.mk with their reasons.
 - (release) `mk_twg` meets every layout check, and its routed netlist is
   proved equal to its synthesized netlist (`make equiv-route-unit-twg`,
   86 s), but the proof of that netlist against the RTL (`make
@@ -210,14 +198,10 @@ What stands between main and release 1.0 is marked (release).
   207ef25. Closing it needs the pass command presented from a register or
   the decode split over two cycles, which changes when a pass starts.
 - The whole engine (1.6 million cells) and its top-level wiring have not
-  been laid out; `make pnr` lays out its units one at a time.
-- The DMA's early input delay of 190 ps assumes that the registers driving
-  its inputs, the AXI read data among them, are clocked at least 190 ps
-  after the clock root at the fast corner. An integrator whose interconnect
-  launches the read data earlier has to add that hold margin
-  (syn/README.rst, section Constraints).
+  been laid out; `make pnr` lays out its units one at a time, and the DMA
+  as its four sub-units, whose own top wiring is not laid out either.
 - Layout needed many hold buffers in the larger units: about 25,400 in
-  `mk_spm` and 65,450 in `mk_dma`'s best run (their hold repair runs with
+  `mk_spm` and 21,931 in the DMA's write path (their hold repair runs with
   the flow's cap lifted, with the reasons in syn/config.mk), 22,278 in
   `mk_bu` and 39,533 in `mk_twg`, because their clock trees are far slower
   than those of the small units. Hold at BC is met but below the flow's
