@@ -78,6 +78,7 @@ map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 | `make formal-deep`, `make formal-sim` | the proofs of dv/formal/deep.txt; the proof harnesses' properties as concurrent assertions in the event simulator |
 | `make synth BUILD_SEL=default\|dp1\|nocarry\|layout`, `make synth-units` | synthesis and timing at the slow corner of a build or of each unit |
 | `make pnr`, `make equiv` | layout of units of the layout build, and equivalence of each routed netlist with its RTL |
+| `make dma-paths` | the DMA's paths that cross its laid-out sub-units without a register, summed at the slow corner |
 | `make gate-top`, `make gate-reset` | a top-level test on the synthesized netlist of the layout build, and its reset from unknown values |
 
 Top-level tests that fail as known issues are listed with their reasons in
