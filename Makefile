@@ -189,10 +189,13 @@ formal-deep: | $(BUILD)
 	nice bash dv/formal/run.sh $(CURDIR)/$(BUILD)/formal $(FORMAL_JOBS) deep
 
 # Paths of the DMA that cross its sub-units without a register, summed from
-# their routed netlists at the slow corner (after make pnr-unit-dma_<sub-unit>)
+# their routed netlists at the slow corner, and the earliest output change of
+# each at the fast corner (after make pnr-unit-dma_<sub-unit>)
+DMA_MACRO_LIBS = $(ASAP7_LIB_DIR)/fakeregfile_64x64.lib $(ASAP7_LIB_DIR)/fakeregfile_32x46.lib
+
 dma-paths:
-	python3 syn/dma_paths.py --pnr $(abspath $(BUILD))/pnr \
-	  --libs '$(SYN_LIBS) $(ASAP7_LIB_DIR)/fakeregfile_64x64.lib $(ASAP7_LIB_DIR)/fakeregfile_32x46.lib'
+	python3 syn/dma_paths.py --pnr $(abspath $(BUILD))/pnr --libs '$(SYN_LIBS) $(DMA_MACRO_LIBS)' \
+	  --fast-libs '$(subst _SS_,_FF_,$(SYN_LIBS)) $(DMA_MACRO_LIBS)'
 
 clean:
 	rm -rf $(BUILD)

@@ -1,11 +1,14 @@
 #!/usr/bin/env python3
-"""Sums the DMA's paths that cross sub-units without a register, from their routed netlists."""
+"""Sums the DMA's paths that cross sub-units without a register, and finds each sub-unit's
+earliest output change, from their routed netlists."""
 import argparse
 import os
 import subprocess
 import sys
 
 INPUT_DELAY_PS = 750.0
+# Early input delay that every sub-unit's hold repair assumed
+EARLY_INPUT_DELAY_PS = 100.0
 
 # Legs by sub-unit: name, start port (or "-" for any register), end port (or "-")
 LEGS = {
@@ -38,18 +41,33 @@ CHAINS = {
 }
 
 
-def run_unit(args, unit):
+def run_sta(args, unit, libs, legs):
     base = os.path.join(args.pnr, unit, "results", "asap7", unit, "base")
     for name in ("6_final.v", "6_final.spef", "6_1_fill.sdc"):
         if not os.path.isfile(os.path.join(base, name)):
             sys.exit(f"{unit}: missing {name} in {base}")
-    env = dict(os.environ, PATH_LIBS=args.libs, PATH_UNIT=unit, PATH_BASE=base,
-               PATH_LEGS=" ".join(":".join(leg) for leg in LEGS[unit]))
+    env = dict(os.environ, PATH_LIBS=libs, PATH_UNIT=unit, PATH_BASE=base, PATH_LEGS=legs)
     script = os.path.join(os.path.dirname(os.path.abspath(__file__)), "dma_paths.tcl")
     result = subprocess.run([args.sta, "-no_splash", "-exit", script], env=env,
                             capture_output=True, text=True, timeout=1800)
     if result.returncode != 0:
         sys.exit(f"{unit}: timing run failed with exit {result.returncode}\n{result.stderr[-2000:]}")
+    return result
+
+
+def earliest_output(args, unit):
+    result = run_sta(args, unit, args.fast_libs, "outputs")
+    for line in result.stdout.splitlines():
+        fields = line.split()
+        if fields and fields[0] == "earliest":
+            if len(fields) != 3:
+                sys.exit(f"{unit}: unparsed line: {line}")
+            return float(fields[1]), fields[2]
+    sys.exit(f"{unit}: no earliest output change found")
+
+
+def run_unit(args, unit):
+    result = run_sta(args, unit, args.libs, " ".join(":".join(leg) for leg in LEGS[unit]))
     legs = {}
     for line in result.stdout.splitlines():
         fields = line.split()
@@ -68,6 +86,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--pnr", required=True, help="folder of the layout runs")
     parser.add_argument("--libs", required=True, help="slow-corner Liberty files, space-separated")
+    parser.add_argument("--fast-libs", required=True, help="fast-corner Liberty files, space-separated")
     parser.add_argument("--sta", default="sta")
     args = parser.parse_args()
 
@@ -86,6 +105,13 @@ def main():
         margin = required - total
         print(f"{chain}: {' + '.join(parts)} = {total:.1f} ps, required {required:.1f} ps, margin {margin:.1f} ps")
         failed |= margin < 0
+
+    # Hold between sub-units: each one's outputs must change no earlier than the
+    # early input delay that the others were repaired against
+    for unit in LEGS:
+        arrival, start = earliest_output(args, unit)
+        print(f"{unit}: earliest output change at the fast corner {arrival:.1f} ps, from {start}")
+        failed |= arrival < EARLY_INPUT_DELAY_PS
     sys.exit(1 if failed else 0)
 
 
