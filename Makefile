@@ -23,7 +23,7 @@ VERILATOR_SIM := $(VERILATOR) --binary --assert --timing -Wno-fatal -Wno-lint -W
   --coverage-line --coverage-user $(VERILATOR_SIM_EXTRA)
 COVERAGE_DIR := $(BUILD)/coverage
 
-.PHONY: all lint test event-tests elab model unit top-verilator coverage formal formal-deep mutants dma-paths clean
+.PHONY: all lint test event-tests elab model unit top-verilator coverage formal formal-deep mutants clean
 all: lint test elab
 
 include tools/flow.mk
@@ -187,15 +187,6 @@ formal: | $(BUILD)
 
 formal-deep: | $(BUILD)
 	nice bash dv/formal/run.sh $(CURDIR)/$(BUILD)/formal $(FORMAL_JOBS) deep
-
-# Paths of the DMA that cross its sub-units without a register, summed from
-# their routed netlists at the slow corner, and the earliest output change of
-# each at the fast corner (after make pnr-unit-dma_<sub-unit>)
-DMA_MACRO_LIBS = $(ASAP7_LIB_DIR)/fakeregfile_64x64.lib $(ASAP7_LIB_DIR)/fakeregfile_32x46.lib
-
-dma-paths:
-	python3 syn/dma_paths.py --pnr $(abspath $(BUILD))/pnr --libs '$(SYN_LIBS) $(DMA_MACRO_LIBS)' \
-	  --fast-libs '$(subst _SS_,_FF_,$(SYN_LIBS)) $(DMA_MACRO_LIBS)'
 
 clean:
 	rm -rf $(BUILD)

@@ -78,7 +78,6 @@ map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 | `make formal-deep`, `make formal-sim` | the proofs of dv/formal/deep.txt; the proof harnesses' properties as concurrent assertions in the event simulator |
 | `make synth BUILD_SEL=default\|dp1\|nocarry\|layout`, `make synth-units` | synthesis and timing at the slow corner of a build or of each unit |
 | `make pnr`, `make equiv` | layout of units of the layout build, and equivalence of each routed netlist with its RTL |
-| `make dma-paths` | the DMA's paths that cross its laid-out sub-units without a register, summed at the slow corner, and each sub-unit's earliest output change at the fast corner |
 | `make gate-top`, `make gate-reset` | a top-level test on the synthesized netlist of the layout build, and its reset from unknown values |
 
 Top-level tests that fail as known issues are listed with their reasons in
@@ -201,12 +200,14 @@ What stands between main and release 1.0 is marked (release).
 - The whole engine (1.6 million cells) and its top-level wiring have not
   been laid out; `make pnr` lays out its units one at a time, and the DMA
   as its four sub-units, whose own top wiring is not laid out either.
-- The DMA's sub-units are timed each against the usual port budgets. Of
-  the paths that cross them without a register, `make dma-paths` sums three
-  chains at WC (margins of 929 to 1,249 ps, commit c374622), with no wire
-  between the sub-units, and no other. Hold between them rests on the
-  100 ps early input delay, which the load control's plan outputs beat by
-  only 7.5 ps at BC (syn/README.rst, section The DMA).
+- The DMA's sub-units are each timed against the usual port budgets. Some
+  paths cross three of them without a register (the unpacker's gather
+  request through the read path's arbiter back to its grant, its release
+  into the read path, and the load control's round request and grant), and
+  hold between them rests on the 100 ps early input delay that each was
+  repaired against. These paths were timed only in the synthesis of the
+  whole DMA (`make synth-unit-dma`, met), not on the routed sub-units,
+  because the DMA's top wiring is not laid out.
 - Layout needed many hold buffers in the larger units: about 25,400 in
   `mk_spm` and 21,931 in the DMA's write path (their hold repair runs with
   the flow's cap lifted, with the reasons in syn/config.mk), 22,278 in
