@@ -2206,6 +2206,108 @@ def test_cpl_error_ring(s, case):
         s.cmd(IRQ_EXPECT, 0)
 
 
+# A queue in ERROR ignores ENABLE. After an abort, ENABLE without a new
+# completion ring resumes at CQ_TAIL and CPL_ERROR keeps its value, until
+# another failed record write loads its own job and counts from zero.
+def test_cpl_error_restart(s, case):
+    rng = s.rng
+    mix = RandomMix(s, 0, 12)
+    mix.forbid()
+    s.cfg(rd_latency=20, lite_delay=0)
+    s.setup_queue(0, sq_log=4, cq_log=3, irq_enable=6)
+    queue = s.queues[0]
+    stride = 64 << queue.sq_log
+    s.submit(0, [mix.bad_job(rng.randrange(1 << 32), 0) for _ in range(7)])
+    s.wait_done(0)
+
+    def fail_record(later_count):
+        s.cfg(b_latency=800)
+        cq_tail, phase = queue.cq_tail, queue.phase
+        slots = [queue.cq_base + 16 * ((cq_tail + i) % (1 << queue.cq_log)) for i in range(later_count + 1)]
+        old = [s.mem.read(slot, 16) for slot in slots]
+        first = queue.sq_tail
+        failing = mix.bad_job(rng.randrange(1 << 32), 0)
+        status = m.check(failing, s.build)
+        s.error_range(slots[0], 16, rng.choice([WR_SLVERR, WR_DECERR]))
+        s.submit(0, [failing] + [mix.bad_job(rng.randrange(1 << 32), 1) for _ in range(later_count)])
+        queue.unchecked, queue.cq_tail, queue.phase = [], cq_tail, phase
+        for slot, data in zip(slots, old):
+            s.mem.write(slot, data)
+
+        cpl_error = first | status << 16 | later_count << 24
+        s.poll(qreg(0, STATUS), 3, 0x703)
+        s.rd32(qreg(0, CPL_ERROR), cpl_error)
+        s.rd32(qreg(0, CQ_TAIL), cq_tail | phase << 16)
+        s.rd32(qreg(0, SQ_HEAD), queue.sq_tail, 0xFFFF)
+        s.rd32(qreg(0, IRQ_STATUS), 4)
+        for slot, data in zip(slots, old):
+            s.check_bytes(slot, data)
+        s.cmd(ERR_CLEAR)
+        s.write_errors = []
+        s.cfg(b_latency=0)
+        mix.forbid()
+        return cpl_error
+
+    def restart(cpl_error, jobs):
+        # ENABLE in ERROR, then a doorbell, and nothing may be fetched
+        head, tail = queue.sq_tail, s.cq_tail_value(0)
+        s.wr32(qreg(0, CONTROL), 1)
+        s.rd32(qreg(0, STATUS), 3, 0x703)
+        s.rd32(qreg(0, CONTROL), 0, 1)
+        s.cmd(FETCH_LOG, 1)
+        s.submit(0, jobs)
+        s.cmd(WAIT, 300)
+        s.cmd(FETCH_LOG, 0)
+        s.cmd(FETCH_CHECK, queue.sq_base, stride, 0x01_01_01_01 | queue.sq_log << 32, 0, 0)
+        s.rd32(qreg(0, STATUS), 3, 0x703)
+        s.rd32(qreg(0, CONTROL), 0, 1)
+        s.rd32(qreg(0, SQ_HEAD), head, 0xFFFF)
+        s.rd32(qreg(0, CQ_TAIL), tail)
+        s.rd32(qreg(0, CPL_ERROR), cpl_error)
+
+        # Abort to STOPPED, which keeps CPL_ERROR and the tail
+        s.wr32(qreg(0, ABORT), 1)
+        s.poll(qreg(0, STATUS), 2, 0x703)
+        s.rd32(qreg(0, IRQ_STATUS), 6)
+        s.rd32(qreg(0, CPL_ERROR), cpl_error)
+        s.rd32(qreg(0, CQ_TAIL), tail)
+        s.rd32(qreg(0, SQ_HEAD), head, 0xFFFF)
+        s.wr32(qreg(0, IRQ_STATUS), 7)
+
+        # ENABLE without a new ring, so the records go on from CQ_TAIL
+        s.wr32(qreg(0, CONTROL), 1)
+        s.wait_done(0)
+        s.rd32(qreg(0, STATUS), 1, 0x703)
+        s.rd32(qreg(0, CPL_ERROR), cpl_error)
+        s.rd32(qreg(0, IRQ_STATUS), 1)
+        s.wr32(qreg(0, IRQ_STATUS), 7)
+
+    # Entry 7 fails with three later jobs. The restart writes entry 7 with
+    # phase one and entry 0 with phase zero.
+    cpl_error = fail_record(3)
+    restart(cpl_error, [mix.bad_job(rng.randrange(1 << 32), 1), s.product(8, 16, 0xC1A0, flags=1, full_size=False)])
+
+    # A later failure takes its own job and counts from zero
+    cpl_error = fail_record(1)
+    restart(cpl_error, [s.product(8, 16, 0xC1B0, flags=1, full_size=False)])
+    fail_record(0)
+
+    # Only a new ring clears CPL_ERROR and leaves ERROR
+    s.wr32(qreg(0, CQ_BASE_LO), queue.cq_base & 0xFFFF_FFFF)
+    queue.cq_tail, queue.phase = 0, 1
+    s.rd32(qreg(0, STATUS), 0, 0x703)
+    s.rd32(qreg(0, CPL_ERROR), 0)
+    s.rd32(qreg(0, CQ_TAIL), 1 << 16)
+    s.wr32(qreg(0, IRQ_STATUS), 7)
+    s.wr32(qreg(0, CONTROL), 1)
+    s.submit(0, [s.product(8, 16, 0xC1C0, flags=1, full_size=False)])
+    s.wait_done(0)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
+    s.rd32(qreg(0, IRQ_STATUS), 1)
+    s.wr32(qreg(0, IRQ_STATUS), 7)
+    s.cmd(IRQ_EXPECT, 0)
+
+
 # AXI4-Lite accesses cut by a reset: only AW, only W, both with B held, AR with
 # R held, and both kinds right after their handshakes. No response may follow,
 # every register must be back at its reset value, and a read and a write in the
@@ -2643,6 +2745,7 @@ TESTS = {
     "error_abort": test_error_abort,
     "wrr_sole": test_wrr_sole,
     "cpl_error_ring": test_cpl_error_ring,
+    "cpl_error_restart": test_cpl_error_restart,
     "reset_lite": test_reset_lite,
     "irq_race": test_irq_race,
     **{f"ones_{1 << log_n}": ones_test(log_n) for log_n in (10, 12, 14, 15, 16)},
