@@ -128,6 +128,9 @@ PNR_MACRO_LIBS = $(foreach m,$(PNR_MACROS_$*),$(FLOW_HOME)/platforms/asap7/lib/N
 # Units without the MaxLogN parameter read the sources without the build's setting
 PNR_PLAIN_UNITS := mulmod bu crr swr twg
 PNR_FILES = $(if $(filter $*,$(PNR_PLAIN_UNITS)),rtl/mk_engine,rtl/build_layout)$(if $(PNR_MACROS_$*),_macros).f
+# Units synthesized with these modules kept apart, each built once with the
+# ports of its text, so that the netlist is proved module by module
+SYN_KEEP_twg := mk_twg_base mk_twg_shift mk_twg_queue mk_twg_load
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(PNR_DIR) OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_JOBS) \
   PNR_TOP=mk_$* PNR_NETLIST=$(PNR_DIR)/syn/mk_$*.v PNR_MACROS='$(PNR_MACROS_$*)'
@@ -142,6 +145,7 @@ pnr-summary:
 pnr-unit-%: | $(BUILD)
 	rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)/syn
 	$(SYN_TIME) -o $(PNR_DIR)/syn/time.txt env SYN_STAGES=$(PNR_DIR)/syn/stages SYN_MACRO_LIBS='$(PNR_MACRO_LIBS)' \
+	  SYN_KEEP='$(SYN_KEEP_$*)' \
 	  $(SYN_RUN) mk_$* $(PNR_DIR)/syn $(SYN_SDC) $(PNR_FILES) \
 	  >$(PNR_DIR)/syn/synth.log 2>&1 || { tail -20 $(PNR_DIR)/syn/synth.log; exit 1; }
 	$(SYN_TIME) -o $(PNR_DIR)/time.txt $(PNR_FLOW) $(PNR_TARGET) >$(PNR_DIR)/flow.log 2>&1 \

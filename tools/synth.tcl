@@ -52,6 +52,11 @@ foreach lib [concat $env(SYN_LIBS) $macro_libs] {
   read_liberty $lib
 }
 set_dont_use -quiet $env(SYN_DONT_USE)
+
+# SYN_KEEP names modules that stay apart with the ports of the text, each built once, so each can be proved alone
+if {[info exists env(SYN_KEEP)] && $env(SYN_KEEP) ne ""} {
+  set_keep_hierarchy -ports {*}$env(SYN_KEEP)
+}
 read_rtl {*}$options $sources
 set_design_rules -same_polarity
 read_sdc $sdc
