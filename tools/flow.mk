@@ -193,6 +193,42 @@ equiv-syn-unit-%: | $(BUILD)
 	  "threads: $(EQ_THREADS)" "budget_wall_s: $(EQ_BUDGET_S)" "report_json: report.json" >$(EQ_DIR)/job.yaml
 	cd $(EQ_DIR) && $(EQ_RUN)
 
+# A unit whose synthesis keeps modules apart (SYN_KEEP_<unit>) is proved part
+# by part instead: each kept module against its RTL with the kept modules
+# below it as boxes, up to the top. Each part is name:instance path:RTL
+# module:parameters, the top's path being '.', and the cover check then asks
+# that every box of every proof is itself proved, with the same parameters,
+# and that each proved module is still the one in the netlist.
+EQ_PARTS_twg := top:.:mk_twg: load:g_load[0].u_load:mk_twg_load:FifoDepth=8 \
+  base:g_lane[0].u_base:mk_twg_base: shift:g_lane[0].u_shift:mk_twg_shift: \
+  queue:u_queue:mk_twg_queue:Depth=64,Latency=15 \
+  load_queue:g_load[0].u_load/u_queue:mk_twg_queue:Depth=8,Latency=15
+EQ_PART_BUDGET_S ?= 1200
+EQ_PART_RSS_GB ?= 6
+EQ_PARTS_DIR = $(abspath $(BUILD))/pnr/mk_$*/eq_parts
+
+equiv-parts-%: | $(BUILD)
+	test -s $(PNR_DIR)/syn/mk_$*.v || { echo "no netlist in $(PNR_DIR)/syn: run make pnr-unit-$*"; exit 1; }
+	test -n '$(EQ_PARTS_$*)' || { echo "mk_$* has no parts"; exit 1; }
+	rm -rf $(EQ_PARTS_DIR) && mkdir -p $(EQ_PARTS_DIR)
+	$(SYN_TIME) -o $(EQ_PARTS_DIR)/time.txt sh -c 'status=0; for part in $(EQ_PARTS_$*); do \
+	  set -- $$(echo "$$part" | tr ":" " "); \
+	  env EQ_KEEP="$(SYN_KEEP_$*)" EQ_LIB_FILES="$(SYN_LIBS) $(PNR_MACRO_LIBS)" EQ_THREADS=$(EQ_THREADS) \
+	    EQ_BUDGET_S=$(EQ_PART_BUDGET_S) EQ_RSS_GB=$(EQ_PART_RSS_GB) \
+	    bash tools/equiv_part.sh $(EQ_PARTS_DIR)/$$1 $(PNR_DIR)/syn/mk_$*.v mk_$* "$$2" $$3 "$${4:-}" $(PNR_FILES) \
+	    || status=1; \
+	done; exit $$status' || { cat $(EQ_PARTS_DIR)/time.txt; exit 1; }
+	python3 syn/netlist_part.py cover $(PNR_DIR)/syn/mk_$*.v --top mk_$* $(EQ_PARTS_DIR)/*/proved.json
+	@cat $(EQ_PARTS_DIR)/time.txt
+
+# The twiddle generator's synthesized netlist is proved by its parts. The
+# route proof takes the box file of a part with no kept module below it,
+# which declares no box because the RAM macros are library cells.
+equiv-syn-unit-twg: equiv-parts-twg
+	rm -rf $(abspath $(BUILD))/pnr/mk_twg/eq && mkdir -p $(abspath $(BUILD))/pnr/mk_twg/eq/in
+	! grep -q '^module' $(abspath $(BUILD))/pnr/mk_twg/eq_parts/queue/in/ref.v.boxes
+	cp $(abspath $(BUILD))/pnr/mk_twg/eq_parts/queue/in/ref.v.boxes $(abspath $(BUILD))/pnr/mk_twg/eq/in/ref.v.boxes
+
 # The synthesized netlist and the routed one, both in the kit's cells
 equiv-route-unit-%: | $(BUILD)
 	test -s $(EQ_DIR)/in/ref.v.boxes || { echo "no reference in $(EQ_DIR): run make equiv-syn-unit-$*"; exit 1; }
