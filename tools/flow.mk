@@ -152,6 +152,16 @@ pnr-unit-%: | $(BUILD)
 	  || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
 	@bash tools/pnr_summary.sh $(PNR_DIR)
 
+# The flow again from the last stage it finished, on the same netlist, after a
+# run was stopped (the machine's memory, say). The -o options keep the flow
+# from starting over at its netlist.
+pnr-resume-%: | $(BUILD)
+	test -s $(PNR_DIR)/results/asap7/mk_$*/base/1_2_yosys.v || { echo "no layout run in $(PNR_DIR)"; exit 1; }
+	$(SYN_TIME) -o $(PNR_DIR)/time_resume.txt $(PNR_FLOW) \
+	  -o $(PNR_DIR)/results/asap7/mk_$*/base/1_2_yosys.v -o $(PNR_DIR)/results/asap7/mk_$*/base/1_2_yosys.sdc \
+	  $(PNR_TARGET) >$(PNR_DIR)/flow_resume.log 2>&1 || { tail -30 $(PNR_DIR)/flow_resume.log; exit 1; }
+	@bash tools/pnr_summary.sh $(PNR_DIR)
+
 # Equivalence of each routed netlist with its RTL, in two proofs that chain:
 # the synthesized netlist against the reference with the synthesis steps as
 # hints, then the routed netlist against the synthesized one, which differ
