@@ -11,9 +11,8 @@ VLSI Design of Large Integer Multipliers for Fully Homomorphic Encryption"
 (Ye and Shieh), sections II to IV.
 
 This is not yet release 1.0. The section "Known issues" marks what stands
-between main and the release: the layout of the DMA, the equivalence proof of
-the twiddle generator's layout and the clock of the one-datapath build in
-synthesis (−61.3 ps).
+between main and the release: the layout of the DMA and the clock of the
+one-datapath build in synthesis (−61.3 ps).
 
 ```
    AXI4-Lite ──► mk_jobq ──jobs──► mk_seq ──passes──► mk_agu[0], mk_agu[1]
@@ -112,7 +111,7 @@ were run on; syn/README.rst has the details.
 | worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | one-datapath −61.3 ps, missed (layout estimate +14 ps), commit 207ef25, best +2.2 ps on ecd4916 (known issues); no-carry +103.5 ps (layout estimate +16 ps), commit 207ef25 | `make synth BUILD_SEL=dp1`, `nocarry` |
 | worst setup slack of each unit on its own | ≥ 0 ps | +84.9 ps (mk_jobq) to +500.7 ps (mk_bu), every unit met; mk_crr +132.8 ps on 207ef25, mk_jobq and mk_seq on their RTL before this round's timing changes | `make synth-unit-<unit>` |
 | units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | 9 of 10 units meet every check, each on main's RTL (table below); mk_dma does not pass (known issues); the whole engine was not laid out | `make pnr-unit-<unit>` |
-| routed netlists equal to their RTL | every laid-out unit | 8 of the 9 proved equal; mk_twg not decided: its routed netlist is proved equal to its synthesized netlist, but the proof of that netlist against the RTL ended with no answer after 72 minutes (known issues) | `make equiv-unit-<unit>` (`equiv-syn-unit-<unit>`, `equiv-route-unit-<unit>`) |
+| routed netlists equal to their RTL | every laid-out unit | all 9 proved equal; mk_twg by parts, because its flat proof had no answer: its synthesized netlist keeps four submodules and is proved in six proofs of its modules with a cover check (498 s, peak 214 MB, commit 090c760), and its routed netlist against that netlist (102 s, 852 MB, commit 39cb266), both on the layout of d999e45 (syn/README.rst, section Equivalence) | `make equiv-unit-<unit>` (`equiv-syn-unit-<unit>`, `equiv-route-unit-<unit>`) |
 | top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist of commit 207ef25 (`gate-top`: 21 checks in 381 s on two simulator threads; `gate-reset` passes) | `make gate-top`, `make gate-reset` |
 | line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % (1,546 of 1,555) / 99.0 % (871 of 880), every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt, on the data of the CI run of f6e1618 | `make coverage` |
 | cover points of the test plan | all hit | 152 of 168 hit; the 16 missed are in dv/coverage/known_issues.txt | `make coverage` |
@@ -138,7 +137,7 @@ those arrays from 64 × 64 macros, whose run stopped in global routing.
 | mk_spm | 18015f1 | 56,647 (36) | 19,401 | +559.8 / +1,275.6 | +77.9 / +19.6 | proved |
 | mk_swr | 18015f1 | 45,745 (80) | 13,525 | +293.8 / +718.5 | +88.0 / +29.8 | proved |
 | mk_bu | 18015f1 | 134,457 | 18,847 | +788.0 / +1,347.3 | +45.8 / +19.3 | proved |
-| mk_twg | 4aaa0c3 | 577,440 (62) | 82,828 | +259.8 / +1,095.5 | +43.8 / +19.1 | not decided |
+| mk_twg | d999e45 | 567,768 (62) | 82,471 | +276.6 / +1,072.2 | +44.6 / +22.9 | proved, by parts |
 | mk_dma | 9b0f41b | 312,739 (84) | 57,658 | +62.9 / +579.0, estimated wires | +31.8 / +20.3, estimated wires | proved; 3,882 routing violations |
 
 ## Proofs
@@ -193,13 +192,6 @@ What stands between main and release 1.0 is marked (release).
   settings (a shorter clock tree, an early input delay of 190 ps that
   follows that tree, and the scratchpad's hold repair with the cap lifted)
   are in syn/config.mk with their reasons.
-- (release) `mk_twg` meets every layout check, and its routed netlist is
-  proved equal to its synthesized netlist (`make equiv-route-unit-twg`,
-  86 s), but the proof of that netlist against the RTL (`make
-  equiv-syn-unit-twg`, the second attempt) ended with no answer after 72
-  minutes. The checker needs about 10 GB to keep the synthesis steps that
-  relate the registers; on the shared machine it ran out of memory, dropped
-  them and could not relate the registers without them.
 - (release) 400 MHz is missed in synthesis by the one-datapath build, by
   61.3 ps on commit 207ef25 (`make synth BUILD_SEL=dp1`), on the path from
   the sequencer's store state through the choice of pass command into the
@@ -219,10 +211,18 @@ What stands between main and release 1.0 is marked (release).
 - Layout needed many hold buffers in the larger units: about 25,400 in
   `mk_spm` and 65,450 in `mk_dma`'s best run (their hold repair runs with
   the flow's cap lifted, with the reasons in syn/config.mk), 22,278 in
-  `mk_bu` and 39,533 in `mk_twg`, because their clock trees are far slower
+  `mk_bu` and 41,559 in `mk_twg`, because their clock trees are far slower
   than those of the small units. Hold at BC is met but below the flow's
-  20 ps repair margin in `mk_crr` (+16.8 ps), `mk_twg` (+19.1 ps), `mk_bu`
-  (+19.3 ps) and `mk_spm` (+19.6 ps).
+  20 ps repair margin in `mk_crr` (+16.8 ps), `mk_bu` (+19.3 ps) and
+  `mk_spm` (+19.6 ps).
+- `mk_twg` is synthesized for layout with `mk_twg_base`, `mk_twg_shift`,
+  `mk_twg_queue` and `mk_twg_load` kept as modules, so that its netlist can
+  be proved module by module. Nothing is optimized across their borders, and
+  its synthesis misses 2,500 ps by 63.2 ps with ideal clocks on the path from
+  `flush_i` into the depth-64 queue's count, which the layout closes (setup
+  +276.6 ps at WC). After any change of its RTL the unit has to be laid out
+  again whole (about an hour on the shared machine); the six part proofs take
+  about eight minutes.
 - Sixteen cover points of the test plan are missed and listed with their
   reasons in dv/coverage/known_issues.txt (`make coverage`): jobs at
   N = 65,536 and most job types at 16,384 and 32,768, which run in the
