@@ -221,7 +221,7 @@ equiv-parts-%: | $(BUILD)
 	test -s $(PNR_DIR)/syn/mk_$*.v || { echo "no netlist in $(PNR_DIR)/syn: run make pnr-unit-$*"; exit 1; }
 	test -n '$(EQ_PARTS_$*)' || { echo "mk_$* has no parts"; exit 1; }
 	rm -rf $(EQ_PARTS_DIR) && mkdir -p $(EQ_PARTS_DIR)
-	$(SYN_TIME) -o $(EQ_PARTS_DIR)/time.txt sh -c 'status=0; for part in $(EQ_PARTS_$*); do \
+	$(SYN_TIME) -o $(EQ_PARTS_DIR)/time.txt sh -c 'set -f; status=0; for part in $(EQ_PARTS_$*); do \
 	  set -- $$(echo "$$part" | tr ":" " "); \
 	  env EQ_KEEP="$(SYN_KEEP_$*)" EQ_LIB_FILES="$(SYN_LIBS) $(PNR_MACRO_LIBS)" EQ_THREADS=$(EQ_THREADS) \
 	    EQ_BUDGET_S=$(EQ_PART_BUDGET_S) EQ_RSS_GB=$(EQ_PART_RSS_GB) \
