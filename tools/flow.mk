@@ -133,6 +133,9 @@ PNR_MACRO_LIBS = $(foreach m,$(PNR_MACROS_$*),$(FLOW_HOME)/platforms/asap7/lib/N
 # Units without the MaxLogN parameter read the sources without the build's setting
 PNR_PLAIN_UNITS := mulmod bu crr swr twg dma_rd dma_wr dma_pack
 PNR_FILES = $(if $(filter $*,$(PNR_PLAIN_UNITS)),rtl/mk_engine,rtl/build_layout)$(if $(PNR_MACROS_$*),_macros).f
+# Units synthesized with these modules kept apart, each built once with the
+# ports of its text, so that the netlist is proved module by module
+SYN_KEEP_twg := mk_twg_base mk_twg_shift mk_twg_queue mk_twg_load
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(PNR_DIR) OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_JOBS) \
   PNR_TOP=mk_$* PNR_NETLIST=$(PNR_DIR)/syn/mk_$*.v PNR_MACROS='$(PNR_MACROS_$*)'
@@ -147,10 +150,21 @@ pnr-summary:
 pnr-unit-%: | $(BUILD)
 	rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)/syn
 	$(SYN_TIME) -o $(PNR_DIR)/syn/time.txt env SYN_STAGES=$(PNR_DIR)/syn/stages SYN_MACRO_LIBS='$(PNR_MACRO_LIBS)' \
+	  SYN_KEEP='$(SYN_KEEP_$*)' \
 	  $(SYN_RUN) mk_$* $(PNR_DIR)/syn $(SYN_SDC) $(PNR_FILES) \
 	  >$(PNR_DIR)/syn/synth.log 2>&1 || { tail -20 $(PNR_DIR)/syn/synth.log; exit 1; }
 	$(SYN_TIME) -o $(PNR_DIR)/time.txt $(PNR_FLOW) $(PNR_TARGET) >$(PNR_DIR)/flow.log 2>&1 \
 	  || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
+	@bash tools/pnr_summary.sh $(PNR_DIR)
+
+# The flow again from the last stage it finished, on the same netlist, after a
+# run was stopped (the machine's memory, say). The -o options keep the flow
+# from starting over at its netlist.
+pnr-resume-%: | $(BUILD)
+	test -s $(PNR_DIR)/results/asap7/mk_$*/base/1_2_yosys.v || { echo "no layout run in $(PNR_DIR)"; exit 1; }
+	$(SYN_TIME) -o $(PNR_DIR)/time_resume.txt $(PNR_FLOW) \
+	  -o $(PNR_DIR)/results/asap7/mk_$*/base/1_2_yosys.v -o $(PNR_DIR)/results/asap7/mk_$*/base/1_2_yosys.sdc \
+	  $(PNR_TARGET) >$(PNR_DIR)/flow_resume.log 2>&1 || { tail -30 $(PNR_DIR)/flow_resume.log; exit 1; }
 	@bash tools/pnr_summary.sh $(PNR_DIR)
 
 # Equivalence of each routed netlist with its RTL, in two proofs that chain:
@@ -193,6 +207,42 @@ equiv-syn-unit-%: | $(BUILD)
 	  "mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['clk_i']" "hints: ['in/stages']" \
 	  "threads: $(EQ_THREADS)" "budget_wall_s: $(EQ_BUDGET_S)" "report_json: report.json" >$(EQ_DIR)/job.yaml
 	cd $(EQ_DIR) && $(EQ_RUN)
+
+# A unit whose synthesis keeps modules apart (SYN_KEEP_<unit>) is proved part
+# by part instead: each kept module against its RTL with the kept modules
+# below it as boxes, up to the top. Each part is name:instance path:RTL
+# module:parameters, the top's path being '.', and the cover check then asks
+# that every box of every proof is itself proved, with the same parameters,
+# and that each proved module is still the one in the netlist.
+EQ_PARTS_twg := top:.:mk_twg: load:g_load[0].u_load:mk_twg_load:FifoDepth=8 \
+  base:g_lane[0].u_base:mk_twg_base: shift:g_lane[0].u_shift:mk_twg_shift: \
+  queue:u_queue:mk_twg_queue:Depth=64,Latency=15 \
+  load_queue:g_load[0].u_load/u_queue:mk_twg_queue:Depth=8,Latency=15
+EQ_PART_BUDGET_S ?= 1200
+EQ_PART_RSS_GB ?= 6
+EQ_PARTS_DIR = $(abspath $(BUILD))/pnr/mk_$*/eq_parts
+
+equiv-parts-%: | $(BUILD)
+	test -s $(PNR_DIR)/syn/mk_$*.v || { echo "no netlist in $(PNR_DIR)/syn: run make pnr-unit-$*"; exit 1; }
+	test -n '$(EQ_PARTS_$*)' || { echo "mk_$* has no parts"; exit 1; }
+	rm -rf $(EQ_PARTS_DIR) && mkdir -p $(EQ_PARTS_DIR)
+	$(SYN_TIME) -o $(EQ_PARTS_DIR)/time.txt sh -c 'set -f; status=0; for part in $(EQ_PARTS_$*); do \
+	  set -- $$(echo "$$part" | tr ":" " "); \
+	  env EQ_KEEP="$(SYN_KEEP_$*)" EQ_LIB_FILES="$(SYN_LIBS) $(PNR_MACRO_LIBS)" EQ_THREADS=$(EQ_THREADS) \
+	    EQ_BUDGET_S=$(EQ_PART_BUDGET_S) EQ_RSS_GB=$(EQ_PART_RSS_GB) \
+	    bash tools/equiv_part.sh $(EQ_PARTS_DIR)/$$1 $(PNR_DIR)/syn/mk_$*.v mk_$* "$$2" $$3 "$${4:-}" $(PNR_FILES) \
+	    || status=1; \
+	done; exit $$status' || { cat $(EQ_PARTS_DIR)/time.txt; exit 1; }
+	python3 syn/netlist_part.py cover $(PNR_DIR)/syn/mk_$*.v --top mk_$* $(EQ_PARTS_DIR)/*/proved.json
+	@cat $(EQ_PARTS_DIR)/time.txt
+
+# The twiddle generator's synthesized netlist is proved by its parts. The
+# route proof takes the box file of a part with no kept module below it,
+# which declares no box because the RAM macros are library cells.
+equiv-syn-unit-twg: equiv-parts-twg
+	rm -rf $(abspath $(BUILD))/pnr/mk_twg/eq && mkdir -p $(abspath $(BUILD))/pnr/mk_twg/eq/in
+	! grep -q '^module' $(abspath $(BUILD))/pnr/mk_twg/eq_parts/queue/in/ref.v.boxes
+	cp $(abspath $(BUILD))/pnr/mk_twg/eq_parts/queue/in/ref.v.boxes $(abspath $(BUILD))/pnr/mk_twg/eq/in/ref.v.boxes
 
 # The synthesized netlist and the routed one, both in the kit's cells
 equiv-route-unit-%: | $(BUILD)
