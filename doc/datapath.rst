@@ -447,16 +447,18 @@ address generator registers each read (``st_valid_o``), and the word leaves
 the scratchpad ``SpmReadLatency`` (3) cycles later, so it arrives four cycles
 after the ready it was read on.
 
-The two consumers take this latency into account in different ways. The
-point packer holds words in a FIFO of 7 and counts every read from its ready
-until its word arrives, learning of each read from the address generator's
-register. It never takes more reads than its FIFO has room for, whatever the
-latency. The depth is chosen so that four cycles keep the store at full
-rate, and a longer path only slows it (``make unit-dma`` runs point stores
-with up to six more cycles). Carry resolution charges its input credit for
-exactly ``SpmReadLatency`` + 1 words in flight, so a register added on that
-path must be added to its credit too. The sequencer's assertion
-``StoreReadLatency`` checks the scratchpad part of that latency in every
+Both consumers count every read from its ready until its word arrives,
+learning of each read from the address generator's register, so neither
+relies on the latency. The point packer holds words in a FIFO of 7 and never
+takes more reads than the FIFO has room for. Carry resolution charges each
+read the 16 digits of b bits that it adds to the output queue, from the
+ready until the gearbox has taken the word, and gives its ready only while
+the queue has room for every word charged. Both depths are chosen so that
+four cycles keep the store at full rate, and a longer path only slows it.
+``make unit-dma`` runs point stores with up to six more cycles, and ``make
+unit-crr`` runs its cases again with 3 and 17 more cycles and random jitter.
+The sequencer's store read count is sized for the present latency, and its
+assertion ``StoreReadLatency`` checks the scratchpad part of it in every
 top-level test.
 
 The address generator ends a store pass two cycles after its last read,

@@ -21,6 +21,7 @@ module mk_crr
     input  log_n_t                           log_n_i,
     input  logic        [ResultLenWidth-1:0] out_bytes_i,
     // Coefficient words
+    input  logic                             in_issue_i,
     input  logic                             in_valid_i,
     input  word_t                            in_data_i,
     output logic                             in_ready_o,
@@ -54,7 +55,6 @@ module mk_crr
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 4);
   localparam int unsigned OutBytesWidth = BeatBytesWidth;
   localparam int unsigned SplitBase = Lanes * MinDigitBits;
-  localparam int unsigned PendingWords = SpmReadLatency + 1;
   localparam int unsigned ShiftChoices = MaxDigitBits - MinDigitBits + 1;
   localparam int unsigned QuadSize = 4;
   localparam int unsigned Quads = Lanes / QuadSize;
@@ -600,31 +600,56 @@ module mk_crr
   assign out_last_o  = out_chunk.last;
 
   // Input credit in 16-bit slots
-  // A word is charged 16*b bits from acceptance until the gearbox takes it,
-  // and the words already requested but not yet here are charged up front.
-  // The extra chunk covers the partial last chunk.
+  // A word is charged 16*b bits from its read until the gearbox takes it, so
+  // any read latency works. The address generator shows a read on in_issue_i
+  // one cycle after our ready, and that read and the one this ready may grant
+  // are charged up front. Reads still in flight at an abort are counted out
+  // as they land. The extra chunk covers the partial last chunk. The sum of
+  // both counts is kept in its own register to keep the ready path short.
+  units_t flight_units_q;
+  units_t flight_units_d;
   units_t pipe_units_q;
+  units_t pipe_units_d;
+  units_t held_units_q;
+  units_t ahead_units;
   units_t committed;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pipe_units_q <= '0;
-    end else if (abort_i) begin
-      pipe_units_q <= '0;
+  always_comb begin
+    unique case ({
+      in_issue_i, in_valid_i
+    })
+      2'b10:   flight_units_d = flight_units_q + units_t'(digit_bits_q);
+      2'b01:   flight_units_d = flight_units_q - units_t'(digit_bits_q);
+      default: flight_units_d = flight_units_q;
+    endcase
+    if (abort_i) begin
+      pipe_units_d = '0;
     end else begin
       unique case ({
         in_take, pack_valid_q
       })
-        2'b10:   pipe_units_q <= pipe_units_q + units_t'(digit_bits_q);
-        2'b01:   pipe_units_q <= pipe_units_q - units_t'(digit_bits_q);
-        default: pipe_units_q <= pipe_units_q;
+        2'b10:   pipe_units_d = pipe_units_q + units_t'(digit_bits_q);
+        2'b01:   pipe_units_d = pipe_units_q - units_t'(digit_bits_q);
+        default: pipe_units_d = pipe_units_q;
       endcase
     end
   end
 
-  assign committed = (units_t'(out_count) << SlotIdxWidth) + pipe_units_q
-                   + units_t'(PendingWords * digit_bits_q) + units_t'(fill_q)
-                   + units_t'(ChunkSlots - 1);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_units_q <= '0;
+      pipe_units_q   <= '0;
+      held_units_q   <= '0;
+    end else begin
+      flight_units_q <= flight_units_d;
+      pipe_units_q   <= pipe_units_d;
+      held_units_q   <= flight_units_d + pipe_units_d;
+    end
+  end
+
+  assign ahead_units = in_issue_i ? (units_t'(digit_bits_q) << 1) : units_t'(digit_bits_q);
+  assign committed = (units_t'(out_count) << SlotIdxWidth) + held_units_q + ahead_units
+                   + units_t'(fill_q) + units_t'(ChunkSlots - 1);
   assign in_ready_o = active_q && words_left_q && (committed <= units_t'(OutDepth * ChunkSlots));
 
   // Job end
@@ -648,6 +673,15 @@ module mk_crr
   `MK_ASSERT(InputExpected, in_valid_i && !abort_i |-> active_q && words_left_q && !start_i, clk_i,
              rst_ni)
   `MK_ASSERT(AbortNotStart, !(abort_i && start_i), clk_i, rst_ni)
+  `MK_ASSERT(IssueExpected, in_issue_i |-> active_q || abort_q, clk_i, rst_ni)
+  // Every read lands before the next job starts, as its digit width may differ
+  `MK_ASSERT(StartNoFlight, start_i |-> flight_units_q == '0, clk_i, rst_ni)
+  `MK_ASSERT(FlightNoUnderflow, in_valid_i |-> flight_units_q >= units_t'(digit_bits_q), clk_i,
+             rst_ni)
+  `MK_ASSERT(
+      CreditWithinRoom,
+      (units_t'(out_count) << SlotIdxWidth) + held_units_q <= units_t'(OutDepth * ChunkSlots),
+      clk_i, rst_ni)
   `MK_ASSERT(OutputRoom, out_push |-> !out_full, clk_i, rst_ni)
   `MK_ASSERT(QuadsInStep, quad_valid == {Quads{quad_valid[0]}}, clk_i, rst_ni)
   `MK_ASSERT(OneSource, !(flush_q && pack_push_q), clk_i, rst_ni)
@@ -660,6 +694,7 @@ module mk_crr
   // A chunk is held until taken, except that the abort's flush drops it
   `MK_ASSERT(OutHold, out_valid_o && !out_ready_i && !out_flush |=> out_valid_o && $stable
                       ({out_data_o, out_bytes_o, out_last_o}), clk_i, rst_ni)
+  `MK_ASSERT_KNOWN(IssueKnown, in_issue_i, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(InValidKnown, in_valid_i, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(OutReadyKnown, out_ready_i, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(StartKnown, start_i, clk_i, rst_ni)

@@ -108,7 +108,7 @@ module mk_engine
   digit_bits_t crr_digit_bits;
   log_n_t crr_log_n;
   logic [ResultLenWidth-1:0] crr_out_bytes;
-  logic crr_in_valid, crr_in_ready;
+  logic crr_in_issue, crr_in_valid, crr_in_ready;
 
   // Address generators
   logic [1:0] pass_valid, pass_ready, pass_abort, pass_done;
@@ -642,6 +642,10 @@ module mk_engine
 
   // ---------------------------------------------------------------------------
   if (CarrySupport) begin : g_crr
+    // Store reads that the sequencer does not route to the DMA belong to an
+    // integer store
+    assign crr_in_issue = st_valid[0] && !pts_issue;
+
     mk_crr u_crr (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
@@ -650,6 +654,7 @@ module mk_engine
         .digit_bits_i(crr_digit_bits),
         .log_n_i     (crr_log_n),
         .out_bytes_i (crr_out_bytes),
+        .in_issue_i  (crr_in_issue),
         .in_valid_i  (crr_in_valid),
         .in_data_i   (spm_st_data[0]),
         .in_ready_o  (crr_in_ready),

@@ -970,7 +970,7 @@ module mk_seq
   `MK_ASSERT(OneComputeUser, comp_active |-> valid_q[compute_ptr_q], clk_i, rst_ni)
   `MK_ASSERT(StoreWordInItsStore, spm_st_valid_i |-> store_state_q != StoreIdle, clk_i, rst_ni)
   `MK_ASSERT(StoreReadsCounted, spm_st_valid_i |-> store_reads_q != '0, clk_i, rst_ni)
-  // Carry resolution charges its input credit for exactly this latency
+  // The store read count above is sized for this latency
   `MK_ASSERT(StoreReadLatency, spm_st_valid_i == $past(spm_st_issue_i, SpmReadLatency), clk_i,
              rst_ni)
 

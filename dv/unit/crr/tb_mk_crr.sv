@@ -6,7 +6,6 @@ module tb_mk_crr
   import mk_pkg::*;
 ();
 
-  localparam int unsigned Latency = SpmReadLatency;
   localparam int unsigned TimeoutCycles = 200000;
 
   typedef enum int {
@@ -30,6 +29,7 @@ module tb_mk_crr
   digit_bits_t         digit_bits;
   log_n_t              log_n;
   logic        [ 32:0] out_bytes;
+  logic                in_issue;
   logic                in_valid;
   word_t               in_data;
   logic                in_ready;
@@ -50,6 +50,7 @@ module tb_mk_crr
       .digit_bits_i(digit_bits),
       .log_n_i     (log_n),
       .out_bytes_i (out_bytes),
+      .in_issue_i  (in_issue),
       .in_valid_i  (in_valid),
       .in_data_i   (in_data),
       .in_ready_o  (in_ready),
@@ -215,35 +216,58 @@ module tb_mk_crr
     expect_overflow = model_overflow();
   endfunction
 
-  // Producer: a read issued in cycle t returns in cycle t + SpmReadLatency
-  int unsigned issued;
-  logic [Latency-1:0] pending_valid;
-  word_t [Latency-1:0] pending_data;
+  // Producer
+  // A read granted on in_ready shows on in_issue in the next cycle, as the
+  // address generator registers it, and its word arrives SpmReadLatency
+  // cycles after that. +read_extra=N adds N cycles to every read and
+  // +read_jitter=N up to N more at random, with the words kept in order.
+  typedef struct {
+    longint unsigned due;
+    word_t           word;
+  } read_t;
+
+  int unsigned     read_extra = 0;
+  int unsigned     read_jitter = 0;
+  longint unsigned cycle;
+  int unsigned     issued;
+  read_t           reads           [$];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_valid <= '0;
-      issued <= 0;
+      cycle    <= 0;
+      issued   <= 0;
+      in_issue <= 1'b0;
+      in_valid <= 1'b0;
+      reads.delete();
     end else begin
-      logic  issue;
-      word_t word;
-      issue = running && in_ready && (issued < case_words) && ($urandom_range(99) < issue_percent);
-      for (int l = 0; l < int'(Lanes); l++) begin
-        word[l] = (issued < case_words) ? coeffs[issued*Lanes+l] : '0;
-      end
-      pending_valid <= {pending_valid[Latency-2:0], issue};
-      pending_data  <= {pending_data[Latency-2:0], word};
-      if (issue) begin
+      logic  grant;
+      read_t read;
+      grant = running && in_ready && (issued < case_words) && ($urandom_range(99) < issue_percent);
+      if (grant) begin
+        for (int l = 0; l < int'(Lanes); l++) begin
+          read.word[l] = coeffs[issued*Lanes+l];
+        end
+        read.due = cycle + 1 + SpmReadLatency + read_extra + $urandom_range(read_jitter);
+        if (reads.size() != 0 && read.due <= reads[$].due) begin
+          read.due = reads[$].due + 1;
+        end
+        reads.push_back(read);
         issued <= issued + 1;
       end
       if (start) begin
         issued <= 0;
       end
+      in_issue <= grant;
+      if (reads.size() != 0 && reads[0].due == cycle + 1) begin
+        in_valid <= 1'b1;
+        in_data  <= reads[0].word;
+        void'(reads.pop_front());
+      end else begin
+        in_valid <= 1'b0;
+      end
+      cycle <= cycle + 1;
     end
   end
-
-  assign in_valid = pending_valid[Latency-1];
-  assign in_data  = pending_data[Latency-1];
 
   // Consumer
   longint unsigned received;
@@ -337,8 +361,12 @@ module tb_mk_crr
     if (issue_pct == 100 && ready_pct == 100) begin
       $display("crr: b %0d N %0d took %0d cycles for %0d words", bits, 1 << log2n, cycles,
                case_words);
-      check(cycles <= case_words + case_words / 8 + 32, $sformatf(
-            "b %0d N %0d too slow", bits, 1 << log2n));
+      // A longer read path may slow the job, so the rate is checked at the
+      // usual latency only
+      if (read_extra == 0 && read_jitter == 0) begin
+        check(cycles <= case_words + case_words / 8 + 32, $sformatf(
+              "b %0d N %0d too slow", bits, 1 << log2n));
+      end
     end
     repeat ($urandom_range(3)) @(posedge clk);
   endtask
@@ -365,7 +393,11 @@ module tb_mk_crr
     discarding <= 1'b1;
     abort      <= 1'b1;
     // The sequencer holds the abort until the reads in flight have landed
-    repeat (Latency + 1 + $urandom_range(4)) @(posedge clk);
+    @(posedge clk);
+    while (in_issue || reads.size() != 0) begin
+      @(posedge clk);
+    end
+    repeat (1 + $urandom_range(4)) @(posedge clk);
     abort <= 1'b0;
     @(posedge clk);
     discarding <= 1'b0;
@@ -380,6 +412,9 @@ module tb_mk_crr
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
     end
+    void'($value$plusargs("read_extra=%d", read_extra));
+    void'($value$plusargs("read_jitter=%d", read_jitter));
+    $display("crr: reads take %0d more cycles and up to %0d of jitter", read_extra, read_jitter);
     rst_n      = 1'b0;
     start      = 1'b0;
     digit_bits = '0;
