@@ -27,6 +27,8 @@ package mk_pkg;
   localparam int unsigned TwBaseExpWidth = 12;
   localparam int unsigned TwShiftStages = 5;
   localparam int unsigned ShiftWidth = 8;
+  // k of a twiddle request, one radix-16 digit of the loc
+  localparam int unsigned TwDigitWidth = 4;
 
   // Pipeline depths that neighbouring units rely on
   localparam int unsigned SpmReadLatency = 3;
@@ -49,10 +51,23 @@ package mk_pkg;
   localparam int unsigned BurstBeatWidth = $clog2(MaxBurstBeats);
   localparam int unsigned BurstLenWidth = BurstBeatWidth + 1;
   localparam int unsigned BeatBytesWidth = AxiBeatBytesLog2 + 1;
-  localparam logic [1:0] AxiRespOkay = 2'b00;
-  localparam logic [1:0] AxiRespSlvErr = 2'b10;
-  localparam logic [1:0] AxiRespDecErr = 2'b11;
-  localparam logic [1:0] AxiBurstIncr = 2'b01;
+  // No burst crosses a 4 KiB page
+  localparam int unsigned PageBytesLog2 = 12;
+  localparam int unsigned PageBeatWidth = PageBytesLog2 - AxiBeatBytesLog2;
+  // Operand rounds in flight per load, each with its own gather tag
+  localparam int unsigned RoundTagWidth = 2;
+  localparam int unsigned AxiSizeWidth = 3;
+  localparam int unsigned AxiBurstWidth = 2;
+  localparam int unsigned AxiRespWidth = 2;
+  localparam int unsigned AxiProtWidth = 3;
+  localparam int unsigned AxilStrbWidth = AxilDataWidth / 8;
+  localparam int unsigned AxilWordBytesLog2 = 2;
+  localparam logic [AxiRespWidth-1:0] AxiRespOkay = 2'b00;
+  localparam logic [AxiRespWidth-1:0] AxiRespSlvErr = 2'b10;
+  localparam logic [AxiRespWidth-1:0] AxiRespDecErr = 2'b11;
+  localparam logic [AxiBurstWidth-1:0] AxiBurstIncr = 2'b01;
+  // The error bit of RRESP and BRESP, set for SLVERR and DECERR
+  localparam int unsigned AxiRespErrorBit = 1;
 
   // AXI IDs, one per client
   localparam int unsigned RdIdRing = 0;
@@ -69,12 +84,22 @@ package mk_pkg;
   localparam int unsigned WeightWidth = 4;
   localparam int unsigned JobSlots = 4;
   localparam int unsigned JobIdxWidth = 2;
+  // Words the DMA hands an address generator per cycle of an operand load
+  localparam int unsigned LoadSlots = 2;
   localparam int unsigned DescBytes = 64;
+  localparam int unsigned DescBytesLog2 = $clog2(DescBytes);
   localparam int unsigned HostAddrWidth = 64;
   localparam int unsigned OperandLenWidth = 32;
   localparam int unsigned ResultLenWidth = OperandLenWidth + 1;
   localparam int unsigned CplBytes = 16;
+  localparam int unsigned CplBytesLog2 = $clog2(CplBytes);
+  // Completion record slots in one AXI beat
+  localparam int unsigned CplSlotWidth = AxiBeatBytesLog2 - CplBytesLog2;
   localparam int unsigned EccCountWidth = 32;
+  localparam int unsigned StatusWidth = 8;
+  localparam int unsigned JobTagWidth = 32;
+  // Ports sized for the two-datapath build
+  localparam int unsigned MaxDatapaths = 2;
 
   // Identification
   localparam logic [31:0] BlockId = 32'h4D4B_4E54;
@@ -87,22 +112,40 @@ package mk_pkg;
   localparam logic [AxilAddrWidth-1:0] RegEccCount = 12'h00C;
   localparam logic [AxilAddrWidth-1:0] QueueBase = 12'h100;
   localparam int unsigned QueueStrideLog2 = 6;
-  localparam logic [5:0] QregSqBaseLo = 6'h00;
-  localparam logic [5:0] QregSqBaseHi = 6'h04;
-  localparam logic [5:0] QregSqSize = 6'h08;
-  localparam logic [5:0] QregSqTail = 6'h0C;
-  localparam logic [5:0] QregSqHead = 6'h10;
-  localparam logic [5:0] QregCqBaseLo = 6'h14;
-  localparam logic [5:0] QregCqBaseHi = 6'h18;
-  localparam logic [5:0] QregCqSize = 6'h1C;
-  localparam logic [5:0] QregCqHead = 6'h20;
-  localparam logic [5:0] QregCqTail = 6'h24;
-  localparam logic [5:0] QregControl = 6'h28;
-  localparam logic [5:0] QregStatus = 6'h2C;
-  localparam logic [5:0] QregIrqStatus = 6'h30;
-  localparam logic [5:0] QregIrqEnable = 6'h34;
-  localparam logic [5:0] QregCplError = 6'h38;
-  localparam logic [5:0] QregAbort = 6'h3C;
+  localparam int unsigned QueuePageLsb = QueueStrideLog2 + QueueIdxWidth;
+  localparam logic [QueueStrideLog2-1:0] QregSqBaseLo = 6'h00;
+  localparam logic [QueueStrideLog2-1:0] QregSqBaseHi = 6'h04;
+  localparam logic [QueueStrideLog2-1:0] QregSqSize = 6'h08;
+  localparam logic [QueueStrideLog2-1:0] QregSqTail = 6'h0C;
+  localparam logic [QueueStrideLog2-1:0] QregSqHead = 6'h10;
+  localparam logic [QueueStrideLog2-1:0] QregCqBaseLo = 6'h14;
+  localparam logic [QueueStrideLog2-1:0] QregCqBaseHi = 6'h18;
+  localparam logic [QueueStrideLog2-1:0] QregCqSize = 6'h1C;
+  localparam logic [QueueStrideLog2-1:0] QregCqHead = 6'h20;
+  localparam logic [QueueStrideLog2-1:0] QregCqTail = 6'h24;
+  localparam logic [QueueStrideLog2-1:0] QregControl = 6'h28;
+  localparam logic [QueueStrideLog2-1:0] QregStatus = 6'h2C;
+  localparam logic [QueueStrideLog2-1:0] QregIrqStatus = 6'h30;
+  localparam logic [QueueStrideLog2-1:0] QregIrqEnable = 6'h34;
+  localparam logic [QueueStrideLog2-1:0] QregCplError = 6'h38;
+  localparam logic [QueueStrideLog2-1:0] QregAbort = 6'h3C;
+
+  // Queue register fields
+  localparam int unsigned CtrlEnableBit = 0;
+  localparam int unsigned CtrlWeightLsb = 8;
+  localparam int unsigned StatusStateLsb = 0;
+  localparam int unsigned StatusInflightLsb = 8;
+  localparam int unsigned AbortBit = 0;
+  localparam int unsigned BaseHighLsb = AxilDataWidth;
+
+  // CAPABILITY fields
+  localparam int unsigned CapDatapathsLsb = 0;
+  localparam int unsigned CapDatapathsWidth = 2;
+  localparam int unsigned CapCarryBit = 4;
+  localparam int unsigned CapMaxLogNLsb = 8;
+  localparam int unsigned CapMaxLogNWidth = 5;
+  localparam int unsigned CapQueuesLsb = 16;
+  localparam int unsigned CapQueuesWidth = 3;
 
   // Hsiao (72,64) SECDED table: check bit r covers the data bits set in row r.
   // Columns 0 to 55 are the 56 weight-3 patterns in lexicographic order and
@@ -133,6 +176,9 @@ package mk_pkg;
   typedef logic [SpmAddrWidth-1:0] spm_addr_t;
   typedef logic [LogNWidth-1:0] log_n_t;
   typedef logic [DigitWidthBits-1:0] digit_bits_t;
+  typedef logic [QueueIdxWidth-1:0] queue_idx_t;
+  typedef logic [RingIdxWidth-1:0] ring_idx_t;
+  typedef logic [HostAddrWidth-1:0] host_addr_t;
 
   typedef enum logic [7:0] {
     OpIntMul = 8'd1,
@@ -142,7 +188,7 @@ package mk_pkg;
     OpNttInverse = 8'd5
   } opcode_e;
 
-  typedef enum logic [7:0] {
+  typedef enum logic [StatusWidth-1:0] {
     StOk = 8'd0,
     StBadOpcode = 8'd1,
     StBadSize = 8'd2,
@@ -177,7 +223,7 @@ package mk_pkg;
     logic [HostAddrWidth-1:0] r_addr;
     logic [HostAddrWidth-1:0] b_addr;
     logic [HostAddrWidth-1:0] a_addr;
-    logic [31:0] tag;
+    logic [JobTagWidth-1:0] tag;
     logic [7:0] digit_bits;
     logic [7:0] log_n;
     logic [7:0] flags;
@@ -186,29 +232,29 @@ package mk_pkg;
 
   // 16-byte completion record, byte 0 in bits [7:0]
   typedef struct packed {
-    logic [31:0] reserved;
-    logic [31:0] ecc_count;
-    logic [6:0]  flags_rsvd;
-    logic        phase;
-    logic [7:0]  status;
-    logic [15:0] sq_index;
-    logic [31:0] tag;
+    logic [31:0]              reserved;
+    logic [EccCountWidth-1:0] ecc_count;
+    logic [6:0]               flags_rsvd;
+    logic                     phase;
+    logic [StatusWidth-1:0]   status;
+    logic [RingIdxWidth-1:0]  sq_index;
+    logic [JobTagWidth-1:0]   tag;
   } cpl_t;
 
   // Accepted job handed from the queues to the sequencer
   typedef struct packed {
-    logic [QueueIdxWidth-1:0] queue;
-    logic [RingIdxWidth-1:0]  sq_index;
-    logic                     desc_error;
-    logic                     fetch_aborted;
-    desc_t                    desc;
+    queue_idx_t queue;
+    ring_idx_t  sq_index;
+    logic       desc_error;
+    logic       fetch_aborted;
+    desc_t      desc;
   } job_t;
 
   // Finished job handed back to the queues
   typedef struct packed {
-    logic [QueueIdxWidth-1:0] queue;
-    logic [RingIdxWidth-1:0]  sq_index;
-    logic [31:0]              tag;
+    queue_idx_t               queue;
+    ring_idx_t                sq_index;
+    logic [JobTagWidth-1:0]   tag;
     logic                     irq;
     status_e                  status;
     logic [EccCountWidth-1:0] ecc_count;
@@ -305,12 +351,12 @@ package mk_pkg;
   } tw_op_e;
 
   typedef struct packed {
-    tw_op_e                 op;
-    logic [PsiExpWidth-1:0] exp;
-    logic [3:0]             k;
-    radix_e                 radix;
-    logic [ShiftWidth-1:0]  shift;
-    logic [ShiftWidth-1:0]  step;
+    tw_op_e                  op;
+    logic [PsiExpWidth-1:0]  exp;
+    logic [TwDigitWidth-1:0] k;
+    radix_e                  radix;
+    logic [ShiftWidth-1:0]   shift;
+    logic [ShiftWidth-1:0]   step;
   } tw_req_t;
 
   // Scratchpad ports
