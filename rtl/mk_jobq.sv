@@ -16,100 +16,97 @@ module mk_jobq
     parameter int unsigned MaxLogN = 16,
     parameter int unsigned AxiAddrWidth = 48
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
+    input  logic                                                  clk_i,
+    input  logic                                                  rst_ni,
     // AXI4-Lite subordinate, named as the interface lists them
     // verilator lint_off UNUSEDSIGNAL
     // The two low address bits and the protection attributes are ignored
-    input  logic      [  AxilAddrWidth-1:0]      s_axil_awaddr_i,
-    input  logic      [                2:0]      s_axil_awprot_i,
+    input  logic       [AxilAddrWidth-1:0]                        s_axil_awaddr_i,
+    input  logic       [ AxiProtWidth-1:0]                        s_axil_awprot_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                 s_axil_awvalid_i,
-    output logic                                 s_axil_awready_o,
-    input  logic      [  AxilDataWidth-1:0]      s_axil_wdata_i,
+    input  logic                                                  s_axil_awvalid_i,
+    output logic                                                  s_axil_awready_o,
+    input  logic       [AxilDataWidth-1:0]                        s_axil_wdata_i,
     // verilator lint_off UNUSEDSIGNAL
     // Every write is done as a full word
-    input  logic      [AxilDataWidth/8-1:0]      s_axil_wstrb_i,
+    input  logic       [AxilStrbWidth-1:0]                        s_axil_wstrb_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                 s_axil_wvalid_i,
-    output logic                                 s_axil_wready_o,
-    output logic      [                1:0]      s_axil_bresp_o,
-    output logic                                 s_axil_bvalid_o,
-    input  logic                                 s_axil_bready_i,
+    input  logic                                                  s_axil_wvalid_i,
+    output logic                                                  s_axil_wready_o,
+    output logic       [ AxiRespWidth-1:0]                        s_axil_bresp_o,
+    output logic                                                  s_axil_bvalid_o,
+    input  logic                                                  s_axil_bready_i,
     // verilator lint_off UNUSEDSIGNAL
     // The two low address bits and the protection attributes are ignored
-    input  logic      [  AxilAddrWidth-1:0]      s_axil_araddr_i,
-    input  logic      [                2:0]      s_axil_arprot_i,
+    input  logic       [AxilAddrWidth-1:0]                        s_axil_araddr_i,
+    input  logic       [ AxiProtWidth-1:0]                        s_axil_arprot_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                 s_axil_arvalid_i,
-    output logic                                 s_axil_arready_o,
-    output logic      [  AxilDataWidth-1:0]      s_axil_rdata_o,
-    output logic      [                1:0]      s_axil_rresp_o,
-    output logic                                 s_axil_rvalid_o,
-    input  logic                                 s_axil_rready_i,
+    input  logic                                                  s_axil_arvalid_i,
+    output logic                                                  s_axil_arready_o,
+    output logic       [AxilDataWidth-1:0]                        s_axil_rdata_o,
+    output logic       [ AxiRespWidth-1:0]                        s_axil_rresp_o,
+    output logic                                                  s_axil_rvalid_o,
+    input  logic                                                  s_axil_rready_i,
     // Descriptor reads
-    output logic                                 desc_req_valid_o,
-    input  logic                                 desc_req_ready_i,
-    output logic      [               63:0]      desc_req_addr_o,
-    input  logic                                 desc_rsp_valid_i,
-    input  desc_t                                desc_rsp_data_i,
-    input  logic                                 desc_rsp_error_i,
+    output logic                                                  desc_req_valid_o,
+    input  logic                                                  desc_req_ready_i,
+    output host_addr_t                                            desc_req_addr_o,
+    input  logic                                                  desc_rsp_valid_i,
+    input  desc_t                                                 desc_rsp_data_i,
+    input  logic                                                  desc_rsp_error_i,
     // Completion record writes
-    output logic                                 cpl_req_valid_o,
-    input  logic                                 cpl_req_ready_i,
-    output logic      [               63:0]      cpl_req_addr_o,
-    output cpl_t                                 cpl_req_data_o,
-    input  logic                                 cpl_rsp_valid_i,
-    input  logic                                 cpl_rsp_error_i,
+    output logic                                                  cpl_req_valid_o,
+    input  logic                                                  cpl_req_ready_i,
+    output host_addr_t                                            cpl_req_addr_o,
+    output cpl_t                                                  cpl_req_data_o,
+    input  logic                                                  cpl_rsp_valid_i,
+    input  logic                                                  cpl_rsp_error_i,
     // Jobs to the sequencer
-    output logic                                 job_valid_o,
-    output job_t                                 job_o,
+    output logic                                                  job_valid_o,
+    output job_t                                                  job_o,
     // Finished jobs from the sequencer
-    input  logic                                 done_valid_i,
-    output logic                                 done_ready_o,
-    input  job_done_t                            done_i,
+    input  logic                                                  done_valid_i,
+    output logic                                                  done_ready_o,
+    input  job_done_t                                             done_i,
     // Abort level per queue
-    output logic      [      NumQueues-1:0]      abort_o,
+    output logic       [    NumQueues-1:0]                        abort_o,
     // Corrected scratchpad errors
-    input  logic      [                1:0][4:0] ecc_corrected_i,
-    output logic      [      NumQueues-1:0]      irq_o
+    input  logic       [ MaxDatapaths-1:0][EccWordCountWidth-1:0] ecc_corrected_i,
+    output logic       [    NumQueues-1:0]                        irq_o
 );
 
   localparam int unsigned CountWidth = JobIdxWidth + 1;
   localparam int unsigned TotalWidth = CountWidth + QueueIdxWidth;
   localparam int unsigned GrantCountWidth = WeightWidth + 1;
-  localparam logic [3:0] QueuePage = 4'h1;
-
-  typedef logic [QueueIdxWidth-1:0] queue_t;
-  typedef logic [RingIdxWidth-1:0] index_t;
+  localparam int unsigned EccPairWidth = EccWordCountWidth + 1;
 
   typedef struct packed {
-    queue_t ring;
-    index_t index;
+    queue_idx_t ring;
+    ring_idx_t  index;
   } fetch_t;
 
   typedef struct packed {
-    queue_t     ring;
-    logic       irq;
-    index_t     index;
-    logic [7:0] status;
+    queue_idx_t             ring;
+    logic                   irq;
+    ring_idx_t              index;
+    logic [StatusWidth-1:0] status;
   } record_tag_t;
 
   // AXI4-Lite front end
   // One access at a time: the request is held for a cycle and applied, and
   // the next one is taken after its response. Writes win over reads.
-  logic                     alive_q;
-  logic                     write_pending_q;
-  logic                     read_pending_q;
-  logic                     bvalid_q;
-  logic                     rvalid_q;
-  logic [AxilAddrWidth-1:2] addr_q;
-  logic [AxilDataWidth-1:0] wdata_q;
-  logic [AxilDataWidth-1:0] rdata_q;
-  logic [AxilDataWidth-1:0] rdata;
-  logic                     axil_idle;
-  logic                     write_take;
-  logic                     read_take;
+  logic                                     alive_q;
+  logic                                     write_pending_q;
+  logic                                     read_pending_q;
+  logic                                     bvalid_q;
+  logic                                     rvalid_q;
+  logic [AxilAddrWidth-1:AxilWordBytesLog2] addr_q;
+  logic [                AxilDataWidth-1:0] wdata_q;
+  logic [                AxilDataWidth-1:0] rdata_q;
+  logic [                AxilDataWidth-1:0] rdata;
+  logic                                     axil_idle;
+  logic                                     write_take;
+  logic                                     read_take;
 
   assign axil_idle  = alive_q && !write_pending_q && !read_pending_q && !bvalid_q && !rvalid_q;
   assign write_take = axil_idle && s_axil_awvalid_i && s_axil_wvalid_i;
@@ -130,10 +127,10 @@ module mk_jobq
       write_pending_q <= write_take;
       read_pending_q  <= read_take;
       if (write_take) begin
-        addr_q  <= s_axil_awaddr_i[AxilAddrWidth-1:2];
+        addr_q  <= s_axil_awaddr_i[AxilAddrWidth-1:AxilWordBytesLog2];
         wdata_q <= s_axil_wdata_i;
       end else if (read_take) begin
-        addr_q <= s_axil_araddr_i[AxilAddrWidth-1:2];
+        addr_q <= s_axil_araddr_i[AxilAddrWidth-1:AxilWordBytesLog2];
       end
       if (write_pending_q) begin
         bvalid_q <= 1'b1;
@@ -159,24 +156,24 @@ module mk_jobq
   assign s_axil_rresp_o   = AxiRespOkay;
 
   // Register decode
-  logic                       queue_page;
-  queue_t                     reg_queue;
-  logic   [              5:0] reg_offset;
-  logic   [    NumQueues-1:0] reg_write;
-  logic   [AxilAddrWidth-1:2] word_addr;
+  logic                                           queue_page;
+  queue_idx_t                                     reg_queue;
+  logic       [              QueueStrideLog2-1:0] reg_offset;
+  logic       [                    NumQueues-1:0] reg_write;
+  logic       [AxilAddrWidth-1:AxilWordBytesLog2] word_addr;
 
-  assign word_addr  = addr_q;
-  assign queue_page = (addr_q[AxilAddrWidth-1:8] == QueuePage);
-  assign reg_queue  = addr_q[QueueStrideLog2+:QueueIdxWidth];
-  assign reg_offset = {addr_q[QueueStrideLog2-1:2], 2'b00};
+  assign word_addr = addr_q;
+  assign queue_page = (addr_q[AxilAddrWidth-1:QueuePageLsb] == QueueBase[AxilAddrWidth-1:QueuePageLsb]);
+  assign reg_queue = addr_q[QueueStrideLog2+:QueueIdxWidth];
+  assign reg_offset = {addr_q[QueueStrideLog2-1:AxilWordBytesLog2], AxilWordBytesLog2'(0)};
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_reg_write
-    assign reg_write[q] = write_pending_q && queue_page && (reg_queue == queue_t'(q));
+    assign reg_write[q] = write_pending_q && queue_page && (reg_queue == queue_idx_t'(q));
   end
 
   // Corrected error count
   logic [EccCountWidth-1:0] ecc_count_q;
-  logic [              5:0] ecc_new;
+  logic [ EccPairWidth-1:0] ecc_new;
   logic [  EccCountWidth:0] ecc_sum;
 
   assign ecc_new = {1'b0, ecc_corrected_i[0]} + {1'b0, ecc_corrected_i[1]};
@@ -185,7 +182,7 @@ module mk_jobq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ecc_count_q <= '0;
-    end else if (write_pending_q && word_addr == RegEccCount[AxilAddrWidth-1:2]) begin
+    end else if (write_pending_q && word_addr == RegEccCount[AxilAddrWidth-1:AxilWordBytesLog2]) begin
       ecc_count_q <= '0;
     end else if (ecc_sum[EccCountWidth]) begin
       ecc_count_q <= '1;
@@ -197,8 +194,8 @@ module mk_jobq
   // Queues
   logic        [NumQueues-1:0]                    eligible;
   logic        [NumQueues-1:0][  WeightWidth-1:0] weight_m1;
-  logic        [NumQueues-1:0][             63:0] fetch_addr;
-  index_t      [NumQueues-1:0]                    fetch_index;
+  logic        [NumQueues-1:0][HostAddrWidth-1:0] fetch_addr;
+  ring_idx_t   [NumQueues-1:0]                    fetch_index;
   logic        [NumQueues-1:0]                    accept;
   logic        [NumQueues-1:0][   CountWidth-1:0] inflight;
   logic        [NumQueues-1:0]                    arrive;
@@ -206,7 +203,7 @@ module mk_jobq
   logic        [NumQueues-1:0]                    done_push;
   logic        [NumQueues-1:0]                    record_request;
   logic        [NumQueues-1:0]                    record_load;
-  logic        [NumQueues-1:0][             63:0] record_addr;
+  logic        [NumQueues-1:0][HostAddrWidth-1:0] record_addr;
   cpl_t        [NumQueues-1:0]                    record;
   logic        [NumQueues-1:0]                    record_irq;
   logic        [NumQueues-1:0]                    record_okay;
@@ -256,16 +253,16 @@ module mk_jobq
       rdata = queue_rdata[reg_queue];
     end else begin
       unique case (word_addr)
-        RegId[AxilAddrWidth-1:2]:       rdata = BlockId;
-        RegVersion[AxilAddrWidth-1:2]:  rdata = BlockVersion;
-        RegCapability[AxilAddrWidth-1:2]: begin
-          rdata[1:0]   = 2'(NumDatapaths);
-          rdata[4]     = CarrySupport;
-          rdata[12:8]  = 5'(MaxLogN);
-          rdata[18:16] = 3'(NumQueues);
+        RegId[AxilAddrWidth-1:AxilWordBytesLog2]:       rdata = BlockId;
+        RegVersion[AxilAddrWidth-1:AxilWordBytesLog2]:  rdata = BlockVersion;
+        RegCapability[AxilAddrWidth-1:AxilWordBytesLog2]: begin
+          rdata[CapDatapathsLsb+:CapDatapathsWidth] = CapDatapathsWidth'(NumDatapaths);
+          rdata[CapCarryBit] = CarrySupport;
+          rdata[CapMaxLogNLsb+:CapMaxLogNWidth] = CapMaxLogNWidth'(MaxLogN);
+          rdata[CapQueuesLsb+:CapQueuesWidth] = CapQueuesWidth'(NumQueues);
         end
-        RegEccCount[AxilAddrWidth-1:2]: rdata = ecc_count_q;
-        default:                        rdata = '0;
+        RegEccCount[AxilAddrWidth-1:AxilWordBytesLog2]: rdata = ecc_count_q;
+        default:                                        rdata = '0;
       endcase
     end
   end
@@ -281,24 +278,24 @@ module mk_jobq
   end
 
   // Weighted round robin
-  queue_t                       grant_q;
-  logic   [GrantCountWidth-1:0] grant_count_q;
-  logic                         grant_keep;
-  queue_t                       grant_next;
-  queue_t                       chosen;
-  logic                         take_job;
-  logic                         desc_valid_q;
-  queue_t                       desc_queue_q;
-  index_t                       desc_index_q;
-  logic   [   AxiAddrWidth-1:0] desc_addr_q;
+  queue_idx_t                       grant_q;
+  logic       [GrantCountWidth-1:0] grant_count_q;
+  logic                             grant_keep;
+  queue_idx_t                       grant_next;
+  queue_idx_t                       chosen;
+  logic                             take_job;
+  logic                             desc_valid_q;
+  queue_idx_t                       desc_queue_q;
+  ring_idx_t                        desc_index_q;
+  logic       [   AxiAddrWidth-1:0] desc_addr_q;
 
   assign grant_keep = eligible[grant_q] && (grant_count_q <= GrantCountWidth'(weight_m1[grant_q]));
 
   always_comb begin
     grant_next = grant_q;
     for (int step = NumQueues; step >= 1; step--) begin
-      if (eligible[queue_t'(grant_q+queue_t'(step))]) begin
-        grant_next = queue_t'(grant_q + queue_t'(step));
+      if (eligible[queue_idx_t'(grant_q+queue_idx_t'(step))]) begin
+        grant_next = queue_idx_t'(grant_q + queue_idx_t'(step));
       end
     end
   end
@@ -308,7 +305,7 @@ module mk_jobq
                   && (total_inflight < TotalWidth'(JobSlots));
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_accept
-    assign accept[q] = take_job && (chosen == queue_t'(q));
+    assign accept[q] = take_job && (chosen == queue_idx_t'(q));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -340,7 +337,7 @@ module mk_jobq
   end
 
   assign desc_req_valid_o = desc_valid_q;
-  assign desc_req_addr_o  = 64'(desc_addr_q);
+  assign desc_req_addr_o  = HostAddrWidth'(desc_addr_q);
 
   // Descriptor reads in flight
   logic fetch_push;
@@ -368,7 +365,7 @@ module mk_jobq
   );
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_arrive
-    assign arrive[q] = desc_rsp_valid_i && (fetch_head.ring == queue_t'(q));
+    assign arrive[q] = desc_rsp_valid_i && (fetch_head.ring == queue_idx_t'(q));
   end
 
   // Job hand-over
@@ -400,15 +397,15 @@ module mk_jobq
   assign done_ready_o = queue_done_ready[done_i.queue];
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_done
-    assign done_push[q] = done_valid_i && done_ready_o && (done_i.queue == queue_t'(q));
+    assign done_push[q] = done_valid_i && done_ready_o && (done_i.queue == queue_idx_t'(q));
   end
 
   // Record writes
   // Rotating priority between the queues' slots: the order of records of
   // different queues is free, and a queue waiting for its B response does
   // not hold up the others.
-  queue_t                         record_rr_q;
-  queue_t                         record_pick;
+  queue_idx_t                     record_rr_q;
+  queue_idx_t                     record_pick;
   logic                           record_take;
   logic                           cpl_valid_q;
   logic        [AxiAddrWidth-1:0] cpl_addr_q;
@@ -421,8 +418,8 @@ module mk_jobq
   always_comb begin
     record_pick = record_rr_q;
     for (int step = NumQueues; step >= 1; step--) begin
-      if (record_request[queue_t'(record_rr_q+queue_t'(step))]) begin
-        record_pick = queue_t'(record_rr_q + queue_t'(step));
+      if (record_request[queue_idx_t'(record_rr_q+queue_idx_t'(step))]) begin
+        record_pick = queue_idx_t'(record_rr_q + queue_idx_t'(step));
       end
     end
   end
@@ -430,7 +427,7 @@ module mk_jobq
   assign record_take = (!cpl_valid_q || cpl_req_ready_i) && (|record_request);
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_record_load
-    assign record_load[q] = record_take && (record_pick == queue_t'(q));
+    assign record_load[q] = record_take && (record_pick == queue_idx_t'(q));
   end
 
   always_comb begin
@@ -462,7 +459,7 @@ module mk_jobq
   end
 
   assign cpl_req_valid_o = cpl_valid_q;
-  assign cpl_req_addr_o  = 64'(cpl_addr_q);
+  assign cpl_req_addr_o  = HostAddrWidth'(cpl_addr_q);
   assign cpl_req_data_o  = cpl_data_q;
 
   // Record responses, in request order
@@ -484,9 +481,9 @@ module mk_jobq
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_response
     assign record_okay[q]  = cpl_rsp_valid_i && !cpl_rsp_error_i
-                           && (response_tag.ring == queue_t'(q));
+                           && (response_tag.ring == queue_idx_t'(q));
     assign record_error[q] = cpl_rsp_valid_i && cpl_rsp_error_i
-                           && (response_tag.ring == queue_t'(q));
+                           && (response_tag.ring == queue_idx_t'(q));
   end
 
   // Assertions

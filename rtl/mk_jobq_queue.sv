@@ -12,94 +12,93 @@ module mk_jobq_queue
 #(
     parameter int unsigned Index = 0
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
     // Register access
-    input  logic                          reg_write_i,
-    input  logic      [              5:0] reg_offset_i,
-    input  logic      [AxilDataWidth-1:0] reg_wdata_i,
-    output logic      [AxilDataWidth-1:0] reg_rdata_o,
+    input  logic                             reg_write_i,
+    input  logic       [QueueStrideLog2-1:0] reg_offset_i,
+    input  logic       [  AxilDataWidth-1:0] reg_wdata_i,
+    output logic       [  AxilDataWidth-1:0] reg_rdata_o,
     // Acceptance
-    output logic                          eligible_o,
-    output logic      [  WeightWidth-1:0] weight_m1_o,
-    output logic      [             63:0] fetch_addr_o,
-    output logic      [ RingIdxWidth-1:0] fetch_index_o,
-    input  logic                          accept_i,
-    output logic      [    JobIdxWidth:0] inflight_o,
+    output logic                             eligible_o,
+    output logic       [    WeightWidth-1:0] weight_m1_o,
+    output host_addr_t                       fetch_addr_o,
+    output ring_idx_t                        fetch_index_o,
+    input  logic                             accept_i,
+    output logic       [      JobIdxWidth:0] inflight_o,
     // Descriptor arrival
-    input  logic                          arrive_i,
+    input  logic                             arrive_i,
     // Finished job
-    output logic                          done_ready_o,
-    input  logic                          done_push_i,
-    input  job_done_t                     done_i,
+    output logic                             done_ready_o,
+    input  logic                             done_push_i,
+    input  job_done_t                        done_i,
     // Record write
-    output logic                          record_request_o,
-    input  logic                          record_load_i,
-    output logic      [             63:0] record_addr_o,
-    output cpl_t                          record_o,
-    output logic                          record_irq_o,
-    input  logic                          record_okay_i,
-    input  logic                          record_error_i,
-    input  logic                          record_error_irq_i,
-    input  logic      [ RingIdxWidth-1:0] record_error_index_i,
-    input  logic      [              7:0] record_error_status_i,
+    output logic                             record_request_o,
+    input  logic                             record_load_i,
+    output host_addr_t                       record_addr_o,
+    output cpl_t                             record_o,
+    output logic                             record_irq_o,
+    input  logic                             record_okay_i,
+    input  logic                             record_error_i,
+    input  logic                             record_error_irq_i,
+    input  ring_idx_t                        record_error_index_i,
+    input  logic       [    StatusWidth-1:0] record_error_status_i,
     // Abort level and interrupt
-    output logic                          abort_o,
-    output logic                          irq_o
+    output logic                             abort_o,
+    output logic                             irq_o
 );
 
-  localparam int unsigned SqBaseLow = DescBytes == 64 ? 6 : 0;
-  localparam int unsigned CqBaseLow = CplBytes == 16 ? 4 : 0;
+  localparam int unsigned SqBaseLow = DescBytesLog2;
+  localparam int unsigned CqBaseLow = CplBytesLog2;
   localparam int unsigned CountWidth = JobIdxWidth + 1;
   localparam int unsigned SpanWidth = RingIdxWidth + 1;
   localparam int unsigned RetiredWidth = 8;
 
-  typedef logic [RingIdxWidth-1:0] index_t;
   typedef logic [SpanWidth-1:0] span_t;
   typedef logic [CountWidth-1:0] count_t;
 
   // Ring registers
-  logic         [        63:SqBaseLow] sq_base_q;
-  logic         [RingLogSizeWidth-1:0] sq_size_q;
-  index_t                              sq_tail_q;
-  index_t                              sq_head_q;
-  index_t                              fetch_q;
-  logic         [        63:CqBaseLow] cq_base_q;
-  logic         [RingLogSizeWidth-1:0] cq_size_q;
-  index_t                              cq_head_q;
-  index_t                              cq_tail_q;
-  logic                                cq_phase_q;
-  logic         [        63:CqBaseLow] record_addr_q;
+  logic         [HostAddrWidth-1:SqBaseLow] sq_base_q;
+  logic         [     RingLogSizeWidth-1:0] sq_size_q;
+  ring_idx_t                                sq_tail_q;
+  ring_idx_t                                sq_head_q;
+  ring_idx_t                                fetch_q;
+  logic         [HostAddrWidth-1:CqBaseLow] cq_base_q;
+  logic         [     RingLogSizeWidth-1:0] cq_size_q;
+  ring_idx_t                                cq_head_q;
+  ring_idx_t                                cq_tail_q;
+  logic                                     cq_phase_q;
+  logic         [HostAddrWidth-1:CqBaseLow] record_addr_q;
 
   // Control and status
-  logic                                enable_q;
-  logic         [     WeightWidth-1:0] weight_m1_q;
-  queue_state_e                        state_q;
-  logic                                abort_q;
-  logic         [         IrqBits-1:0] irq_status_q;
-  logic         [         IrqBits-1:0] irq_enable_q;
-  logic                                irq_q;
-  index_t                              error_index_q;
-  logic         [                 7:0] error_status_q;
-  logic         [    RetiredWidth-1:0] retired_q;
+  logic                                     enable_q;
+  logic         [          WeightWidth-1:0] weight_m1_q;
+  queue_state_e                             state_q;
+  logic                                     abort_q;
+  logic         [              IrqBits-1:0] irq_status_q;
+  logic         [              IrqBits-1:0] irq_enable_q;
+  logic                                     irq_q;
+  ring_idx_t                                error_index_q;
+  logic         [          StatusWidth-1:0] error_status_q;
+  logic         [         RetiredWidth-1:0] retired_q;
 
   // Jobs
-  count_t                              inflight_q;
-  logic                                outstanding_q;
-  logic                                slot_valid_q;
-  job_done_t                           slot_q;
+  count_t                                   inflight_q;
+  logic                                     outstanding_q;
+  logic                                     slot_valid_q;
+  job_done_t                                slot_q;
 
   // Ring geometry
-  function automatic index_t ring_mask(input logic [RingLogSizeWidth-1:0] log_size);
-    return index_t'((span_t'(1) << log_size) - 1'b1);
+  function automatic ring_idx_t ring_mask(input logic [RingLogSizeWidth-1:0] log_size);
+    return ring_idx_t'((span_t'(1) << log_size) - 1'b1);
   endfunction
 
   function automatic logic size_ok(input logic [RingLogSizeWidth-1:0] log_size);
     return (log_size != '0);
   endfunction
 
-  index_t sq_mask;
-  index_t cq_mask;
+  ring_idx_t sq_mask;
+  ring_idx_t cq_mask;
   assign sq_mask = ring_mask(sq_size_q);
   assign cq_mask = ring_mask(cq_size_q);
 
@@ -112,17 +111,17 @@ module mk_jobq_queue
   // free part of the ring, so that no ring arithmetic sits in front of the
   // arbiter. The free part is the complement within the mask because the
   // span never exceeds it.
-  index_t cq_issued;
-  span_t  cq_used;
-  span_t  cq_reserved;
-  span_t  cq_capacity;
-  index_t cq_issued_q;
-  index_t cq_used_q;
-  index_t cq_free;
-  logic   cq_room;
+  ring_idx_t cq_issued;
+  span_t cq_used;
+  span_t cq_reserved;
+  span_t cq_capacity;
+  ring_idx_t cq_issued_q;
+  ring_idx_t cq_used_q;
+  ring_idx_t cq_free;
+  logic cq_room;
 
-  assign cq_issued = (cq_tail_q + index_t'(outstanding_q)) & cq_mask;
-  assign cq_used = span_t'(index_t'((cq_issued - cq_head_q) & cq_mask));
+  assign cq_issued = (cq_tail_q + ring_idx_t'(outstanding_q)) & cq_mask;
+  assign cq_used = span_t'(ring_idx_t'((cq_issued - cq_head_q) & cq_mask));
   assign cq_reserved = cq_used + span_t'(inflight_q);
   assign cq_capacity = span_t'(cq_mask);
   assign cq_free = ~cq_used_q & cq_mask;
@@ -157,7 +156,7 @@ module mk_jobq_queue
                          && (reg_offset_i == QregCqBaseLo || reg_offset_i == QregCqBaseHi
                           || reg_offset_i == QregCqSize);
   assign write_control = reg_write_i && (reg_offset_i == QregControl);
-  assign write_abort = reg_write_i && (reg_offset_i == QregAbort) && reg_wdata_i[0];
+  assign write_abort = reg_write_i && (reg_offset_i == QregAbort) && reg_wdata_i[AbortBit];
 
   logic head_write;
 
@@ -165,10 +164,10 @@ module mk_jobq_queue
                     && span_t'(reg_wdata_i[RingIdxWidth-1:0]) <= span_t'(cq_mask);
 
   // Finished jobs and their records
-  logic   retire;
-  logic   complete;
-  logic   record_status_aborted;
-  index_t cq_tail_next;
+  logic retire;
+  logic complete;
+  logic record_status_aborted;
+  ring_idx_t cq_tail_next;
 
   assign done_ready_o = !slot_valid_q;
   assign retire = slot_valid_q && !outstanding_q && (state_q == QueueError);
@@ -217,7 +216,7 @@ module mk_jobq_queue
         abort_q  <= 1'b1;
         enable_q <= 1'b0;
       end else if (write_control && !record_error_i) begin
-        if (!reg_wdata_i[0]) begin
+        if (!reg_wdata_i[CtrlEnableBit]) begin
           enable_q <= 1'b0;
         end else if (state_q == QueueRunning && !abort_q) begin
           enable_q <= 1'b1;
@@ -252,8 +251,8 @@ module mk_jobq_queue
       // Submission ring
       if (write_sq_config) begin
         unique case (reg_offset_i)
-          QregSqBaseLo: sq_base_q[31:SqBaseLow] <= reg_wdata_i[31:SqBaseLow];
-          QregSqBaseHi: sq_base_q[63:32] <= reg_wdata_i;
+          QregSqBaseLo: sq_base_q[BaseHighLsb-1:SqBaseLow] <= reg_wdata_i[BaseHighLsb-1:SqBaseLow];
+          QregSqBaseHi: sq_base_q[HostAddrWidth-1:BaseHighLsb] <= reg_wdata_i;
           default: sq_size_q <= reg_wdata_i[RingLogSizeWidth-1:0];
         endcase
         sq_tail_q <= '0;
@@ -275,8 +274,8 @@ module mk_jobq_queue
       // Completion ring
       if (write_cq_config) begin
         unique case (reg_offset_i)
-          QregCqBaseLo: cq_base_q[31:CqBaseLow] <= reg_wdata_i[31:CqBaseLow];
-          QregCqBaseHi: cq_base_q[63:32] <= reg_wdata_i;
+          QregCqBaseLo: cq_base_q[BaseHighLsb-1:CqBaseLow] <= reg_wdata_i[BaseHighLsb-1:CqBaseLow];
+          QregCqBaseHi: cq_base_q[HostAddrWidth-1:BaseHighLsb] <= reg_wdata_i;
           default: cq_size_q <= reg_wdata_i[RingLogSizeWidth-1:0];
         endcase
         cq_head_q  <= '0;
@@ -296,7 +295,7 @@ module mk_jobq_queue
       end
 
       if (write_control) begin
-        weight_m1_q <= reg_wdata_i[8+:WeightWidth];
+        weight_m1_q <= reg_wdata_i[CtrlWeightLsb+:WeightWidth];
       end
 
       unique case ({
@@ -310,8 +309,8 @@ module mk_jobq_queue
   end
 
   // Issued index and occupied span
-  index_t cq_used_written;
-  index_t cq_used_held;
+  ring_idx_t cq_used_written;
+  ring_idx_t cq_used_held;
 
   assign cq_used_written = (cq_issued_q - reg_wdata_i[RingIdxWidth-1:0]) & cq_mask;
   assign cq_used_held = head_write ? cq_used_written : cq_used_q;
@@ -343,8 +342,11 @@ module mk_jobq_queue
       record_addr_q <= '0;
     end else if (write_cq_config) begin
       unique case (reg_offset_i)
-        QregCqBaseLo: record_addr_q <= {cq_base_q[63:32], reg_wdata_i[31:CqBaseLow]};
-        QregCqBaseHi: record_addr_q <= {reg_wdata_i, cq_base_q[31:CqBaseLow]};
+        QregCqBaseLo:
+        record_addr_q <= {
+          cq_base_q[HostAddrWidth-1:BaseHighLsb], reg_wdata_i[BaseHighLsb-1:CqBaseLow]
+        };
+        QregCqBaseHi: record_addr_q <= {reg_wdata_i, cq_base_q[BaseHighLsb-1:CqBaseLow]};
         default: record_addr_q <= cq_base_q;
       endcase
     end else if (record_okay_i) begin
@@ -429,23 +431,23 @@ module mk_jobq_queue
   always_comb begin
     reg_rdata_o = '0;
     unique case (reg_offset_i)
-      QregSqBaseLo: reg_rdata_o[31:SqBaseLow] = sq_base_q[31:SqBaseLow];
-      QregSqBaseHi: reg_rdata_o = sq_base_q[63:32];
+      QregSqBaseLo: reg_rdata_o[BaseHighLsb-1:SqBaseLow] = sq_base_q[BaseHighLsb-1:SqBaseLow];
+      QregSqBaseHi: reg_rdata_o = sq_base_q[HostAddrWidth-1:BaseHighLsb];
       QregSqSize: reg_rdata_o[RingLogSizeWidth-1:0] = sq_size_q;
       QregSqTail: reg_rdata_o[RingIdxWidth-1:0] = sq_tail_q;
       QregSqHead: reg_rdata_o[RingIdxWidth-1:0] = sq_head_q;
-      QregCqBaseLo: reg_rdata_o[31:CqBaseLow] = cq_base_q[31:CqBaseLow];
-      QregCqBaseHi: reg_rdata_o = cq_base_q[63:32];
+      QregCqBaseLo: reg_rdata_o[BaseHighLsb-1:CqBaseLow] = cq_base_q[BaseHighLsb-1:CqBaseLow];
+      QregCqBaseHi: reg_rdata_o = cq_base_q[HostAddrWidth-1:BaseHighLsb];
       QregCqSize: reg_rdata_o[RingLogSizeWidth-1:0] = cq_size_q;
       QregCqHead: reg_rdata_o[RingIdxWidth-1:0] = cq_head_q;
       QregCqTail: reg_rdata_o[RingIdxWidth:0] = {cq_phase_q, cq_tail_q};
       QregControl: begin
-        reg_rdata_o[0] = enable_q;
-        reg_rdata_o[8+:WeightWidth] = weight_m1_q;
+        reg_rdata_o[CtrlEnableBit] = enable_q;
+        reg_rdata_o[CtrlWeightLsb+:WeightWidth] = weight_m1_q;
       end
       QregStatus: begin
-        reg_rdata_o[1:0] = state_q;
-        reg_rdata_o[8+:CountWidth] = inflight_q;
+        reg_rdata_o[StatusStateLsb+:$bits(queue_state_e)] = state_q;
+        reg_rdata_o[StatusInflightLsb+:CountWidth] = inflight_q;
       end
       QregIrqStatus: reg_rdata_o[IrqBits-1:0] = irq_status_q;
       QregIrqEnable: reg_rdata_o[IrqBits-1:0] = irq_enable_q;
@@ -463,7 +465,7 @@ module mk_jobq_queue
   logic head_in_span;
   logic reservation_kept_q;
 
-  assign head_in_span = span_t'(index_t'((reg_wdata_i[RingIdxWidth-1:0] - cq_head_q) & cq_mask))
+  assign head_in_span = span_t'(ring_idx_t'((reg_wdata_i[RingIdxWidth-1:0] - cq_head_q) & cq_mask))
                       <= cq_used;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -491,7 +493,7 @@ module mk_jobq_queue
              clk_i, rst_ni)
   `MK_ASSERT(
       RecordAddrAtTail,
-      {record_addr_q, CqBaseLow'(0)} == {cq_base_q, CqBaseLow'(0)} + (64'(cq_tail_q) << CqBaseLow),
+      {record_addr_q, CqBaseLow'(0)} == {cq_base_q, CqBaseLow'(0)} + (HostAddrWidth'(cq_tail_q) << CqBaseLow),
       clk_i, rst_ni)
   `MK_ASSERT(IssuedKept, cq_issued_q == cq_issued, clk_i, rst_ni)
   `MK_ASSERT(UsedKept, span_t'(cq_used_q) == cq_used, clk_i, rst_ni)
