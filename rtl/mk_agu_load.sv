@@ -10,40 +10,42 @@
 module mk_agu_load
   import mk_pkg::*;
 (
-    input  logic            clk_i,
-    input  logic            rst_ni,
-    input  logic            twist_i,
-    input  log_n_t          log_n_i,
-    input  loc_t            last_word_i,
-    input  logic            start_i,
-    input  logic            go_i,
-    input  logic            kill_i,
-    output logic            last_o,
-    output logic            busy_o,
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      twist_i,
+    input  log_n_t                    log_n_i,
+    input  loc_t                      last_word_i,
+    input  logic                      start_i,
+    input  logic                      go_i,
+    input  logic                      kill_i,
+    output logic                      last_o,
+    output logic                      busy_o,
     // Words from the unpacker
-    input  logic      [1:0] ld_valid_i,
-    output logic            ld_ready_o,
-    input  loc_t      [1:0] ld_index_i,
-    input  word_t     [1:0] ld_data_i,
+    input  logic      [LoadSlots-1:0] ld_valid_i,
+    output logic                      ld_ready_o,
+    input  loc_t      [LoadSlots-1:0] ld_index_i,
+    input  word_t     [LoadSlots-1:0] ld_data_i,
     // Scratchpad load ports, index = bank
-    output logic      [1:0] ld_wr_valid_o,
-    output spm_addr_t [1:0] ld_wr_addr_o,
-    output word_t     [1:0] ld_wr_data_o,
+    output logic      [LoadSlots-1:0] ld_wr_valid_o,
+    output spm_addr_t [LoadSlots-1:0] ld_wr_addr_o,
+    output word_t     [LoadSlots-1:0] ld_wr_data_o,
     // Twisted words into the datapath
-    output logic            tl_valid_o,
-    output word_t           tl_data_o,
-    output loc_t            tl_loc_o,
+    output logic                      tl_valid_o,
+    output word_t                     tl_data_o,
+    output loc_t                      tl_loc_o,
     // Load-twist channel
-    output logic            tw_ld_req_valid_o,
-    input  logic            tw_ld_req_ready_i,
-    output tw_req_t         tw_ld_req_o,
-    input  logic            tw_ld_avail_i,
-    output logic            tw_ld_claim_o,
-    output logic            tw_ld_pop_o
+    output logic                      tw_ld_req_valid_o,
+    input  logic                      tw_ld_req_ready_i,
+    output tw_req_t                   tw_ld_req_o,
+    input  logic                      tw_ld_avail_i,
+    output logic                      tw_ld_claim_o,
+    output logic                      tw_ld_pop_o
 );
 
-  localparam int unsigned Slots = 2;
+  localparam int unsigned Slots = LoadSlots;
   localparam int unsigned CountWidth = LocWidth + 1;
+  localparam int unsigned StagedWidth = $clog2(Slots + 1);
+  localparam int unsigned TwistAmountWidth = $clog2(MaxLogNLimit);
 
   typedef logic [CountWidth-1:0] count_t;
 
@@ -54,17 +56,17 @@ module mk_agu_load
   assign words = count_t'(last_word_i) + 1'b1;
 
   // Staging registers, one per bank for plain loads and one per slot for twisted loads
-  logic  [Slots-1:0] accept;
-  logic  [Slots-1:0] slot_bank;
-  logic  [Slots-1:0] entry_load;
-  logic  [Slots-1:0] entry_from_one;
-  logic  [Slots-1:0] staged_q;
-  logic  [Slots-1:0] wr_valid_q;
-  loc_t  [Slots-1:0] entry_loc_q;
-  word_t [Slots-1:0] entry_data_q;
-  logic              head;
-  logic              send;
-  logic  [      1:0] staged_count;
+  logic  [      Slots-1:0] accept;
+  logic  [      Slots-1:0] slot_bank;
+  logic  [      Slots-1:0] entry_load;
+  logic  [      Slots-1:0] entry_from_one;
+  logic  [      Slots-1:0] staged_q;
+  logic  [      Slots-1:0] wr_valid_q;
+  loc_t  [      Slots-1:0] entry_loc_q;
+  word_t [      Slots-1:0] entry_data_q;
+  logic                    head;
+  logic                    send;
+  logic  [StagedWidth-1:0] staged_count;
 
   for (genvar s = 0; s < Slots; s++) begin : g_slot
     assign slot_bank[s] = ^ld_index_i[s];
@@ -107,10 +109,10 @@ module mk_agu_load
     assign ld_wr_data_o[e]  = entry_data_q[e];
   end
 
-  assign staged_count = 2'(staged_q[0]) + 2'(staged_q[1]);
+  assign staged_count = StagedWidth'(staged_q[0]) + StagedWidth'(staged_q[1]);
   assign head = !(staged_q[0] && (!staged_q[1] || entry_loc_q[0] < entry_loc_q[1]));
   assign send = go_i && (|staged_q) && tw_ld_avail_i;
-  assign ld_ready_o = go_i && (plain || staged_count == 2'd0 || (staged_count == 2'd1 && send));
+  assign ld_ready_o = go_i && (plain || staged_count == '0 || (staged_count == StagedWidth'(1) && send));
 
   assign tl_valid_o = send;
   assign tl_data_o = entry_data_q[head];
@@ -137,13 +139,13 @@ module mk_agu_load
   assign busy_o = (|staged_q) || (|wr_valid_q);
 
   // Twist requests
-  logic                   req_active_q;
-  loc_t                   req_count_q;
-  logic                   req_valid_q;
-  logic [PsiExpWidth-1:0] req_exp_q;
-  logic [            3:0] twist_amount;
+  logic                        req_active_q;
+  loc_t                        req_count_q;
+  logic                        req_valid_q;
+  logic [     PsiExpWidth-1:0] req_exp_q;
+  logic [TwistAmountWidth-1:0] twist_amount;
 
-  assign twist_amount = 4'(5'd16 - log_n_i);
+  assign twist_amount = TwistAmountWidth'(log_n_t'(MaxLogNLimit) - log_n_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -6,6 +6,7 @@ package mk_agu_pkg;
 
   localparam int unsigned MapIdxWidth = 4;
   localparam int unsigned AmountWidth = 4;
+  localparam int unsigned LocBitIdxWidth = $clog2(LocWidth);
 
   // Loc bit b takes bit map[b] of the counter value
   typedef logic [LocWidth-1:0][MapIdxWidth-1:0] bit_map_t;
@@ -13,16 +14,16 @@ package mk_agu_pkg;
   // Exponent rule of a pass: exp = +-((rho ? k : 1) * J) << amount,
   // J = loc & j_mask and k = (loc >> k_pos) & k_mask
   typedef struct packed {
-    tw_op_e                 op;
-    logic                   rho;
-    logic                   negate;
-    loc_t                   j_mask;
-    logic [3:0]             k_pos;
-    logic [3:0]             k_mask;
-    logic [AmountWidth-1:0] amount;
-    radix_e                 radix;
-    logic [ShiftWidth-1:0]  shift;
-    logic [ShiftWidth-1:0]  step;
+    tw_op_e                    op;
+    logic                      rho;
+    logic                      negate;
+    loc_t                      j_mask;
+    logic [LocBitIdxWidth-1:0] k_pos;
+    logic [TwDigitWidth-1:0]   k_mask;
+    logic [AmountWidth-1:0]    amount;
+    radix_e                    radix;
+    logic [ShiftWidth-1:0]     shift;
+    logic [ShiftWidth-1:0]     step;
   } tw_rule_t;
 
   typedef struct packed {

@@ -62,9 +62,9 @@ module mk_agu_twreq
   end
 
   // Exponent operands
-  logic       operand_valid_q;
-  loc_t       j_q;
-  logic [3:0] k_q;
+  logic                    operand_valid_q;
+  loc_t                    j_q;
+  logic [TwDigitWidth-1:0] k_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -76,7 +76,7 @@ module mk_agu_twreq
     end else if (advance) begin
       operand_valid_q <= loc_valid_q;
       j_q             <= loc_q & tw_i.j_mask;
-      k_q             <= 4'(loc_q >> tw_i.k_pos) & tw_i.k_mask;
+      k_q             <= TwDigitWidth'(loc_q >> tw_i.k_pos) & tw_i.k_mask;
     end
   end
 
@@ -87,7 +87,7 @@ module mk_agu_twreq
   logic                      req_valid_q;
   tw_req_t                   req_q;
 
-  assign product  = (PsiExpWidth'(tw_i.rho ? k_q : 4'd1) * PsiExpWidth'(j_q)) << tw_i.amount;
+  assign product  = (PsiExpWidth'(tw_i.rho ? k_q : TwDigitWidth'(1)) * PsiExpWidth'(j_q)) << tw_i.amount;
   assign exponent = tw_i.negate ? PsiExpWidth'(-product) : product;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -100,7 +100,7 @@ module mk_agu_twreq
       req_valid_q <= operand_valid_q;
       req_q.op    <= tw_i.op;
       req_q.exp   <= exponent;
-      req_q.k     <= tw_i.rho ? k_q : 4'd0;
+      req_q.k     <= tw_i.rho ? k_q : '0;
       req_q.radix <= tw_i.radix;
       req_q.shift <= tw_i.shift;
       req_q.step  <= tw_i.step;
