@@ -17,35 +17,35 @@ module mk_dma
     input logic rst_ni,
 
     // AXI4 manager
-    output logic [  AxiIdWidth-1:0] m_axi_awid_o,
-    output logic [AxiAddrWidth-1:0] m_axi_awaddr_o,
-    output logic [ AxiLenWidth-1:0] m_axi_awlen_o,
-    output logic [             2:0] m_axi_awsize_o,
-    output logic [             1:0] m_axi_awburst_o,
-    output logic                    m_axi_awvalid_o,
-    input  logic                    m_axi_awready_i,
-    output logic [AxiDataWidth-1:0] m_axi_wdata_o,
-    output logic [AxiStrbWidth-1:0] m_axi_wstrb_o,
-    output logic                    m_axi_wlast_o,
-    output logic                    m_axi_wvalid_o,
-    input  logic                    m_axi_wready_i,
-    input  logic [  AxiIdWidth-1:0] m_axi_bid_i,
-    input  logic [             1:0] m_axi_bresp_i,
-    input  logic                    m_axi_bvalid_i,
-    output logic                    m_axi_bready_o,
-    output logic [  AxiIdWidth-1:0] m_axi_arid_o,
-    output logic [AxiAddrWidth-1:0] m_axi_araddr_o,
-    output logic [ AxiLenWidth-1:0] m_axi_arlen_o,
-    output logic [             2:0] m_axi_arsize_o,
-    output logic [             1:0] m_axi_arburst_o,
-    output logic                    m_axi_arvalid_o,
-    input  logic                    m_axi_arready_i,
-    input  logic [  AxiIdWidth-1:0] m_axi_rid_i,
-    input  logic [AxiDataWidth-1:0] m_axi_rdata_i,
-    input  logic [             1:0] m_axi_rresp_i,
-    input  logic                    m_axi_rlast_i,
-    input  logic                    m_axi_rvalid_i,
-    output logic                    m_axi_rready_o,
+    output logic [   AxiIdWidth-1:0] m_axi_awid_o,
+    output logic [ AxiAddrWidth-1:0] m_axi_awaddr_o,
+    output logic [  AxiLenWidth-1:0] m_axi_awlen_o,
+    output logic [ AxiSizeWidth-1:0] m_axi_awsize_o,
+    output logic [AxiBurstWidth-1:0] m_axi_awburst_o,
+    output logic                     m_axi_awvalid_o,
+    input  logic                     m_axi_awready_i,
+    output logic [ AxiDataWidth-1:0] m_axi_wdata_o,
+    output logic [ AxiStrbWidth-1:0] m_axi_wstrb_o,
+    output logic                     m_axi_wlast_o,
+    output logic                     m_axi_wvalid_o,
+    input  logic                     m_axi_wready_i,
+    input  logic [   AxiIdWidth-1:0] m_axi_bid_i,
+    input  logic [ AxiRespWidth-1:0] m_axi_bresp_i,
+    input  logic                     m_axi_bvalid_i,
+    output logic                     m_axi_bready_o,
+    output logic [   AxiIdWidth-1:0] m_axi_arid_o,
+    output logic [ AxiAddrWidth-1:0] m_axi_araddr_o,
+    output logic [  AxiLenWidth-1:0] m_axi_arlen_o,
+    output logic [ AxiSizeWidth-1:0] m_axi_arsize_o,
+    output logic [AxiBurstWidth-1:0] m_axi_arburst_o,
+    output logic                     m_axi_arvalid_o,
+    input  logic                     m_axi_arready_i,
+    input  logic [   AxiIdWidth-1:0] m_axi_rid_i,
+    input  logic [ AxiDataWidth-1:0] m_axi_rdata_i,
+    input  logic [ AxiRespWidth-1:0] m_axi_rresp_i,
+    input  logic                     m_axi_rlast_i,
+    input  logic                     m_axi_rvalid_i,
+    output logic                     m_axi_rready_o,
 
     // Descriptor reads
     input  logic                      desc_req_valid_i,
@@ -64,18 +64,18 @@ module mk_dma
     output logic                     cpl_rsp_error_o,
 
     // Operand loads
-    input  logic      [1:0] load_valid_i,
-    output logic      [1:0] load_ready_o,
-    input  load_cmd_t [1:0] load_cmd_i,
-    input  logic      [1:0] load_abort_i,
-    output logic      [1:0] load_done_o,
-    output status_e   [1:0] load_status_o,
+    input  logic      [MaxDatapaths-1:0] load_valid_i,
+    output logic      [MaxDatapaths-1:0] load_ready_o,
+    input  load_cmd_t [MaxDatapaths-1:0] load_cmd_i,
+    input  logic      [MaxDatapaths-1:0] load_abort_i,
+    output logic      [MaxDatapaths-1:0] load_done_o,
+    output status_e   [MaxDatapaths-1:0] load_status_o,
 
     // Load words to the address generators
-    output logic  [1:0][1:0] ld_valid_o,
-    input  logic  [1:0]      ld_ready_i,
-    output loc_t  [1:0][1:0] ld_index_o,
-    output word_t [1:0][1:0] ld_data_o,
+    output logic  [MaxDatapaths-1:0][LoadSlots-1:0] ld_valid_o,
+    input  logic  [MaxDatapaths-1:0]                ld_ready_i,
+    output loc_t  [MaxDatapaths-1:0][LoadSlots-1:0] ld_index_o,
+    output word_t [MaxDatapaths-1:0][LoadSlots-1:0] ld_data_o,
 
     // Result store
     input  logic       store_valid_i,
@@ -102,28 +102,28 @@ module mk_dma
   localparam int unsigned SlotAddrWidth = LaneIdxWidth + $clog2(MaxBurstBeats);
 
   // Load control to read engine and unpackers
-  logic [1:0] round_req, round_active, round_gnt;
-  logic [1:0] burst_valid, burst_ready;
-  logic [1:0][BeatAddrWidth-1:0] burst_beat;
-  logic [1:0][BurstLenWidth-1:0] burst_len;
-  logic [1:0][ LaneIdxWidth-1:0] burst_lane;
-  logic [1:0][SlotAddrWidth-1:0] burst_addr;
-  logic [1:0] read_error, drained;
-  logic [1:0] plan_clear, plan_start, plan_is_int, halt;
-  digit_bits_t [1:0] plan_digit_bits;
-  log_n_t [1:0] plan_log_n;
-  logic [1:0][RoundCountWidth-1:0] plan_rounds;
-  logic [1:0][Lanes-1:0][AxiBeatBytesLog2-1:0] plan_offset, plan_end_offset;
-  logic [1:0][Lanes-1:0][BeatCountWidth-1:0] plan_fetch;
-  logic [1:0] unpack_finished, unpack_noncanonical;
+  logic [MaxDatapaths-1:0] round_req, round_active, round_gnt;
+  logic [MaxDatapaths-1:0] burst_valid, burst_ready;
+  logic [MaxDatapaths-1:0][BeatAddrWidth-1:0] burst_beat;
+  logic [MaxDatapaths-1:0][BurstLenWidth-1:0] burst_len;
+  logic [MaxDatapaths-1:0][ LaneIdxWidth-1:0] burst_lane;
+  logic [MaxDatapaths-1:0][SlotAddrWidth-1:0] burst_addr;
+  logic [MaxDatapaths-1:0] read_error, drained;
+  logic [MaxDatapaths-1:0] plan_clear, plan_start, plan_is_int, halt;
+  digit_bits_t [MaxDatapaths-1:0] plan_digit_bits;
+  log_n_t [MaxDatapaths-1:0] plan_log_n;
+  logic [MaxDatapaths-1:0][RoundCountWidth-1:0] plan_rounds;
+  logic [MaxDatapaths-1:0][Lanes-1:0][AxiBeatBytesLog2-1:0] plan_offset, plan_end_offset;
+  logic [MaxDatapaths-1:0][Lanes-1:0][BeatCountWidth-1:0] plan_fetch;
+  logic [MaxDatapaths-1:0] unpack_finished, unpack_noncanonical;
 
   // Unpackers to read engine
-  logic [1:0] release_round;
-  logic [1:0] gather_req, gather_gnt, gather_valid;
-  logic [1:0][1:0] gather_round;
-  logic [1:0][SlotAddrWidth-1:0] gather_addr;
+  logic [MaxDatapaths-1:0] release_round;
+  logic [MaxDatapaths-1:0] gather_req, gather_gnt, gather_valid;
+  logic [MaxDatapaths-1:0][RoundTagWidth-1:0] gather_round;
+  logic [MaxDatapaths-1:0][SlotAddrWidth-1:0] gather_addr;
   logic [AxiDataWidth-1:0] gather_data;
-  logic [1:0] arrive_valid;
+  logic [MaxDatapaths-1:0] arrive_valid;
   logic [LaneIdxWidth-1:0] arrive_lane;
 
   mk_dma_rd #(
@@ -310,7 +310,8 @@ module mk_dma
   `MK_ASSERT(ResultChunkHold,
              res_valid_i && !res_ready_o && !store_ready_o |=> (res_valid_i && $stable
              ({res_data_i, res_bytes_i, res_last_i})) || store_ready_o, clk_i, rst_ni)
-  `MK_ASSERT(DescAligned, desc_req_valid_i |-> desc_req_addr_i[5:0] == '0, clk_i, rst_ni)
+  `MK_ASSERT(DescAligned, desc_req_valid_i |-> desc_req_addr_i[DescBytesLog2-1:0] == '0, clk_i,
+             rst_ni)
   `MK_ASSERT_IN_RESET(
       NoAxiValidInReset,
       !m_axi_arvalid_o && !m_axi_awvalid_o && !m_axi_wvalid_o && !m_axi_rready_o && !m_axi_bready_o,

@@ -77,8 +77,14 @@ module mk_dma_issue
   localparam int unsigned RelWidth = MaxLogN + 4;
   localparam int unsigned RelBeatWidth = RelWidth - AxiBeatBytesLog2;
   localparam int unsigned BaseHighWidth = BeatAddrWidth - RelBeatWidth;
-  localparam int unsigned PageBeatWidth = 6;
   localparam int unsigned TotalWidth = BeatCountWidth + LaneIdxWidth;
+  // Beats of one lane in a round, for integer and point operands
+  localparam int unsigned IntRoundBeats = 32;
+  localparam int unsigned PointRoundBeats = 16;
+  localparam int unsigned IssuedWidth = $clog2(IntRoundBeats);
+  localparam int unsigned PointIssuedWidth = $clog2(PointRoundBeats);
+  localparam int unsigned RoundPosWidth = IssuedWidth + 1;
+  localparam int unsigned PagePosWidth = PageBeatWidth + 1;
 
   load_state_e state_q, state_d;
   status_e status_q, status_d;
@@ -99,7 +105,7 @@ module mk_dma_issue
   // Lane tables
   logic [Lanes-1:0][BeatAddrWidth-1:0] next_beat_q;
   logic [Lanes-1:0][BeatCountWidth-1:0] fetch_q, left_q;
-  logic [Lanes-1:0][4:0] issued_q;
+  logic [Lanes-1:0][IssuedWidth-1:0] issued_q;
   logic [Lanes-1:0][AxiBeatBytesLog2-1:0] offset_q, end_offset_q;
   logic [BeatCountWidth-1:0] max_fetch_q;
   logic [TotalWidth-1:0] remaining_q;
@@ -207,7 +213,7 @@ module mk_dma_issue
   logic [BeatAddrWidth-1:0] out_beat_q;
   logic [BurstLenWidth-1:0] out_len_q;
   logic [LaneIdxWidth-1:0] out_lane_q;
-  logic [4:0] out_issued_q;
+  logic [IssuedWidth-1:0] out_issued_q;
   logic [BeatCountWidth-1:0] out_left_q;
   logic out_lane_end_q, out_round_end_q, out_page_end_q;
   logic burst_fire;
@@ -216,10 +222,10 @@ module mk_dma_issue
 
   // Select stage
   logic [BeatCountWidth-1:0] lane_left;
-  logic [4:0] lane_issued;
+  logic [IssuedWidth-1:0] lane_issued;
   logic [PageBeatWidth-1:0] lane_page_beat;
-  logic [5:0] round_pos, round_beats, to_round_end;
-  logic [6:0] to_page_end;
+  logic [RoundPosWidth-1:0] round_pos, round_beats, to_round_end;
+  logic [ PagePosWidth-1:0] to_page_end;
   logic [BurstLenWidth-1:0] len;
   logic lane_has_beats, lane_end, last_lane;
   logic select;
@@ -228,19 +234,20 @@ module mk_dma_issue
   assign lane_issued = issued_q[issue_lane_q];
   assign lane_page_beat = next_beat_q[issue_lane_q][PageBeatWidth-1:0];
   assign lane_has_beats = (lane_left != '0);
-  assign round_beats = cmd_q.is_int ? 6'd32 : 6'd16;
-  assign round_pos = cmd_q.is_int ? 6'(lane_issued[4:0]) : 6'(lane_issued[3:0]);
+  assign round_beats = cmd_q.is_int ? RoundPosWidth'(IntRoundBeats) : RoundPosWidth'(PointRoundBeats);
+  assign round_pos = cmd_q.is_int ? RoundPosWidth'(lane_issued[IssuedWidth-1:0])
+                                   : RoundPosWidth'(lane_issued[PointIssuedWidth-1:0]);
   assign to_round_end = round_beats - round_pos;
-  assign to_page_end = 7'd64 - 7'(lane_page_beat);
+  assign to_page_end = PagePosWidth'(2 ** PageBeatWidth) - PagePosWidth'(lane_page_beat);
   assign last_lane = cmd_q.is_int ? (issue_lane_q == LaneIdxWidth'(Lanes / 2 - 1))
                                   : (issue_lane_q == LaneIdxWidth'(Lanes - 1));
 
   always_comb begin
     len = BurstLenWidth'(MaxBurstBeats);
-    if (to_round_end < 6'(len)) begin
+    if (to_round_end < RoundPosWidth'(len)) begin
       len = BurstLenWidth'(to_round_end);
     end
-    if (7'(len) > to_page_end) begin
+    if (PagePosWidth'(len) > to_page_end) begin
       len = BurstLenWidth'(to_page_end);
     end
     if (BeatCountWidth'(len) > lane_left) begin
@@ -248,7 +255,7 @@ module mk_dma_issue
     end
   end
 
-  assign lane_end = !lane_has_beats || (6'(len) == to_round_end) ||
+  assign lane_end = !lane_has_beats || (RoundPosWidth'(len) == to_round_end) ||
       (BeatCountWidth'(len) == lane_left);
 
   // The walk runs ahead while the load waits for its round slot
@@ -295,7 +302,7 @@ module mk_dma_issue
       out_left_q <= lane_left;
       out_lane_end_q <= lane_end;
       out_round_end_q <= lane_end && last_lane;
-      out_page_end_q <= (7'(len) == to_page_end);
+      out_page_end_q <= (PagePosWidth'(len) == to_page_end);
     end
   end
 
@@ -304,8 +311,8 @@ module mk_dma_issue
   assign burst_beat_o = out_beat_q;
   assign burst_len_o = out_len_q;
   assign burst_lane_o = out_lane_q;
-  assign burst_addr_o = cmd_q.is_int ? {out_lane_q[LaneIdxWidth-2:0], out_issued_q[4:0]}
-                                     : {out_lane_q, out_issued_q[3:0]};
+  assign burst_addr_o = cmd_q.is_int ? {out_lane_q[LaneIdxWidth-2:0], out_issued_q[IssuedWidth-1:0]}
+                                     : {out_lane_q, out_issued_q[PointIssuedWidth-1:0]};
 
   // Lane updates: bursts never cross 4 KiB, so the page number only steps at a page's end
   logic [BeatAddrWidth-1:0] out_next_beat;
@@ -441,8 +448,10 @@ module mk_dma_issue
   `MK_ASSERT(BurstLenRange,
              burst_valid_o |-> burst_len_o != '0 && burst_len_o <= BurstLenWidth'(MaxBurstBeats),
              clk_i, rst_ni)
-  `MK_ASSERT(BurstInPage, burst_valid_o |-> 7'(burst_beat_o[5:0]) + 7'(burst_len_o) <= 7'd64,
-             clk_i, rst_ni)
+  `MK_ASSERT(
+      BurstInPage,
+      burst_valid_o |-> PagePosWidth'(burst_beat_o[PageBeatWidth-1:0]) + PagePosWidth'(burst_len_o) <= PagePosWidth'(2 ** PageBeatWidth),
+      clk_i, rst_ni)
   `MK_ASSERT(BurstInLane, burst_valid_o |-> BeatCountWidth'(burst_len_o) <= out_left_q, clk_i,
              rst_ni)
   `MK_ASSERT(IntLanesOnly, burst_valid_o && cmd_q.is_int |-> 32'(burst_lane_o) < Lanes / 2, clk_i,

@@ -130,11 +130,11 @@ module mk_dma_pack
   end
 
   // The count steps by at most 64 bytes, so only its low bits wait for the chunk size
-  logic [ 7:0] remaining_low;
-  logic [32:7] remaining_high_less;
+  logic [BeatBytesWidth:0] remaining_low;
+  logic [ResultLenWidth-1:BeatBytesWidth] remaining_high_less;
 
-  assign remaining_low = {1'b0, remaining_q[6:0]} - {1'b0, chunk_bytes};
-  assign remaining_high_less = remaining_q[32:7] - 1'b1;
+  assign remaining_low = {1'b0, remaining_q[BeatBytesWidth-1:0]} - {1'b0, chunk_bytes};
+  assign remaining_high_less = remaining_q[ResultLenWidth-1:BeatBytesWidth] - 1'b1;
 
   assign take = run_q && !discard_i && !flush_q && !packed_q && chunk_valid && beat_ready_i;
   assign point_pop = take && !is_int_q && half_q;
@@ -149,10 +149,11 @@ module mk_dma_pack
   logic [AxiStrbWidth-1:0] rotated_mask, in_mask, upper, this_part, over_part;
   logic [AxiDataWidth-1:0] merged;
   logic [AxiStrbWidth-1:0] merged_strb;
-  logic [6:0] fill_sum;
+  logic [BeatBytesWidth-1:0] fill_sum;
   logic chunk_emit;
 
-  assign in_mask = (chunk_bytes[6]) ? '1 : ((AxiStrbWidth'(1) << chunk_bytes[5:0]) - 1'b1);
+  assign in_mask = (chunk_bytes[AxiBeatBytesLog2]) ? '1
+      : ((AxiStrbWidth'(1) << chunk_bytes[AxiBeatBytesLog2-1:0]) - 1'b1);
   assign rotate_wide = {chunk, chunk} << {fill_q, 3'd0};
   assign mask_wide = {in_mask, in_mask} << fill_q;
   assign rotated = rotate_wide[2*AxiDataWidth-1:AxiDataWidth];
@@ -160,8 +161,8 @@ module mk_dma_pack
   assign upper = '1 << fill_q;
   assign this_part = rotated_mask & upper;
   assign over_part = rotated_mask & ~upper;
-  assign fill_sum = 7'(fill_q) + chunk_bytes;
-  assign chunk_emit = fill_sum[6];
+  assign fill_sum = BeatBytesWidth'(fill_q) + chunk_bytes;
+  assign chunk_emit = fill_sum[AxiBeatBytesLog2];
 
   always_comb begin
     for (int unsigned b = 0; b < AxiStrbWidth; b++) begin
@@ -179,7 +180,7 @@ module mk_dma_pack
   assign beat_valid_o = emit;
   assign beat_data_o = flush_q ? lo_q : merged;
   assign beat_strb_o = flush_q ? lo_strb_q : merged_strb;
-  assign beat_burst_end_o = final_beat || (beat_addr_q[3:0] == 4'hf);
+  assign beat_burst_end_o = final_beat || (beat_addr_q[BurstBeatWidth-1:0] == '1);
   assign beat_burst_addr_o = (burst_len_q == '0) ? beat_addr_q : burst_addr_q;
   assign beat_burst_len_o = burst_len_q;
   assign packed_o = packed_q;
@@ -235,7 +236,8 @@ module mk_dma_pack
     end else if (!discard_i) begin
       if (take) begin
         remaining_q <= {
-          remaining_low[7] ? remaining_high_less : remaining_q[32:7], remaining_low[6:0]
+          remaining_low[BeatBytesWidth] ? remaining_high_less : remaining_q[ResultLenWidth-1:BeatBytesWidth],
+          remaining_low[BeatBytesWidth-1:0]
         };
         lo_q <= chunk_emit ? rotated : merged;
       end
@@ -271,7 +273,7 @@ module mk_dma_pack
              clk_i, rst_ni)
   `MK_ASSERT(
       BurstWithinKiB,
-      beat_valid_o |-> beat_addr_q[BeatAddrWidth-1:4] == beat_burst_addr_o[BeatAddrWidth-1:4],
+      beat_valid_o |-> beat_addr_q[BeatAddrWidth-1:BurstBeatWidth] == beat_burst_addr_o[BeatAddrWidth-1:BurstBeatWidth],
       clk_i, rst_ni)
   `MK_ASSERT_KNOWN(PointValidKnown, pts_valid_i, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(ResultValidKnown, res_valid_i, clk_i, rst_ni)

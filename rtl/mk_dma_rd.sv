@@ -20,21 +20,21 @@ module mk_dma_rd
     input logic rst_ni,
 
     // AXI4 read channels
-    output logic [  AxiIdWidth-1:0] m_axi_arid_o,
-    output logic [AxiAddrWidth-1:0] m_axi_araddr_o,
-    output logic [ AxiLenWidth-1:0] m_axi_arlen_o,
-    output logic [             2:0] m_axi_arsize_o,
-    output logic [             1:0] m_axi_arburst_o,
-    output logic                    m_axi_arvalid_o,
-    input  logic                    m_axi_arready_i,
-    input  logic [  AxiIdWidth-1:0] m_axi_rid_i,
-    input  logic [AxiDataWidth-1:0] m_axi_rdata_i,
+    output logic [   AxiIdWidth-1:0] m_axi_arid_o,
+    output logic [ AxiAddrWidth-1:0] m_axi_araddr_o,
+    output logic [  AxiLenWidth-1:0] m_axi_arlen_o,
+    output logic [ AxiSizeWidth-1:0] m_axi_arsize_o,
+    output logic [AxiBurstWidth-1:0] m_axi_arburst_o,
+    output logic                     m_axi_arvalid_o,
+    input  logic                     m_axi_arready_i,
+    input  logic [   AxiIdWidth-1:0] m_axi_rid_i,
+    input  logic [ AxiDataWidth-1:0] m_axi_rdata_i,
     // verilator lint_off UNUSEDSIGNAL  // SLVERR and DECERR both have bit 1 set
-    input  logic [             1:0] m_axi_rresp_i,
+    input  logic [ AxiRespWidth-1:0] m_axi_rresp_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                    m_axi_rlast_i,
-    input  logic                    m_axi_rvalid_i,
-    output logic                    m_axi_rready_o,
+    input  logic                     m_axi_rlast_i,
+    input  logic                     m_axi_rvalid_i,
+    output logic                     m_axi_rready_o,
 
     // Descriptor reads
     input  logic                      desc_req_valid_i,
@@ -63,7 +63,7 @@ module mk_dma_rd
     // Unpackers
     input  logic [             1:0]                    release_i,
     input  logic [             1:0]                    gather_req_i,
-    input  logic [             1:0][              1:0] gather_round_i,
+    input  logic [             1:0][RoundTagWidth-1:0] gather_round_i,
     input  logic [             1:0][SlotAddrWidth-1:0] gather_addr_i,
     output logic [             1:0]                    gather_gnt_o,
     output logic [             1:0]                    gather_valid_o,
@@ -77,7 +77,7 @@ module mk_dma_rd
   localparam int unsigned SlotDepth = Lanes * MaxBurstBeats;
   localparam int unsigned MaxReads = 32;
   localparam int unsigned ReadCountWidth = $clog2(MaxReads + 1);
-  localparam int unsigned RoundTags = 4;
+  localparam int unsigned RoundTags = 2 ** RoundTagWidth;
 
   typedef struct packed {
     logic                     load;
@@ -125,7 +125,7 @@ module mk_dma_rd
       ar_len_q  <= '0;
     end else if (ar_take_burst) begin
       ar_id_q   <= AxiIdWidth'(RdIdOperand);
-      ar_addr_q <= {burst_beat_i[burst_sel], 6'd0};
+      ar_addr_q <= {burst_beat_i[burst_sel], AxiBeatBytesLog2'(0)};
       ar_len_q  <= AxiLenWidth'(burst_len_i[burst_sel] - BurstLenWidth'(1));
     end
   end
@@ -133,7 +133,7 @@ module mk_dma_rd
   assign m_axi_arid_o = ar_id_q;
   assign m_axi_araddr_o = ar_addr_q;
   assign m_axi_arlen_o = ar_len_q;
-  assign m_axi_arsize_o = 3'(AxiBeatBytesLog2);
+  assign m_axi_arsize_o = AxiSizeWidth'(AxiBeatBytesLog2);
   assign m_axi_arburst_o = AxiBurstIncr;
   assign m_axi_arvalid_o = ar_valid_q;
 
@@ -159,7 +159,7 @@ module mk_dma_rd
     if (m_axi_rvalid_i && r_ready_q) begin
       r_operand_q <= (m_axi_rid_i == AxiIdWidth'(RdIdOperand));
       r_data_q <= m_axi_rdata_i;
-      r_error_q <= m_axi_rresp_i[1];
+      r_error_q <= m_axi_rresp_i[AxiRespErrorBit];
       r_last_q <= m_axi_rlast_i;
     end
   end
@@ -241,7 +241,7 @@ module mk_dma_rd
   logic [Slots-1:0] busy_q, busy_d;
   logic [Slots-1:0] owner_q;
   logic [1:0][RoundTags-1:0][SlotIdxWidth-1:0] slot_of_q;
-  logic [1:0][1:0] alloc_tag_q, head_tag_q;
+  logic [1:0][RoundTagWidth-1:0] alloc_tag_q, head_tag_q;
   logic last_gnt_q;
   logic have_free;
   logic [SlotIdxWidth-1:0] free_slot;
@@ -430,9 +430,12 @@ module mk_dma_rd
   `MK_ASSERT_HANDSHAKE(ArHandshake, m_axi_arvalid_o, m_axi_arready_i, {
                        m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o}, clk_i, rst_ni)
   `MK_ASSERT(ArLenRange, m_axi_arvalid_o |-> 32'(m_axi_arlen_o) < MaxBurstBeats, clk_i, rst_ni)
-  `MK_ASSERT(ArNoPageCross, m_axi_arvalid_o |-> 32'(m_axi_araddr_o[11:6]) + 32'(m_axi_arlen_o) < 64,
-             clk_i, rst_ni)
-  `MK_ASSERT(ArAligned, m_axi_arvalid_o |-> m_axi_araddr_o[5:0] == '0, clk_i, rst_ni)
+  `MK_ASSERT(
+      ArNoPageCross,
+      m_axi_arvalid_o |-> 32'(m_axi_araddr_o[PageBytesLog2-1:AxiBeatBytesLog2]) + 32'(m_axi_arlen_o) < 2 ** PageBeatWidth,
+      clk_i, rst_ni)
+  `MK_ASSERT(ArAligned, m_axi_arvalid_o |-> m_axi_araddr_o[AxiBeatBytesLog2-1:0] == '0, clk_i,
+             rst_ni)
   `MK_ASSERT(ReadsInRange, 32'(reads_q) <= MaxReads, clk_i, rst_ni)
   `MK_ASSERT(RIdKnown, m_axi_rvalid_i && m_axi_rready_o |-> 32'(m_axi_rid_i) < 2, clk_i, rst_ni)
   `MK_ASSERT(ROperandTracked, r_operand_beat |-> !track_empty, clk_i, rst_ni)

@@ -32,7 +32,7 @@ module mk_dma_unpack
 
     // Gather buffer
     output logic                     gather_req_o,
-    output logic [              1:0] gather_round_o,
+    output logic [RoundTagWidth-1:0] gather_round_o,
     output logic [SlotAddrWidth-1:0] gather_addr_o,
     input  logic                     gather_gnt_i,
     input  logic                     gather_valid_i,
@@ -42,10 +42,10 @@ module mk_dma_unpack
     output logic                     release_o,
 
     // Words to the scratchpad
-    output logic  [1:0] ld_valid_o,
-    input  logic        ld_ready_i,
-    output loc_t  [1:0] ld_index_o,
-    output word_t [1:0] ld_data_o,
+    output logic  [LoadSlots-1:0] ld_valid_o,
+    input  logic                  ld_ready_i,
+    output loc_t  [LoadSlots-1:0] ld_index_o,
+    output word_t [LoadSlots-1:0] ld_data_o,
 
     output logic finished_o,
     output logic noncanonical_o

@@ -18,24 +18,24 @@ module mk_dma_wr
     input logic rst_ni,
 
     // AXI4 write channels
-    output logic [  AxiIdWidth-1:0] m_axi_awid_o,
-    output logic [AxiAddrWidth-1:0] m_axi_awaddr_o,
-    output logic [ AxiLenWidth-1:0] m_axi_awlen_o,
-    output logic [             2:0] m_axi_awsize_o,
-    output logic [             1:0] m_axi_awburst_o,
-    output logic                    m_axi_awvalid_o,
-    input  logic                    m_axi_awready_i,
-    output logic [AxiDataWidth-1:0] m_axi_wdata_o,
-    output logic [AxiStrbWidth-1:0] m_axi_wstrb_o,
-    output logic                    m_axi_wlast_o,
-    output logic                    m_axi_wvalid_o,
-    input  logic                    m_axi_wready_i,
-    input  logic [  AxiIdWidth-1:0] m_axi_bid_i,
+    output logic [   AxiIdWidth-1:0] m_axi_awid_o,
+    output logic [ AxiAddrWidth-1:0] m_axi_awaddr_o,
+    output logic [  AxiLenWidth-1:0] m_axi_awlen_o,
+    output logic [ AxiSizeWidth-1:0] m_axi_awsize_o,
+    output logic [AxiBurstWidth-1:0] m_axi_awburst_o,
+    output logic                     m_axi_awvalid_o,
+    input  logic                     m_axi_awready_i,
+    output logic [ AxiDataWidth-1:0] m_axi_wdata_o,
+    output logic [ AxiStrbWidth-1:0] m_axi_wstrb_o,
+    output logic                     m_axi_wlast_o,
+    output logic                     m_axi_wvalid_o,
+    input  logic                     m_axi_wready_i,
+    input  logic [   AxiIdWidth-1:0] m_axi_bid_i,
     // verilator lint_off UNUSEDSIGNAL  // SLVERR and DECERR both have bit 1 set
-    input  logic [             1:0] m_axi_bresp_i,
+    input  logic [ AxiRespWidth-1:0] m_axi_bresp_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                    m_axi_bvalid_i,
-    output logic                    m_axi_bready_o,
+    input  logic                     m_axi_bvalid_i,
+    output logic                     m_axi_bready_o,
 
     // Completion records
     input  logic                     cpl_req_valid_i,
@@ -88,13 +88,13 @@ module mk_dma_wr
 
   typedef struct packed {
     logic [BeatAddrWidth-1:0] beat;
-    logic [1:0]               slot;
+    logic [CplSlotWidth-1:0]  slot;
     cpl_t                     record;
   } cpl_req_t;
 
   typedef struct packed {
-    logic [1:0] slot;
-    cpl_t       record;
+    logic [CplSlotWidth-1:0] slot;
+    cpl_t                    record;
   } cpl_beat_t;
 
   typedef struct packed {
@@ -240,7 +240,7 @@ module mk_dma_wr
 
   assign cpl_in = '{
           beat: cpl_req_addr_i[AxiAddrWidth-1:AxiBeatBytesLog2],
-          slot: cpl_req_addr_i[5:4],
+          slot: cpl_req_addr_i[AxiBeatBytesLog2-1:CplBytesLog2],
           record: cpl_req_data_i
       };
   assign cpl_beat_in = '{slot: cpl_head.slot, record: cpl_head.record};
@@ -292,11 +292,11 @@ module mk_dma_wr
   always_ff @(posedge clk_i) begin
     if (cpl_pop) begin
       aw_id_q   <= AxiIdWidth'(WrIdCompletion);
-      aw_addr_q <= {cpl_head.beat, 6'd0};
+      aw_addr_q <= {cpl_head.beat, AxiBeatBytesLog2'(0)};
       aw_len_q  <= '0;
     end else if (burst_pop) begin
       aw_id_q   <= AxiIdWidth'(WrIdResult);
-      aw_addr_q <= {burst_head.beat, 6'd0};
+      aw_addr_q <= {burst_head.beat, AxiBeatBytesLog2'(0)};
       aw_len_q  <= burst_head.len;
     end
   end
@@ -304,7 +304,7 @@ module mk_dma_wr
   assign m_axi_awid_o = aw_id_q;
   assign m_axi_awaddr_o = aw_addr_q;
   assign m_axi_awlen_o = AxiLenWidth'(aw_len_q);
-  assign m_axi_awsize_o = 3'(AxiBeatBytesLog2);
+  assign m_axi_awsize_o = AxiSizeWidth'(AxiBeatBytesLog2);
   assign m_axi_awburst_o = AxiBurstIncr;
   assign m_axi_awvalid_o = aw_valid_q;
 
@@ -336,7 +336,7 @@ module mk_dma_wr
     if (worder_head.completion) begin
       m_axi_wvalid_o = !worder_empty && !cpl_beat_empty;
       m_axi_wdata_o  = {(AxiDataWidth / $bits(cpl_t)) {cpl_beat.record}};
-      m_axi_wstrb_o  = AxiStrbWidth'({CplBytes{1'b1}}) << {cpl_beat.slot, 4'd0};
+      m_axi_wstrb_o  = AxiStrbWidth'({CplBytes{1'b1}}) << {cpl_beat.slot, CplBytesLog2'(0)};
       m_axi_wlast_o  = 1'b1;
     end else begin
       m_axi_wvalid_o = !worder_empty && !prefetch_empty;
@@ -394,7 +394,7 @@ module mk_dma_wr
 
   assign b_result = m_axi_bvalid_i && b_ready_q && (m_axi_bid_i == AxiIdWidth'(WrIdResult));
   assign b_completion = m_axi_bvalid_i && b_ready_q && (m_axi_bid_i == AxiIdWidth'(WrIdCompletion));
-  assign result_error = b_result && m_axi_bresp_i[1];
+  assign result_error = b_result && m_axi_bresp_i[AxiRespErrorBit];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -409,7 +409,7 @@ module mk_dma_wr
           WriteCountWidth'(b_result || b_completion);
       results_q <= results_q + WriteCountWidth'(burst_pop) - WriteCountWidth'(b_result);
       cpl_rsp_valid_q <= b_completion;
-      cpl_rsp_error_q <= m_axi_bresp_i[1];
+      cpl_rsp_error_q <= m_axi_bresp_i[AxiRespErrorBit];
     end
   end
 
@@ -471,9 +471,12 @@ module mk_dma_wr
                        m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o}, clk_i, rst_ni)
   `MK_ASSERT_HANDSHAKE(WHandshake, m_axi_wvalid_o, m_axi_wready_i, {m_axi_wdata_o, m_axi_wstrb_o,
                                                                     m_axi_wlast_o}, clk_i, rst_ni)
-  `MK_ASSERT(AwNoPageCross, m_axi_awvalid_o |-> 32'(m_axi_awaddr_o[11:6]) + 32'(m_axi_awlen_o) < 64,
-             clk_i, rst_ni)
-  `MK_ASSERT(AwAligned, m_axi_awvalid_o |-> m_axi_awaddr_o[5:0] == '0, clk_i, rst_ni)
+  `MK_ASSERT(
+      AwNoPageCross,
+      m_axi_awvalid_o |-> 32'(m_axi_awaddr_o[PageBytesLog2-1:AxiBeatBytesLog2]) + 32'(m_axi_awlen_o) < 2 ** PageBeatWidth,
+      clk_i, rst_ni)
+  `MK_ASSERT(AwAligned, m_axi_awvalid_o |-> m_axi_awaddr_o[AxiBeatBytesLog2-1:0] == '0, clk_i,
+             rst_ni)
   `MK_ASSERT(WritesInRange, 32'(writes_q) <= MaxWrites && results_q <= writes_q, clk_i, rst_ni)
   `MK_ASSERT(BufferNoOverflow, 32'(buf_count_q) <= BufferBeats, clk_i, rst_ni)
   `MK_ASSERT(CommittedBuffered, committed_q <= buf_count_q, clk_i, rst_ni)
@@ -485,7 +488,7 @@ module mk_dma_wr
   `MK_ASSERT(WOnlyAfterAw, m_axi_wvalid_o |-> !worder_empty, clk_i, rst_ni)
   `MK_ASSERT(BResponseExpected, m_axi_bvalid_i && m_axi_bready_o |-> writes_q != '0, clk_i, rst_ni)
   `MK_ASSERT(BIdKnown, m_axi_bvalid_i && m_axi_bready_o |-> 32'(m_axi_bid_i) < 2, clk_i, rst_ni)
-  `MK_ASSERT(CplAligned, cpl_req_valid_i |-> cpl_req_addr_i[3:0] == '0, clk_i, rst_ni)
+  `MK_ASSERT(CplAligned, cpl_req_valid_i |-> cpl_req_addr_i[CplBytesLog2-1:0] == '0, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(StoreValidKnown, store_valid_i, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(CplValidKnown, cpl_req_valid_i, clk_i, rst_ni)
 
