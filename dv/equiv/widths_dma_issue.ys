@@ -15,7 +15,6 @@ design -stash gate
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
 equiv_make gold gate equiv
-hierarchy -top equiv
 async2sync
 equiv_simple -seq 2
 equiv_induct
