@@ -51,7 +51,7 @@ module mk_crr
   localparam int unsigned SlotIdxWidth = 5;
   localparam int unsigned UnitsWidth = 16;
   localparam int unsigned OutDepth = 16;
-  localparam int unsigned OutCountWidth = $clog2(OutDepth + 4);
+  localparam int unsigned OutCountWidth = $clog2(OutDepth + 3);
   localparam int unsigned OutBytesWidth = BeatBytesWidth;
   localparam int unsigned SplitBase = Lanes * MinDigitBits;
   localparam int unsigned PendingWords = SpmReadLatency + 1;
@@ -575,21 +575,28 @@ module mk_crr
 
   assign out_flush = abort_i && abort_q;
 
-  mk_twg_fifo #(
-      .Width($bits(chunk_t)),
-      .Depth(OutDepth)
+  // verilator lint_off PINCONNECTEMPTY
+  mk_fifo_ram #(
+      .Width      ($bits(chunk_t)),
+      .Depth      (OutDepth),
+      .ClaimedRoom(1'b0),
+      .FlushGated (1'b1)
   ) u_out (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .flush_i(out_flush),
       .push_i (out_push),
       .data_i (out_chunk_in),
+      .tag_i  (1'b0),
       .full_o (out_full),
       .pop_i  (out_valid_o && out_ready_i),
       .data_o (out_chunk),
+      .tag_o  (),
       .empty_o(out_head_empty),
+      .idle_o (),
       .count_o(out_count)
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   // The head can run dry for a cycle while a read is in flight, so the job
   // end waits for no chunk at all

@@ -71,20 +71,24 @@ module mk_dma_pack
   logic [PointFifoCountWidth-1:0] point_count;
 
   // verilator lint_off PINCONNECTEMPTY  // the room is taken from the count
-  mk_dma_fifo #(
-      .Width    ($bits(word_t)),
-      .Depth    (PointFifoDepth),
-      .HeadDepth(2)
+  mk_fifo_ram #(
+      .Width         ($bits(word_t)),
+      .Depth         (PointFifoDepth),
+      .HeadDepth     (2),
+      .RegisteredRoom(1'b1)
   ) u_points (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .flush_i(start_i || discard_i),
       .push_i (pts_valid_i && run_q && !discard_i),
       .data_i (pts_data_i),
+      .tag_i  (1'b0),
       .full_o (),
       .pop_i  (point_pop),
       .data_o (point_word),
+      .tag_o  (),
       .empty_o(point_empty),
+      .idle_o (),
       .count_o(point_count)
   );
   // verilator lint_on PINCONNECTEMPTY

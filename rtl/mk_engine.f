@@ -5,6 +5,7 @@ rtl/mk_agu_pkg.sv
 rtl/mk_ram_sp.sv
 rtl/mk_ram_2p.sv
 rtl/mk_fifo.sv
+rtl/mk_fifo_ram.sv
 rtl/mk_secded_enc.sv
 rtl/mk_secded_dec.sv
 rtl/mk_spm.sv
@@ -20,16 +21,13 @@ rtl/mk_twg_amount.sv
 rtl/mk_twg_shift.sv
 rtl/mk_twg_base.sv
 rtl/mk_twg_queue.sv
-rtl/mk_twg_fifo.sv
 rtl/mk_twg_load.sv
 rtl/mk_twg.sv
-rtl/mk_swr_fifo.sv
 rtl/mk_swr.sv
 rtl/mk_agu_twreq.sv
 rtl/mk_agu_load.sv
 rtl/mk_agu.sv
 rtl/mk_dp_route.sv
-rtl/mk_dma_fifo.sv
 rtl/mk_dma_issue.sv
 rtl/mk_dma_rd.sv
 rtl/mk_dma_unpack.sv

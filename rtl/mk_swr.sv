@@ -283,6 +283,7 @@ module mk_swr
   logic [Banks-1:0] fifo_push;
   logic [Banks-1:0] fifo_pop;
   logic [Banks-1:0] head_valid;
+  logic [Banks-1:0] fifo_head_empty;
   logic [Banks-1:0] fifo_empty;
   logic [Banks-1:0] bank_free;
   logic [Banks-1:0] candidate;
@@ -293,27 +294,32 @@ module mk_swr
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     assign fifo_push[b] = out_valid_q && (out_bank_q == 1'(b));
 
-    mk_swr_fifo #(
-        .Depth    (FifoDepth),
-        .TagWidth (TagWidth),
-        .DataWidth(WordWidth)
+    // verilator lint_off PINCONNECTEMPTY
+    mk_fifo_ram #(
+        .Width   (WordWidth),
+        .TagWidth(TagWidth),
+        .Depth   (FifoDepth),
+        .FlopHead(1'b0)
     ) u_fifo (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .flush_i     (flush_i),
-        .push_i      (fifo_push[b]),
-        .push_tag_i  (out_tag_q),
-        .push_data_i (out_data),
-        .pop_i       (fifo_pop[b]),
-        .head_valid_o(head_valid[b]),
-        .head_tag_o  (head_tag[b]),
-        .head_data_o (head_data[b]),
-        .empty_o     (fifo_empty[b]),
-        .level_o     (fifo_level[b])
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .flush_i(flush_i),
+        .push_i (fifo_push[b]),
+        .data_i (out_data),
+        .tag_i  (out_tag_q),
+        .full_o (),
+        .pop_i  (fifo_pop[b]),
+        .data_o (head_data[b]),
+        .tag_o  (head_tag[b]),
+        .empty_o(fifo_head_empty[b]),
+        .idle_o (fifo_empty[b]),
+        .count_o(fifo_level[b])
     );
+    // verilator lint_on PINCONNECTEMPTY
 
-    assign bank_free[b] = !(rd_valid_i && (rd_bank_i == 1'(b)));
-    assign candidate[b] = head_valid[b] && bank_free[b] && !flush_i;
+    assign head_valid[b] = !fifo_head_empty[b];
+    assign bank_free[b]  = !(rd_valid_i && (rd_bank_i == 1'(b)));
+    assign candidate[b]  = head_valid[b] && bank_free[b] && !flush_i;
   end
 
   // Write pick, older stamp first when both banks are free

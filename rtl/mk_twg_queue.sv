@@ -29,7 +29,7 @@ module mk_twg_queue
 );
 
   localparam int unsigned CreditWidth = $clog2(Depth + 1);
-  localparam int unsigned FifoCountWidth = $clog2(Depth + 4);
+  localparam int unsigned FifoCountWidth = $clog2(Depth + 3);
 
   logic [Latency-1:0] live_q;
   logic [CreditWidth-1:0] outstanding_q, claimed_q;
@@ -69,21 +69,28 @@ module mk_twg_queue
   assign avail_o = 32'(fifo_count) > 32'(claimed_q);
 
   // Storage
-  mk_twg_fifo #(
-      .Width(WordWidth),
-      .Depth(Depth)
+  // verilator lint_off PINCONNECTEMPTY
+  mk_fifo_ram #(
+      .Width      (WordWidth),
+      .Depth      (Depth),
+      .ClaimedRoom(1'b0),
+      .FlushGated (1'b1)
   ) u_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .flush_i(flush_i),
       .push_i (push),
       .data_i (gen_word_i),
+      .tag_i  (1'b0),
       .full_o (fifo_full),
       .pop_i  (pop),
       .data_o (factor_o),
+      .tag_o  (),
       .empty_o(fifo_empty),
+      .idle_o (),
       .count_o(fifo_count)
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   `MK_ASSERT_KNOWN(ReqValidKnown, req_valid_i, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(ClaimKnown, claim_i, clk_i, rst_ni)

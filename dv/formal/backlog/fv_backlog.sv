@@ -6,7 +6,7 @@
 // The switcher's writes go back to the address generator as in the engine,
 // and a free hold on the room stands for the other switcher's room in the
 // default build.
-// The properties sit in mk_swr and mk_swr_fifo under MK_SWR_ROOM_KEPT: reads
+// The properties sit in mk_swr and its bank FIFOs under MK_SWR_ROOM_KEPT: reads
 // come only with room, the backlog of both bank FIFOs never passes the FIFO
 // depth, and no push ever finds a full RAM.
 module fv_backlog

@@ -2,7 +2,7 @@
 rtl/mk_pkg.sv
 rtl/mk_fifo.sv
 rtl/mk_ram_2p.sv
-rtl/mk_swr_fifo.sv
+rtl/mk_fifo_ram.sv
 rtl/mk_swr.sv
 dv/formal/swr/fv_mk_swr.sv
 dv/formal/swr/tb_fv_swr.sv

@@ -10,7 +10,7 @@ timeout 1800
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D MK_NO_ASSERT -D MK_SWR_DEPTH_CONTRACT -D FV_SWR_COUNTS_ONLY -I rtl rtl/mk_pkg.sv rtl/mk_fifo.sv rtl/mk_ram_2p.sv rtl/mk_swr_fifo.sv rtl/mk_swr.sv fv_mk_swr.sv --top fv_mk_swr
+read_slang -D FORMAL -D MK_NO_ASSERT -D MK_FIFO_RAM_DEPTH_CONTRACT -D FV_SWR_COUNTS_ONLY -I rtl rtl/mk_pkg.sv rtl/mk_fifo.sv rtl/mk_ram_2p.sv rtl/mk_fifo_ram.sv rtl/mk_swr.sv fv_mk_swr.sv --top fv_mk_swr
 prep -top fv_mk_swr
 flatten
 memory_map
@@ -23,6 +23,6 @@ rtl/mk_pkg.sv ../../../rtl/mk_pkg.sv
 rtl/mk_assert.svh ../../../rtl/mk_assert.svh
 rtl/mk_fifo.sv ../../../rtl/mk_fifo.sv
 rtl/mk_ram_2p.sv ../../../rtl/mk_ram_2p.sv
-rtl/mk_swr_fifo.sv ../../../rtl/mk_swr_fifo.sv
+rtl/mk_fifo_ram.sv ../../../rtl/mk_fifo_ram.sv
 rtl/mk_swr.sv ../../../rtl/mk_swr.sv
 fv_mk_swr.sv

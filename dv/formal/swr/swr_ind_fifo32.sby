@@ -9,7 +9,7 @@ timeout 1800
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D MK_NO_ASSERT -D MK_SWR_DEPTH_CONTRACT -I rtl rtl/mk_pkg.sv rtl/mk_fifo.sv rtl/mk_ram_2p.sv rtl/mk_swr_fifo.sv rtl/mk_swr.sv fv_mk_swr.sv --top fv_mk_swr
+read_slang -D FORMAL -D MK_NO_ASSERT -D MK_FIFO_RAM_DEPTH_CONTRACT -I rtl rtl/mk_pkg.sv rtl/mk_fifo.sv rtl/mk_ram_2p.sv rtl/mk_fifo_ram.sv rtl/mk_swr.sv fv_mk_swr.sv --top fv_mk_swr
 prep -top fv_mk_swr
 flatten
 memory_map
@@ -22,6 +22,6 @@ rtl/mk_pkg.sv ../../../rtl/mk_pkg.sv
 rtl/mk_assert.svh ../../../rtl/mk_assert.svh
 rtl/mk_fifo.sv ../../../rtl/mk_fifo.sv
 rtl/mk_ram_2p.sv ../../../rtl/mk_ram_2p.sv
-rtl/mk_swr_fifo.sv ../../../rtl/mk_swr_fifo.sv
+rtl/mk_fifo_ram.sv ../../../rtl/mk_fifo_ram.sv
 rtl/mk_swr.sv ../../../rtl/mk_swr.sv
 fv_mk_swr.sv

@@ -2,7 +2,7 @@
 rtl/mk_pkg.sv
 rtl/mk_fifo.sv
 rtl/mk_ram_2p.sv
-rtl/mk_dma_fifo.sv
+rtl/mk_fifo_ram.sv
 rtl/mk_dma_issue.sv
 rtl/mk_dma_rd.sv
 rtl/mk_dma_unpack.sv

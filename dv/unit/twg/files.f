@@ -11,7 +11,7 @@ rtl/mk_twg_rom.sv
 rtl/mk_twg_base.sv
 rtl/mk_twg_shift.sv
 rtl/mk_twg_amount.sv
-rtl/mk_twg_fifo.sv
+rtl/mk_fifo_ram.sv
 rtl/mk_twg_queue.sv
 rtl/mk_twg_load.sv
 rtl/mk_twg.sv
