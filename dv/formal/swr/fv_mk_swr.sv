@@ -217,7 +217,7 @@ module fv_mk_swr
       for (int i = 0; i < FifoDepth; i++) begin
         if (PtrWidth'(PtrWidth'(i) - dut.g_bank[b].u_fifo.rd_ptr_q)
             < dut.g_bank[b].u_fifo.ram_count_q
-            && dut.g_bank[b].u_fifo.u_tag_ram.mem_q[i][SpmAddrWidth-1:0] == probe_addr) begin
+            && dut.g_bank[b].u_fifo.g_tag.u_tag_ram.mem_q[i][SpmAddrWidth-1:0] == probe_addr) begin
           in_ram++;
         end
       end
@@ -234,7 +234,7 @@ module fv_mk_swr
     end
 
     assign in_read = dut.g_bank[b].u_fifo.read_pending_q
-                   && dut.g_bank[b].u_fifo.u_tag_ram.rdata_o[SpmAddrWidth-1:0] == probe_addr;
+                   && dut.g_bank[b].u_fifo.g_tag.u_tag_ram.rdata_o[SpmAddrWidth-1:0] == probe_addr;
     assign bank_held[b] = in_ram + in_head + 8'(in_read);
   end
 
