@@ -295,9 +295,7 @@ What stands between main and release 1.0 is marked (release).
     and not reset; every use is qualified by a reset valid, so no output
     depends on them before the first job;
   - the review also noted code that could be shared or named better, left
-    for a later change: three RAM-backed FIFOs with a register head
-    (`mk_dma_fifo`, `mk_twg_fifo`, `mk_swr_fifo`, of which carry resolution
-    uses `mk_twg_fifo`), state and struct types local to modules rather than
+    for a later change: state and struct types local to modules rather than
     in a package, some bare widths in the sequencer, job queue, address
     generator and DMA, and `mk_seq.sv` at about 590 lines of logic, close to
     the 600 at which a file is split;
