@@ -241,10 +241,12 @@ open. Rows from R20 on were found later by reading the RTL.
      - minor
      - The packer counts the reads in flight from the address generator's
        read register to their arrival and gives its ready only while the
-       FIFO has room for all of them and one more. Carry resolution keeps its
-       fixed charge, which the assertion ``StoreReadLatency`` guards.
+       FIFO has room for all of them and one more. Carry resolution had the
+       same fixed charge and now also charges each word from its read until
+       the gearbox takes it, so neither depends on the read latency.
      - ``make unit-dma`` (point stores with one and six more cycles of read
-       latency, one of them ending in a write error)
+       latency, one of them ending in a write error) and ``make unit-crr``
+       (3 and 17 more cycles of read latency with jitter)
    * - R24
      - A stage pass is aborted while its twiddle request waits for the
        generator, whose queue is full. The address generator drops the
