@@ -2381,6 +2381,8 @@ TESTS = {
     "mixed_512": mixed_test(9),
     "mixed_2048": mixed_test(11),
     "mixed_8192": mixed_test(13),
+    "mixed_16384": mixed_test(14),
+    "mixed_32768": mixed_test(15),
     "stale_256": test_stale_256,
     "perf_mul_65536": test_perf_mul_65536,
     **{f"perf_ntt_{1 << log_n}": perf_ntt_test(log_n) for log_n in range(8, 17)},
