@@ -32,10 +32,13 @@ top-event: $(BUILD)/venv/.done
 	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --sim '$(EVENT_SIM)' --seed $(SEED) \
 	  --jobs $(TOP_JOBS) $(TOP_TESTS)
 
-# The performance list measures the cycle and bus figures; its tests fail on a missed target
+# The performance list measures the cycle and bus figures; its tests fail on a
+# missed target. PERF_EVENT_TESTS names a part of the list to run.
+PERF_EVENT_TESTS ?=
+
 perf-event: $(BUILD)/venv/.done
 	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --sim '$(EVENT_SIM)' --seed $(SEED) \
-	  --jobs $(TOP_JOBS) --list dv/tests/perf_tests.txt
+	  --jobs $(TOP_JOBS) --list dv/tests/perf_tests.txt $(PERF_EVENT_TESTS)
 
 # Random job mix on the seeds of dv/tests/random_long.txt, outside CI
 random-long: $(BUILD)/venv/.done
