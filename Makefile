@@ -46,10 +46,15 @@ lint-%:
 # performance tests in the event simulator, which is far faster on the whole
 # engine. Under Verilator the default build runs the whole list and the
 # reduced builds the shorter list of dv/tests/reduced_tests.txt, which reaches
-# the code that only they have.
+# the code that only they have. The default build also runs the jobs at
+# N = 16,384 to 65,536 of dv/tests/large_tests.txt under Verilator, so those
+# sizes count in coverage, and the performance tests among them are left out
+# of the event simulator's run.
 TOP_BUILDS := default dp1 nocarry
 TOP_JOBS ?= 4
 REDUCED_TESTS := $(shell cat dv/tests/reduced_tests.txt 2>/dev/null)
+LARGE_TESTS := $(shell cat dv/tests/large_tests.txt 2>/dev/null)
+PERF_TESTS := $(shell cat dv/tests/perf_tests.txt 2>/dev/null)
 
 # The unit testbenches, the top-level Verilator binaries and the event
 # simulator's lists run side by side, because each of them leaves cores idle
@@ -62,7 +67,8 @@ test: model
 	touch $(COVERAGE_DIR)/tests.done
 
 event-tests:
-	$(MAKE) top-event top-event-dp1 top-event-nocarry perf-event TOP_JOBS=$(EVENT_JOBS)
+	$(MAKE) top-event top-event-dp1 top-event-nocarry perf-event TOP_JOBS=$(EVENT_JOBS) \
+	  PERF_EVENT_TESTS="$(filter-out $(LARGE_TESTS),$(PERF_TESTS))"
 
 $(BUILD)/venv/.done:
 	$(PYTHON) -m venv $(BUILD)/venv
@@ -131,8 +137,9 @@ top-verilator:
 	$(MAKE) -j$(TOP_PARALLEL) $(addprefix top-verilator-,$(TOP_BUILDS)) \
 	  JOBS=$$(( $(JOBS) / $(TOP_PARALLEL) > 0 ? $(JOBS) / $(TOP_PARALLEL) : 1 ))
 
-# A test list given on the command line applies to every build
-verilator_tests = $(if $(filter default,$*)$(filter command line,$(origin TOP_TESTS)),$(TOP_TESTS),$(REDUCED_TESTS))
+# A test list given on the command line applies to every build. The long
+# tests go first, so that a parallel run does not wait on one started last.
+verilator_tests = $(if $(filter command line,$(origin TOP_TESTS)),$(TOP_TESTS),$(if $(filter default,$*),$(LARGE_TESTS) $(TOP_TESTS),$(REDUCED_TESTS)))
 
 top-verilator-%: $(BUILD)/venv/.done $(BUILD)/top/%/Vtb_top
 	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --seed $(SEED) --jobs $(TOP_JOBS) \
@@ -154,7 +161,7 @@ COVERAGE_SOURCES := $(wildcard rtl/*.sv rtl/*.f dv/tb/* dv/unit/*/* dv/model/*.p
 
 coverage: $(COVERAGE_DIR)/tests.done
 	$(PYTHON) dv/coverage/report.py --build $(BUILD) --builds "$(TOP_BUILDS)" --units "$(UNITS)" \
-	  --tests "$(TOP_TESTS)" --reduced-tests "$(REDUCED_TESTS)"
+	  --tests "$(LARGE_TESTS) $(TOP_TESTS)" --reduced-tests "$(REDUCED_TESTS)"
 
 $(COVERAGE_DIR)/tests.done: $(COVERAGE_SOURCES)
 	$(MAKE) unit top-verilator
