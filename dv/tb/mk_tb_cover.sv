@@ -218,13 +218,13 @@ module mk_tb_cover
     x_traffic_resp: cross cp_traffic, cp_resp;
   endgroup
 
-  // Backpressure is the ready of the receiving side low under a valid
+  // Backpressure is the ready of the receiving side low under a valid. B and R
+  // have no bins, because the engine keeps bready and rready high out of reset
+  // (every read has its slot reserved at issue), so no test could hit them.
   covergroup cg_bus @(posedge clk_i);
     cp_aw: coverpoint rst_ni && awvalid_i && !awready_i {bins backpressure = {1};}
     cp_w: coverpoint rst_ni && wvalid_i && !wready_i {bins backpressure = {1};}
-    cp_b: coverpoint rst_ni && bvalid_i && !bready_i {bins backpressure = {1};}
     cp_ar: coverpoint rst_ni && arvalid_i && !arready_i {bins backpressure = {1};}
-    cp_r: coverpoint rst_ni && rvalid_i && !rready_i {bins backpressure = {1};}
     cp_lite_aw: coverpoint rst_ni && axil_awvalid_i && !axil_awready_i {bins backpressure = {1};}
     cp_lite_w: coverpoint rst_ni && axil_wvalid_i && !axil_wready_i {bins backpressure = {1};}
     cp_lite_b: coverpoint rst_ni && axil_bvalid_i && !axil_bready_i {bins backpressure = {1};}
