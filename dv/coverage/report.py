@@ -37,12 +37,6 @@ missing = [path for path in expected if not os.path.exists(path)]
 for path in missing:
     print(f"coverage: missing {path}")
 
-merged = os.path.join(cov_dir, "merged.dat")
-present = [path for path in expected if os.path.exists(path)]
-if not present:
-    sys.exit("coverage: no coverage files, run make test first")
-subprocess.run(["verilator_coverage", "--write", merged] + present, check=True,
-               stdout=subprocess.DEVNULL)
 
 
 def read_points(path):
@@ -60,6 +54,18 @@ def read_points(path):
             fields[key] = value
         points.append((fields, int(match.group(2))))
     return points
+
+
+# The merge skips lines that it cannot read, so every input is read here first
+merged = os.path.join(cov_dir, "merged.dat")
+present = [path for path in expected if os.path.exists(path)]
+if not present:
+    sys.exit("coverage: no coverage files, run make test first")
+for path in present:
+    if not read_points(path):
+        sys.exit(f"coverage: no points in {path}")
+subprocess.run(["verilator_coverage", "--write", merged] + present, check=True,
+               stdout=subprocess.DEVNULL)
 
 
 def unit_of(path):
@@ -97,16 +103,17 @@ def excluded(path, line, kind):
 
 
 # Known issues: "cover NAME REASON" (NAME may hold * and ?) or "lines|branches UNIT REASON"
+if not os.path.exists(args.known):
+    sys.exit(f"coverage: no known-issues file {args.known}")
 known = {}
-if os.path.exists(args.known):
-    for number, text in enumerate(open(args.known), 1):
-        text = text.split("#")[0].strip()
-        if not text:
-            continue
-        words = text.split(None, 2)
-        if len(words) < 3 or words[0] not in ("cover", "lines", "branches"):
-            sys.exit(f"coverage: {args.known}:{number}: want cover|lines|branches NAME REASON")
-        known[(words[0], words[1])] = words[2]
+for number, text in enumerate(open(args.known), 1):
+    text = text.split("#")[0].strip()
+    if not text:
+        continue
+    words = text.split(None, 2)
+    if len(words) < 3 or words[0] not in ("cover", "lines", "branches"):
+        sys.exit(f"coverage: {args.known}:{number}: want cover|lines|branches NAME REASON")
+    known[(words[0], words[1])] = words[2]
 
 # Line and branch points of rtl/, merged over instances and builds
 branches = collections.defaultdict(int)
@@ -155,6 +162,13 @@ def percent(hit, total):
 
 
 failures = len(missing)
+
+# A unit with no points at all was not in the merged files
+for unit in UNITS:
+    if unit not in table:
+        print(f"coverage: no line or branch points of unit {unit}")
+        failures += 1
+
 out = ["unit          lines            branches",
        "------------  ---------------  ---------------"]
 totals = [0, 0, 0, 0]
@@ -197,6 +211,18 @@ for name in sorted(covers):
             note = "  MISSED"
             failures += 1
     out.append(f"{name:<54}  {count:>8}{note}")
+
+# A known issue that no longer holds is reported, so the list can be brought up to date
+for kind, name in known:
+    if kind == "cover":
+        stale = not any(fnmatch.fnmatchcase(point, name) and covers[point] == 0 for point in covers)
+    else:
+        row = table.get(name) if name != "all" else totals
+        index, target = (0, LINE_TARGET) if kind == "lines" else (2, BRANCH_TARGET)
+        stale = row is not None and percent(row[index], row[index + 1]) >= target
+    if stale:
+        out.append(f"known issue {kind} {name} is met and can be taken off the list")
+
 out.append("")
 out.append(f"cover points: {len(covers) - missed} hit, {missed} missed")
 out.append(f"coverage: {failures} failure(s) against the targets of {LINE_TARGET:.0f} % lines, "
