@@ -66,7 +66,7 @@ map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 |---|---|
 | `make lint` | Verilator -Wall and slang on each of the four builds (waivers with reasons in dv/lint/) |
 | `make elab` | the synthesis tool reads each build whole and refuses latches, loops, undriven and multiply driven nets |
-| `make test` | reference model self-check, the nine unit testbenches, the top-level tests of dv/tests/top_tests.txt on the default, one-datapath and no-carry builds in the event simulator, the same tests under Verilator for coverage (the whole list on the default build, dv/tests/reduced_tests.txt on the two reduced builds, which reaches the code only they have), each from a random initial state, and the performance tests of dv/tests/perf_tests.txt, which check the cycle and bus targets |
+| `make test` | reference model self-check, the nine unit testbenches, the top-level tests of dv/tests/top_tests.txt on the default, one-datapath and no-carry builds in the event simulator, the same tests under Verilator for coverage (the whole list on the default build, dv/tests/reduced_tests.txt on the two reduced builds, which reaches the code only they have), each from a random initial state, and the performance tests of dv/tests/perf_tests.txt, which check the cycle and bus targets. One job of each type at N = 16,384, 32,768 and 65,536 (dv/tests/large_tests.txt) runs under Verilator on the default build so that coverage counts it, and the performance tests of that list run only there |
 | `make coverage` | line and branch coverage of rtl/ per unit and the test plan's cover points, merged from the coverage files that `make test` leaves (dv/tests/README.rst) |
 | `make formal` | the CI set of proofs of dv/formal/, three at a time, each with its own time limit |
 | `make mutants` | the mutation table of dv/mutants/ |
@@ -223,12 +223,6 @@ What stands between main and release 1.0 is marked (release).
   than those of the small units. Hold at BC is met but below the flow's
   20 ps repair margin in `mk_crr` (+16.8 ps), `mk_twg` (+19.1 ps), `mk_bu`
   (+19.3 ps) and `mk_spm` (+19.6 ps).
-- Sixteen cover points of the test plan are missed and listed with their
-  reasons in dv/coverage/known_issues.txt (`make coverage`): jobs at
-  N = 65,536 and most job types at 16,384 and 32,768, which run in the
-  performance list in the event simulator, which counts no coverage, and
-  backpressure on B and R, which the engine never applies because the DMA
-  holds both readies high.
 - The random job mix runs seeds 1 to 3 and the chained mix seeds 1 and 2 in
   CI. The longer list (`make random-long`: seeds 4 to 83 of the mix, 3 to 32
   of the chained mix, 1 to 12 of the stress mix, `abort_compute` and the full
