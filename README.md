@@ -114,8 +114,8 @@ were run on; syn/README.rst has the details.
 | units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | 9 of 10 units meet every check, each on main's RTL (table below); mk_dma does not pass (known issues); the whole engine was not laid out | `make pnr-unit-<unit>` |
 | routed netlists equal to their RTL | every laid-out unit | 8 of the 9 proved equal; mk_twg not decided: its routed netlist is proved equal to its synthesized netlist, but the proof of that netlist against the RTL ended with no answer after 72 minutes (known issues) | `make equiv-unit-<unit>` (`equiv-syn-unit-<unit>`, `equiv-route-unit-<unit>`) |
 | top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist of commit 207ef25 (`gate-top`: 21 checks in 381 s on two simulator threads; `gate-reset` passes) | `make gate-top`, `make gate-reset` |
-| line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % (1,546 of 1,555) / 99.0 % (871 of 880), every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt, on the data of the CI run of f6e1618 | `make coverage` |
-| cover points of the test plan | all hit | 152 of 168 hit; the 16 missed are in dv/coverage/known_issues.txt | `make coverage` |
+| line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % (1,546 of 1,555) / 99.0 % (871 of 880), every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt, on the data of `make test TOP_JOBS=4` on commit 12b31c5 | `make coverage` |
+| cover points of the test plan | all hit | 166 of 166 hit, on the same data | `make coverage` |
 | mutation table, 30 rows | every survivor killed, proved or waived (two waivers at most) | run whole in CI on commit f6e1618: 22 killed, 6 survivors proved equivalent (18, 22, 23, 24, 25, 32, each proof rerun on main's RTL), 2 waived (6, 17), none open; 810 s with eight rows at once | `make mutants` |
 | CI, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes aimed at, 60 at most | 2,145 s (35.8 minutes) on commit dd26402 on an idle machine; 2,354 s (39.2 minutes) on commit f6e1618 beside a synthesis run and simulations: test 1,540 s, coverage 4 s, mutants 810 s, with lint (234 s), elab (4 s) and formal (1,537 s) beside the tests | `.ci/run` |
 
