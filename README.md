@@ -65,7 +65,7 @@ map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 |---|---|
 | `make lint` | Verilator -Wall and slang on each of the four builds (waivers with reasons in dv/lint/) |
 | `make elab` | the synthesis tool reads each build whole and refuses latches, loops, undriven and multiply driven nets |
-| `make test` | reference model self-check, the nine unit testbenches, the top-level tests of dv/tests/top_tests.txt on the default, one-datapath and no-carry builds in the event simulator, the same tests under Verilator for coverage (the whole list on the default build, dv/tests/reduced_tests.txt on the two reduced builds, which reaches the code only they have), each from a random initial state, and the performance tests of dv/tests/perf_tests.txt, which check the cycle and bus targets |
+| `make test` | reference model self-check, the nine unit testbenches, the top-level tests of dv/tests/top_tests.txt on the default, one-datapath and no-carry builds in the event simulator, the same tests under Verilator for coverage (the whole list on the default build, dv/tests/reduced_tests.txt on the two reduced builds, which reaches the code only they have), each from a random initial state, and the performance tests of dv/tests/perf_tests.txt, which check the cycle and bus targets. One job of each type at N = 16,384, 32,768 and 65,536 (dv/tests/large_tests.txt) runs under Verilator on the default build so that coverage counts it, and the performance tests of that list run only there |
 | `make coverage` | line and branch coverage of rtl/ per unit and the test plan's cover points, merged from the coverage files that `make test` leaves (dv/tests/README.rst) |
 | `make formal` | the CI set of proofs of dv/formal/, three at a time, each with its own time limit |
 | `make mutants` | the mutation table of dv/mutants/ |
@@ -113,8 +113,8 @@ were run on; syn/README.rst has the details.
 | units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | all 13 runs meet every check, nine units and the DMA's four sub-units, each on main's RTL (table below); the whole engine and the DMA's own top were not laid out | `make pnr-unit-<unit>` |
 | routed netlists equal to their RTL | every laid-out unit | all 13 proved equal; mk_twg by parts, because its flat proof had no answer: its synthesized netlist keeps four submodules and is proved in six proofs of its modules with a cover check (498 s, peak 214 MB, commit 090c760), and its routed netlist against that netlist (102 s, 852 MB, commit 39cb266), both on the layout of d999e45 (syn/README.rst, section Equivalence) | `make equiv-unit-<unit>` (`equiv-syn-unit-<unit>`, `equiv-route-unit-<unit>`) |
 | top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist of commit 207ef25 (`gate-top`: 21 checks in 381 s on two simulator threads; `gate-reset` passes) | `make gate-top`, `make gate-reset` |
-| line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % (1,546 of 1,555) / 99.0 % (871 of 880), every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt, on the data of the CI run of f6e1618 | `make coverage` |
-| cover points of the test plan | all hit | 152 of 168 hit; the 16 missed are in dv/coverage/known_issues.txt | `make coverage` |
+| line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % (1,546 of 1,555) / 99.0 % (871 of 880), every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt, on the data of `make test TOP_JOBS=4` on commit 12b31c5 | `make coverage` |
+| cover points of the test plan | all hit | 166 of 166 hit, on the same data | `make coverage` |
 | mutation table, 30 rows | every survivor killed, proved or waived (two waivers at most) | run whole in CI on commit f6e1618: 22 killed, 6 survivors proved equivalent (18, 22, 23, 24, 25, 32, each proof rerun on main's RTL), 2 waived (6, 17), none open; 810 s with eight rows at once | `make mutants` |
 | CI, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes aimed at, 60 at most | 2,145 s (35.8 minutes) on commit dd26402 on an idle machine; 2,354 s (39.2 minutes) on commit f6e1618 beside a synthesis run and simulations: test 1,540 s, coverage 4 s, mutants 810 s, with lint (234 s), elab (4 s) and formal (1,537 s) beside the tests | `.ci/run` |
 
@@ -215,12 +215,6 @@ What stands between main and release 1.0 is marked (release).
   +276.6 ps at WC). After any change of its RTL the unit has to be laid out
   again whole (about an hour on the shared machine); the six part proofs take
   about eight minutes.
-- Sixteen cover points of the test plan are missed and listed with their
-  reasons in dv/coverage/known_issues.txt (`make coverage`): jobs at
-  N = 65,536 and most job types at 16,384 and 32,768, which run in the
-  performance list in the event simulator, which counts no coverage, and
-  backpressure on B and R, which the engine never applies because the DMA
-  holds both readies high.
 - The random job mix runs seeds 1 to 3 and the chained mix seeds 1 and 2 in
   CI. The longer list (`make random-long`: seeds 4 to 83 of the mix, 3 to 32
   of the chained mix, 1 to 12 of the stress mix, `abort_compute` and the full
