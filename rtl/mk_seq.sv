@@ -15,85 +15,92 @@ module mk_seq
     parameter int unsigned NumDatapaths = 2,
     parameter bit CarrySupport = 1'b1,
     parameter int unsigned MaxLogN = 16,
-    parameter int unsigned AxiAddrWidth = 48
+    parameter int unsigned AxiAddrWidth = 48,
+    localparam int unsigned NumSpms = 2
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
+    input  logic                                                    clk_i,
+    input  logic                                                    rst_ni,
     // Jobs from the queues
-    input  logic                             job_valid_i,
-    input  job_t                             job_i,
-    output logic                             done_valid_o,
-    input  logic                             done_ready_i,
-    output job_done_t                        done_o,
-    input  logic        [NumQueues-1:0]      abort_i,
+    input  logic                                                    job_valid_i,
+    input  job_t                                                    job_i,
+    output logic                                                    done_valid_o,
+    input  logic                                                    done_ready_i,
+    output job_done_t                                               done_o,
+    input  logic        [     NumQueues-1:0]                        abort_i,
     // Operand loads
-    output logic        [          1:0]      load_valid_o,
-    input  logic        [          1:0]      load_ready_i,
-    output load_cmd_t   [          1:0]      load_cmd_o,
-    output logic        [          1:0]      load_abort_o,
-    input  logic        [          1:0]      load_done_i,
-    input  status_e     [          1:0]      load_status_i,
+    output logic        [       NumSpms-1:0]                        load_valid_o,
+    input  logic        [       NumSpms-1:0]                        load_ready_i,
+    output load_cmd_t   [       NumSpms-1:0]                        load_cmd_o,
+    output logic        [       NumSpms-1:0]                        load_abort_o,
+    input  logic        [       NumSpms-1:0]                        load_done_i,
+    input  status_e     [       NumSpms-1:0]                        load_status_i,
     // Address generator passes, one per scratchpad
-    output logic        [          1:0]      pass_valid_o,
-    input  logic        [          1:0]      pass_ready_i,
-    output pass_cmd_t   [          1:0]      pass_cmd_o,
-    output logic        [          1:0]      pass_abort_o,
-    input  logic        [          1:0]      pass_done_i,
+    output logic        [       NumSpms-1:0]                        pass_valid_o,
+    input  logic        [       NumSpms-1:0]                        pass_ready_i,
+    output pass_cmd_t   [       NumSpms-1:0]                        pass_cmd_o,
+    output logic        [       NumSpms-1:0]                        pass_abort_o,
+    input  logic        [       NumSpms-1:0]                        pass_done_i,
     // Result store
-    output logic                             store_valid_o,
-    input  logic                             store_ready_i,
-    output store_cmd_t                       store_cmd_o,
-    output logic                             store_abort_o,
-    input  logic                             store_done_i,
-    input  status_e                          store_status_i,
+    output logic                                                    store_valid_o,
+    input  logic                                                    store_ready_i,
+    output store_cmd_t                                              store_cmd_o,
+    output logic                                                    store_abort_o,
+    input  logic                                                    store_done_i,
+    input  status_e                                                 store_status_i,
     // Carry resolution
-    output logic                             crr_start_o,
-    output digit_bits_t                      crr_digit_bits_o,
-    output log_n_t                           crr_log_n_o,
-    output logic        [         32:0]      crr_out_bytes_o,
-    input  logic                             crr_done_i,
-    input  logic                             crr_overflow_i,
+    output logic                                                    crr_start_o,
+    output digit_bits_t                                             crr_digit_bits_o,
+    output log_n_t                                                  crr_log_n_o,
+    output logic        [ResultLenWidth-1:0]                        crr_out_bytes_o,
+    input  logic                                                    crr_done_i,
+    input  logic                                                    crr_overflow_i,
     // Store read routing: scratchpad 0 to carry resolution or straight to the DMA
-    input  logic                             spm_st_issue_i,
-    input  logic                             spm_st_valid_i,
-    input  logic                             crr_in_ready_i,
-    input  logic                             dma_pts_ready_i,
-    output logic                             crr_in_valid_o,
-    output logic                             dma_pts_issue_o,
-    output logic                             dma_pts_valid_o,
-    output logic                             st_ready_o,
+    input  logic                                                    spm_st_issue_i,
+    input  logic                                                    spm_st_valid_i,
+    input  logic                                                    crr_in_ready_i,
+    input  logic                                                    dma_pts_ready_i,
+    output logic                                                    crr_in_valid_o,
+    output logic                                                    dma_pts_issue_o,
+    output logic                                                    dma_pts_valid_o,
+    output logic                                                    st_ready_o,
     // Scratchpad errors, aligned with read data
-    input  logic        [          1:0]      ecc_fatal_i,
-    input  logic        [          1:0][4:0] ecc_corrected_i,
+    input  logic        [       NumSpms-1:0]                        ecc_fatal_i,
+    input  logic        [       NumSpms-1:0][EccWordCountWidth-1:0] ecc_corrected_i,
     // Twiddle generator
-    output logic                             tw_flush_o,
+    output logic                                                    tw_flush_o,
     // Scratchpad of datapath 0, one-datapath build
-    output dp_route_e                        dp_route_o
+    output dp_route_e                                               dp_route_o
 );
 
   localparam int unsigned SlotCountWidth = JobIdxWidth + 1;
   localparam int unsigned EccJobWidth = EccCountWidth;
-  localparam int unsigned EndWidth = 66;
+  localparam int unsigned TagWidth = 32;
+  localparam int unsigned PointBytesLog2 = 3;
+  // An end is an address plus up to two lengths
+  localparam int unsigned EndWidth = HostAddrWidth + 2;
+  // Copies of the job at each load pointer and at the compute pointer
+  localparam int unsigned PassJobCopies = NumSpms + 1;
+  localparam int unsigned ComputeCopy = NumSpms;
   localparam int unsigned StoreReadCountWidth = $clog2(SpmReadLatency + 2) + 1;
   localparam bit Solo = (NumDatapaths == 1);
   // Job table
   typedef struct packed {
-    logic [QueueIdxWidth-1:0] queue;
-    logic [RingIdxWidth-1:0]  sq_index;
-    logic [31:0]              tag;
-    logic                     irq;
-    opcode_e                  opcode;
-    log_n_t                   log_n;
-    digit_bits_t              digit_bits;
-    logic [63:0]              a_addr;
-    logic [31:0]              a_len;
-    logic [63:0]              b_addr;
-    logic [31:0]              b_len;
-    logic [63:0]              r_addr;
-    logic [32:0]              r_len;
-    logic [EndWidth-1:0]      a_end;
-    logic [EndWidth-1:0]      b_end;
-    logic [EndWidth-1:0]      r_end;
+    logic [QueueIdxWidth-1:0]   queue;
+    logic [RingIdxWidth-1:0]    sq_index;
+    logic [TagWidth-1:0]        tag;
+    logic                       irq;
+    opcode_e                    opcode;
+    log_n_t                     log_n;
+    digit_bits_t                digit_bits;
+    logic [HostAddrWidth-1:0]   a_addr;
+    logic [OperandLenWidth-1:0] a_len;
+    logic [HostAddrWidth-1:0]   b_addr;
+    logic [OperandLenWidth-1:0] b_len;
+    logic [HostAddrWidth-1:0]   r_addr;
+    logic [ResultLenWidth-1:0]  r_len;
+    logic [EndWidth-1:0]        a_end;
+    logic [EndWidth-1:0]        b_end;
+    logic [EndWidth-1:0]        r_end;
   } slot_t;
 
   typedef logic [JobIdxWidth-1:0] slot_idx_t;
@@ -152,8 +159,9 @@ module mk_seq
     slot.b_addr = job.desc.b_addr;
     slot.b_len = job.desc.b_len;
     slot.r_addr = job.desc.r_addr;
-    slot.r_len = (job.desc.opcode == OpIntMul) ? (33'(job.desc.a_len) + 33'(job.desc.b_len)) :
-        (33'(1) << (job.desc.log_n[4:0] + 5'd3));
+    slot.r_len = (job.desc.opcode == OpIntMul) ?
+        (ResultLenWidth'(job.desc.a_len) + ResultLenWidth'(job.desc.b_len)) :
+        (ResultLenWidth'(1) << (job.desc.log_n[LogNWidth-1:0] + LogNWidth'(PointBytesLog2)));
     slot.a_end = a_end;
     slot.b_end = b_end;
     slot.r_end = r_end;
@@ -166,9 +174,10 @@ module mk_seq
   endfunction
 
   // Range ends come from the checks, so the hazard compares and never adds
-  function automatic logic overlaps(input logic [63:0] lo_a, input logic [EndWidth-1:0] hi_a,
-                                    input logic [32:0] len_a, input logic [63:0] lo_b,
-                                    input logic [EndWidth-1:0] hi_b, input logic [32:0] len_b);
+  function automatic logic overlaps(
+      input logic [HostAddrWidth-1:0] lo_a, input logic [EndWidth-1:0] hi_a,
+      input logic [ResultLenWidth-1:0] len_a, input logic [HostAddrWidth-1:0] lo_b,
+      input logic [EndWidth-1:0] hi_b, input logic [ResultLenWidth-1:0] len_b);
     return (EndWidth'(lo_a) < hi_b) && (EndWidth'(lo_b) < hi_a) && (len_a != '0) && (len_b != '0);
   endfunction
 
@@ -194,7 +203,7 @@ module mk_seq
             if (overlaps(
                     slot_q[e].a_addr,
                     slot_q[e].a_end,
-                    33'(slot_q[e].a_len),
+                    ResultLenWidth'(slot_q[e].a_len),
                     slot_q[k].r_addr,
                     slot_q[k].r_end,
                     slot_q[k].r_len
@@ -204,7 +213,7 @@ module mk_seq
             if (overlaps(
                     slot_q[e].b_addr,
                     slot_q[e].b_end,
-                    33'(slot_q[e].b_len),
+                    ResultLenWidth'(slot_q[e].b_len),
                     slot_q[k].r_addr,
                     slot_q[k].r_end,
                     slot_q[k].r_len
@@ -244,17 +253,17 @@ module mk_seq
   logic [JobSlots-1:0] slot_loaded_a, slot_loaded_b;
 
   // Load engines, index 0 loads A into scratchpad 0, index 1 loads B into scratchpad 1
-  load_state_e [1:0] load_state_q;
-  logic [1:0] load_dma_done_q, load_agu_done_q;
-  logic [1:0] load_cmd_sent_q, load_pass_sent_q;
-  slot_idx_t [1:0] load_ptr;
-  logic [1:0] load_done_set;
-  logic [1:0] load_needed, load_ready_to_start;
-  logic [1:0] load_twist;
+  load_state_e [NumSpms-1:0] load_state_q;
+  logic [NumSpms-1:0] load_dma_done_q, load_agu_done_q;
+  logic [NumSpms-1:0] load_cmd_sent_q, load_pass_sent_q;
+  slot_idx_t [NumSpms-1:0] load_ptr;
+  logic [NumSpms-1:0] load_done_set;
+  logic [NumSpms-1:0] load_needed, load_ready_to_start;
+  logic [NumSpms-1:0] load_twist;
   logic load_a_can_start;
   logic dp_free_a, dp_free_b;
-  logic [1:0] load_fail;
-  status_e [1:0] load_fail_status;
+  logic [NumSpms-1:0] load_fail;
+  status_e [NumSpms-1:0] load_fail_status;
 
   assign load_ptr[0] = load_a_ptr_q;
   assign load_ptr[1] = load_b_ptr_q;
@@ -337,10 +346,10 @@ module mk_seq
 
   // ---------------------------------------------------------------------------
   // Loads
-  logic [1:0] load_ptr_advance;
+  logic [NumSpms-1:0] load_ptr_advance;
 
   always_comb begin
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < NumSpms; s++) begin
       automatic slot_idx_t e = load_ptr[s];
       automatic logic has_job = valid_q[e] && ((s == 0) ? !load_a_done_q[e] : !load_b_done_q[e]);
       load_needed[s] = has_job && (status_q[e] == StOk) &&
@@ -352,7 +361,7 @@ module mk_seq
   end
 
   always_comb begin
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < NumSpms; s++) begin
       load_fail[s] = load_done_i[s] && (load_status_i[s] != StOk);
       load_fail_status[s] = load_status_i[s];
     end
@@ -368,7 +377,7 @@ module mk_seq
       load_a_ptr_q <= '0;
       load_b_ptr_q <= '0;
     end else begin
-      for (int s = 0; s < 2; s++) begin
+      for (int s = 0; s < NumSpms; s++) begin
         unique case (load_state_q[s])
           LoadIdle: begin
             if (load_ready_to_start[s]) begin
@@ -424,7 +433,7 @@ module mk_seq
 
   // A load ends when both the DMA and the address generator have finished
   always_comb begin
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < NumSpms; s++) begin
       load_done_set[s] = 1'b0;
       if (load_ptr_advance[s]) begin
         load_done_set[s] = 1'b1;
@@ -439,7 +448,7 @@ module mk_seq
   end
 
   always_comb begin
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < NumSpms; s++) begin
       // verilator lint_off UNUSEDSIGNAL
       automatic slot_t job = slot_q[load_ptr[s]];
       // verilator lint_on UNUSEDSIGNAL
@@ -464,17 +473,17 @@ module mk_seq
     log_n_t  log_n;
   } pass_job_t;
 
-  pass_job_t [2:0] pass_job_q;
+  pass_job_t [PassJobCopies-1:0] pass_job_q;
 
   logic comp_has_job, comp_ready, comp_skip, comp_start;
   logic comp_failed;
   logic comp_active, comp_finish, comp_flush;
   logic comp_issue;
-  logic [1:0] comp_use;
+  logic [NumSpms-1:0] comp_use;
   logic [StageIdxWidth-1:0] comp_stage;
   xform_e comp_xform;
   logic comp_operand_b;
-  logic [1:0] comp_abort;
+  logic [NumSpms-1:0] comp_abort;
   logic comp_spm1_release;
   dp_route_e comp_route;
   dp_route_e dp_route_q;
@@ -492,8 +501,8 @@ module mk_seq
       .rst_ni        (rst_ni),
       .start_i       (comp_start && !comp_active),
       .failed_i      (comp_failed),
-      .opcode_i      (pass_job_q[2].opcode),
-      .log_n_i       (pass_job_q[2].log_n),
+      .opcode_i      (pass_job_q[ComputeCopy].opcode),
+      .log_n_i       (pass_job_q[ComputeCopy].log_n),
       .route_i       (dp_route_q),
       .pass_ready_i  (pass_ready_i),
       .pass_done_i   (pass_done_i),
@@ -523,8 +532,8 @@ module mk_seq
   // no pointer mux sits in front of the address generators' decode. Each
   // copy follows its pointer and takes a job written into its slot.
   pass_job_t new_pass_job;
-  slot_idx_t [2:0] pass_ptr;
-  logic [2:0] pass_step;
+  slot_idx_t [PassJobCopies-1:0] pass_ptr;
+  logic [PassJobCopies-1:0] pass_step;
 
   assign new_pass_job.opcode = opcode_e'(chk_job.desc.opcode);
   assign new_pass_job.log_n = log_n_t'(chk_job.desc.log_n);
@@ -539,7 +548,7 @@ module mk_seq
     if (!rst_ni) begin
       pass_job_q <= '0;
     end else begin
-      for (int p = 0; p < 3; p++) begin
+      for (int p = 0; p < PassJobCopies; p++) begin
         automatic slot_idx_t here = pass_ptr[p];
         automatic slot_idx_t ahead = pass_ptr[p] + 1'b1;
         automatic pass_job_t stay = '{opcode: slot_q[here].opcode, log_n: slot_q[here].log_n};
@@ -557,11 +566,11 @@ module mk_seq
 
   // One datapath: a twisted load sends its words through datapath 0, so it
   // neither starts nor runs beside a compute pass or the other twisted load
-  logic [1:0] dp_load_busy;
+  logic [NumSpms-1:0] dp_load_busy;
   logic dp_quiet;
-  logic [1:0] twist_issue;
+  logic [NumSpms-1:0] twist_issue;
 
-  for (genvar s = 0; s < 2; s++) begin : g_dp_load
+  for (genvar s = 0; s < NumSpms; s++) begin : g_dp_load
     assign dp_load_busy[s] = Solo && (load_state_q[s] != LoadIdle) && load_twist[s];
     assign twist_issue[s] = dp_load_busy[s] && (load_state_q[s] == LoadRun) &&
         !load_pass_sent_q[s] && pass_valid_o[s] && pass_ready_i[s];
@@ -576,7 +585,7 @@ module mk_seq
       (dp_quiet && !dp_load_busy[0] && !(load_a_can_start && load_twist[0]));
 
   always_comb begin
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < NumSpms; s++) begin
       automatic slot_idx_t e = load_ptr[s];
       load_ready_to_start[s] = load_needed[s] && ((s == 0) ? !spm0_busy_q : !spm1_busy_q) &&
           ((s == 0) ? !hazard_a_q[e] : !hazard_b_q[e]) && ((s == 0) ? dp_free_a : dp_free_b);
@@ -824,10 +833,10 @@ module mk_seq
   // handshake path. A load, a stage and the store never offer a pass to the
   // same address generator in one cycle (asserted below), so only the valids
   // need those terms.
-  logic [1:0] load_pass_open;
+  logic [NumSpms-1:0] load_pass_open;
   logic store_pass_open;
 
-  for (genvar s = 0; s < 2; s++) begin : g_load_pass
+  for (genvar s = 0; s < NumSpms; s++) begin : g_load_pass
     assign load_pass_open[s] = (load_state_q[s] == LoadRun) && !load_pass_sent_q[s];
   end
 
@@ -837,7 +846,7 @@ module mk_seq
   always_comb begin
     pass_valid_o = '0;
     pass_abort_o = '0;
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < NumSpms; s++) begin
       if (load_pass_open[s]) begin
         pass_valid_o[s] = status_q[load_ptr[s]] == StOk;
       end
@@ -863,7 +872,7 @@ module mk_seq
   // Commands
   always_comb begin
     pass_cmd_o = '0;
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < NumSpms; s++) begin
       if (load_pass_open[s]) begin
         pass_cmd_o[s].op = AguLoad;
         pass_cmd_o[s].log_n = pass_job_q[s].log_n;
@@ -873,10 +882,10 @@ module mk_seq
       end else begin
         pass_cmd_o[s].op = AguStage;
         pass_cmd_o[s].xform = comp_xform;
-        pass_cmd_o[s].log_n = pass_job_q[2].log_n;
+        pass_cmd_o[s].log_n = pass_job_q[ComputeCopy].log_n;
         pass_cmd_o[s].stage = comp_stage;
-        pass_cmd_o[s].negacyclic = pass_job_q[2].opcode == OpPolyNegacyclic;
-        pass_cmd_o[s].solo = Solo && is_two_operand(pass_job_q[2].opcode);
+        pass_cmd_o[s].negacyclic = pass_job_q[ComputeCopy].opcode == OpPolyNegacyclic;
+        pass_cmd_o[s].solo = Solo && is_two_operand(pass_job_q[ComputeCopy].opcode);
         pass_cmd_o[s].operand_b = comp_operand_b;
       end
     end
@@ -899,7 +908,7 @@ module mk_seq
     status_err_set = '0;
     status_err_value = '{default: StOk};
     ecc_add = '0;
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < NumSpms; s++) begin
       if (load_fail[s] && (load_state_q[s] != LoadIdle)) begin
         status_err_set[load_ptr[s]]   = 1'b1;
         status_err_value[load_ptr[s]] = load_fail_status[s];
@@ -955,7 +964,7 @@ module mk_seq
              !(load_pass_open[0] && (store_pass_open || (comp_issue && comp_use[0]))), clk_i,
              rst_ni)
   `MK_ASSERT(LoadPassAloneB, !(load_pass_open[1] && comp_issue && comp_use[1]), clk_i, rst_ni)
-  for (genvar p = 0; p < 3; p++) begin : g_pass_job_check
+  for (genvar p = 0; p < PassJobCopies; p++) begin : g_pass_job_check
     `MK_ASSERT(PassJobKept,
                valid_q[pass_ptr[p]] |-> pass_job_q[p].opcode == slot_q[pass_ptr[p]].opcode
                && pass_job_q[p].log_n == slot_q[pass_ptr[p]].log_n,
@@ -963,9 +972,9 @@ module mk_seq
   end
   `MK_ASSERT(StorePassAlone, !(store_pass_open && comp_issue && comp_use[0]), clk_i, rst_ni)
   `MK_ASSERT(LoadAndStagePassApart, !(load_valid_o[1] && comp_issue && comp_use[1]), clk_i, rst_ni)
-  `MK_ASSERT(DatapathOneUser, !(comp_issue && (twist_issue != '0)) && (twist_issue != 2'b11),
-             clk_i, rst_ni)
-  `MK_ASSERT(DatapathFreeForTwist, (dp_load_busy != '0) |-> !comp_active && dp_load_busy != 2'b11,
+  `MK_ASSERT(DatapathOneUser, !(comp_issue && (twist_issue != '0)) && (twist_issue != '1), clk_i,
+             rst_ni)
+  `MK_ASSERT(DatapathFreeForTwist, (dp_load_busy != '0) |-> !comp_active && dp_load_busy != '1,
              clk_i, rst_ni)
   `MK_ASSERT(OneComputeUser, comp_active |-> valid_q[compute_ptr_q], clk_i, rst_ni)
   `MK_ASSERT(StoreWordInItsStore, spm_st_valid_i |-> store_state_q != StoreIdle, clk_i, rst_ni)
