@@ -256,6 +256,7 @@ module mk_seq
   load_state_e [NumSpms-1:0] load_state_q;
   logic [NumSpms-1:0] load_dma_done_q, load_agu_done_q;
   logic [NumSpms-1:0] load_cmd_sent_q, load_pass_sent_q;
+  logic [NumSpms-1:0] load_pass_pending, load_pass_taken;
   slot_idx_t [NumSpms-1:0] load_ptr;
   logic [NumSpms-1:0] load_done_set;
   logic [NumSpms-1:0] load_needed, load_ready_to_start;
@@ -392,7 +393,7 @@ module mk_seq
             if (load_valid_o[s] && load_ready_i[s]) begin
               load_cmd_sent_q[s] <= 1'b1;
             end
-            if (pass_valid_o[s] && pass_ready_i[s]) begin
+            if (load_pass_taken[s]) begin
               load_pass_sent_q[s] <= 1'b1;
             end
             if (load_done_i[s]) begin
@@ -408,6 +409,9 @@ module mk_seq
             end
           end
           LoadDrain: begin
+            if (load_pass_taken[s]) begin
+              load_pass_sent_q[s] <= 1'b1;
+            end
             if (load_done_i[s]) begin
               load_dma_done_q[s] <= 1'b1;
             end
@@ -415,7 +419,8 @@ module mk_seq
               load_agu_done_q[s] <= 1'b1;
             end
             if ((load_dma_done_q[s] || load_done_i[s] || !load_cmd_sent_q[s]) &&
-                (load_agu_done_q[s] || pass_done_i[s] || !load_pass_sent_q[s])) begin
+                (load_agu_done_q[s] || pass_done_i[s] ||
+                 !(load_pass_sent_q[s] || load_pass_pending[s]))) begin
               load_state_q[s] <= LoadIdle;
             end
           end
@@ -442,7 +447,8 @@ module mk_seq
             (load_agu_done_q[s] || pass_done_i[s]);
       end else if (load_state_q[s] == LoadDrain) begin
         load_done_set[s] = (load_dma_done_q[s] || load_done_i[s] || !load_cmd_sent_q[s]) &&
-            (load_agu_done_q[s] || pass_done_i[s] || !load_pass_sent_q[s]);
+            (load_agu_done_q[s] || pass_done_i[s] ||
+             !(load_pass_sent_q[s] || load_pass_pending[s]));
       end
     end
   end
@@ -479,6 +485,7 @@ module mk_seq
   logic comp_failed;
   logic comp_active, comp_finish, comp_flush;
   logic comp_issue;
+  logic [NumSpms-1:0] comp_room;
   logic [NumSpms-1:0] comp_use;
   logic [StageIdxWidth-1:0] comp_stage;
   xform_e comp_xform;
@@ -504,7 +511,7 @@ module mk_seq
       .opcode_i      (pass_job_q[ComputeCopy].opcode),
       .log_n_i       (pass_job_q[ComputeCopy].log_n),
       .route_i       (dp_route_q),
-      .pass_ready_i  (pass_ready_i),
+      .room_i        (comp_room),
       .pass_done_i   (pass_done_i),
       .issue_o       (comp_issue),
       .use_o         (comp_use),
@@ -572,8 +579,7 @@ module mk_seq
 
   for (genvar s = 0; s < NumSpms; s++) begin : g_dp_load
     assign dp_load_busy[s] = Solo && (load_state_q[s] != LoadIdle) && load_twist[s];
-    assign twist_issue[s] = dp_load_busy[s] && (load_state_q[s] == LoadRun) &&
-        !load_pass_sent_q[s] && pass_valid_o[s] && pass_ready_i[s];
+    assign twist_issue[s]  = dp_load_busy[s] && load_pass_taken[s];
   end
 
   assign comp_start = comp_ready && (dp_load_busy == '0);
@@ -623,6 +629,7 @@ module mk_seq
   store_state_e store_state_q;
   logic store_cmd_sent_q, store_pass_sent_q, store_dma_done_q, store_pass_done_q;
   logic store_pass_end, store_released_q;
+  logic store_pass_pending, store_pass_taken;
   logic  store_crr_done_q;
   // verilator lint_off UNUSEDSIGNAL
   slot_t store_job;
@@ -681,8 +688,7 @@ module mk_seq
           if (store_valid_o && store_ready_i) begin
             store_cmd_sent_q <= 1'b1;
           end
-          if (pass_valid_o[0] && pass_ready_i[0] && (store_state_q == StoreIssue) &&
-              store_cmd_sent_q) begin
+          if (store_pass_taken) begin
             store_pass_sent_q <= 1'b1;
             store_state_q <= StoreRun;
           end
@@ -827,78 +833,79 @@ module mk_seq
   end
 
   // ---------------------------------------------------------------------------
-  // Pass commands: loads and stages share the address generators
-  // Each command is chosen from registered phase state alone, never from the
-  // ready or a job's status, so the address generators' decode stays off the
-  // handshake path. A load, a stage and the store never offer a pass to the
-  // same address generator in one cycle (asserted below), so only the valids
-  // need those terms.
+  // Pass commands: loads, stages and the store share the address generators
+  // An offer is made only while its job's status is good now and after this
+  // edge, so a pass is never taken after its job has failed or been aborted.
   logic [NumSpms-1:0] load_pass_open;
   logic store_pass_open;
+  logic [JobSlots-1:0] slot_ok_next;
+  logic [NumSpms-1:0] load_offer;
+  logic store_offer;
+  logic [NumSpms-1:0] stage_room;
+  logic [NumSpms-1:0] stage_taken;
+  opcode_e [NumSpms-1:0] load_opcode;
+  log_n_t [NumSpms-1:0] load_log_n;
 
-  for (genvar s = 0; s < NumSpms; s++) begin : g_load_pass
-    assign load_pass_open[s] = (load_state_q[s] == LoadRun) && !load_pass_sent_q[s];
+  always_comb begin
+    for (int e = 0; e < JobSlots; e++) begin
+      slot_ok_next[e] = (status_q[e] == StOk) && !abort_hit[e] && !status_err_set[e];
+    end
   end
 
-  assign store_pass_open = (store_state_q == StoreIssue) && store_cmd_sent_q && !store_pass_sent_q;
+  for (genvar s = 0; s < NumSpms; s++) begin : g_load_pass
+    assign load_pass_open[s] = (load_state_q[s] == LoadRun) && !load_pass_sent_q[s] &&
+        !load_pass_pending[s];
+    assign load_offer[s] = load_pass_open[s] && slot_ok_next[load_ptr[s]];
+    assign load_opcode[s] = pass_job_q[s].opcode;
+    assign load_log_n[s] = pass_job_q[s].log_n;
+  end
 
-  // Valids and aborts
+  assign store_pass_open = (store_state_q == StoreIssue) && store_cmd_sent_q &&
+      !store_pass_sent_q && !store_pass_pending;
+  assign store_offer = store_pass_open && slot_ok_next[store_ptr_q];
+  assign comp_room = stage_room & {NumSpms{slot_ok_next[compute_ptr_q]}};
+
+  mk_seq_pass #(
+      .NumDatapaths(NumDatapaths)
+  ) u_pass (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .load_offer_i     (load_offer),
+      .load_opcode_i    (load_opcode),
+      .load_log_n_i     (load_log_n),
+      .load_pending_o   (load_pass_pending),
+      .load_taken_o     (load_pass_taken),
+      .stage_room_o     (stage_room),
+      .stage_issue_i    (comp_issue),
+      .stage_use_i      (comp_use),
+      .stage_opcode_i   (pass_job_q[ComputeCopy].opcode),
+      .stage_log_n_i    (pass_job_q[ComputeCopy].log_n),
+      .stage_i          (comp_stage),
+      .stage_xform_i    (comp_xform),
+      .stage_operand_b_i(comp_operand_b),
+      .stage_taken_o    (stage_taken),
+      .store_offer_i    (store_offer),
+      .store_opcode_i   (store_job.opcode),
+      .store_log_n_i    (store_job.log_n),
+      .store_pending_o  (store_pass_pending),
+      .store_taken_o    (store_pass_taken),
+      .pass_valid_o     (pass_valid_o),
+      .pass_ready_i     (pass_ready_i),
+      .pass_cmd_o       (pass_cmd_o)
+  );
+
+  // Aborts of taken passes
   always_comb begin
-    pass_valid_o = '0;
-    pass_abort_o = '0;
+    pass_abort_o = comp_abort;
     for (int s = 0; s < NumSpms; s++) begin
-      if (load_pass_open[s]) begin
-        pass_valid_o[s] = status_q[load_ptr[s]] == StOk;
+      if (load_state_q[s] != LoadIdle && load_pass_sent_q[s] && load_abort_o[s]) begin
+        pass_abort_o[s] = 1'b1;
       end
-      if (load_state_q[s] != LoadIdle && load_pass_sent_q[s]) begin
-        pass_abort_o[s] = load_abort_o[s];
-      end
-    end
-    // Both datapaths of a lockstep stage take their passes in one cycle
-    if (comp_issue) begin
-      pass_valid_o = pass_valid_o | comp_use;
-    end
-    pass_abort_o = pass_abort_o | comp_abort;
-    if (store_pass_open && (status_q[store_ptr_q] == StOk)) begin
-      pass_valid_o[0] = 1'b1;
     end
     // Scratchpad 0 is released when the store pass ends, so the next job's
     // load may already run on address generator 0 while the store drains
     if (store_state_q == StoreDrain && store_pass_sent_q && !store_pass_done_q) begin
       pass_abort_o[0] = 1'b1;
-    end
-  end
-
-  // Commands
-  always_comb begin
-    pass_cmd_o = '0;
-    for (int s = 0; s < NumSpms; s++) begin
-      if (load_pass_open[s]) begin
-        pass_cmd_o[s].op = AguLoad;
-        pass_cmd_o[s].log_n = pass_job_q[s].log_n;
-        pass_cmd_o[s].twist = pass_job_q[s].opcode == OpPolyNegacyclic;
-        pass_cmd_o[s].xform = XformMulForward;
-        pass_cmd_o[s].solo = Solo && is_two_operand(pass_job_q[s].opcode);
-      end else begin
-        pass_cmd_o[s].op = AguStage;
-        pass_cmd_o[s].xform = comp_xform;
-        pass_cmd_o[s].log_n = pass_job_q[ComputeCopy].log_n;
-        pass_cmd_o[s].stage = comp_stage;
-        pass_cmd_o[s].negacyclic = pass_job_q[ComputeCopy].opcode == OpPolyNegacyclic;
-        pass_cmd_o[s].solo = Solo && is_two_operand(pass_job_q[ComputeCopy].opcode);
-        pass_cmd_o[s].operand_b = comp_operand_b;
-      end
-    end
-    if (store_pass_open) begin
-      pass_cmd_o[0] = '0;
-      pass_cmd_o[0].op = AguStore;
-      pass_cmd_o[0].log_n = store_job.log_n;
-      pass_cmd_o[0].solo = Solo && is_two_operand(store_job.opcode);
-      unique case (store_job.opcode)
-        OpNttForward: pass_cmd_o[0].xform = XformNttForward;
-        OpNttInverse: pass_cmd_o[0].xform = XformNttInverse;
-        default: pass_cmd_o[0].xform = XformMulInverse;
-      endcase
     end
   end
 
@@ -971,6 +978,16 @@ module mk_seq
                clk_i, rst_ni)
   end
   `MK_ASSERT(StorePassAlone, !(store_pass_open && comp_issue && comp_use[0]), clk_i, rst_ni)
+  `MK_ASSERT(StoreTakenWhileGood,
+             store_pass_taken |-> store_state_q == StoreIssue && status_q[store_ptr_q] == StOk,
+             clk_i, rst_ni)
+  `MK_ASSERT(StageTakenWhileGood,
+             (stage_taken != '0) |-> comp_active && status_q[compute_ptr_q] == StOk, clk_i, rst_ni)
+  for (genvar s = 0; s < NumSpms; s++) begin : g_load_taken_check
+    `MK_ASSERT(LoadTakenWhileGood,
+               load_pass_taken[s] |-> load_state_q[s] == LoadRun && status_q[load_ptr[s]] == StOk,
+               clk_i, rst_ni)
+  end
   `MK_ASSERT(LoadAndStagePassApart, !(load_valid_o[1] && comp_issue && comp_use[1]), clk_i, rst_ni)
   `MK_ASSERT(DatapathOneUser, !(comp_issue && (twist_issue != '0)) && (twist_issue != '1), clk_i,
              rst_ni)

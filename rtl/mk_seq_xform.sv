@@ -1,8 +1,9 @@
 // Pass sequencer of the forward and inverse phases of one job. It hands each
-// stage pass to the address generators that run it, and hands the next one
-// over as soon as they take it, which is once the previous pass has issued
-// its last read, so the next pass's twiddles are made while the previous one
-// drains. A failed job stops handing out passes and waits for the handed ones.
+// stage pass to the pass registers of the address generators that run it,
+// and hands the next one over as soon as they have room, which is once the
+// previous pass has issued its last read, so the next pass's twiddles are
+// made while the previous one drains. A failed job stops handing out passes
+// and waits for the handed ones.
 
 `include "mk_assert.svh"
 
@@ -20,8 +21,8 @@ module mk_seq_xform
     input  log_n_t                        log_n_i,
     // Scratchpad that datapath 0 is routed to now
     input  dp_route_e                     route_i,
-    // Address generators
-    input  logic      [              1:0] pass_ready_i,
+    // Address generators, with room in their pass registers
+    input  logic      [              1:0] room_i,
     input  logic      [              1:0] pass_done_i,
     output logic                          issue_o,
     output logic      [              1:0] use_o,
@@ -102,7 +103,7 @@ module mk_seq_xform
   // Datapath 0 changes scratchpads only between passes, so with one
   // datapath a pass that needs another route waits for the previous to end
   assign issue = (state_q == CompRun) && !issued_all_q && !failed_i &&
-      (((pass_ready_i | ~use_pass) & 2'b11) == 2'b11) &&
+      (((room_i | ~use_pass) & 2'b11) == 2'b11) &&
       (!Solo || (route == route_i) || (pending_q == '0));
 
   // Passes handed out and not yet finished, per address generator
