@@ -11,9 +11,8 @@ VLSI Design of Large Integer Multipliers for Fully Homomorphic Encryption"
 (Ye and Shieh), sections II to IV.
 
 This is not yet release 1.0. The section "Known issues" marks what stands
-between main and the release: the layout of the DMA, the equivalence proof of
-the twiddle generator's layout and the clock of the one-datapath build in
-synthesis (−61.3 ps).
+between main and the release: the layout of the DMA and the equivalence proof
+of the twiddle generator's layout.
 
 ```
    AXI4-Lite ──► mk_jobq ──jobs──► mk_seq ──passes──► mk_agu[0], mk_agu[1]
@@ -109,7 +108,7 @@ were run on; syn/README.rst has the details.
 | result write bus use, N = 65,536 points | 90 % | 100.0 % | `make perf-event` (perf_ntt_65536) |
 | worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +99.8 ps (layout estimate +2 ps), commit 207ef25 | `make synth BUILD_SEL=default` |
 | worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +166.9 ps (layout estimate +8 ps), commit 207ef25 | `make synth BUILD_SEL=layout` |
-| worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | one-datapath −61.3 ps, missed (layout estimate +14 ps), commit 207ef25, best +2.2 ps on ecd4916 (known issues); no-carry +103.5 ps (layout estimate +16 ps), commit 207ef25 | `make synth BUILD_SEL=dp1`, `nocarry` |
+| worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | one-datapath +49.5 ps (layout estimate +2 ps), commit 4944e38; no-carry +103.5 ps (layout estimate +16 ps), commit 207ef25 | `make synth BUILD_SEL=dp1`, `nocarry` |
 | worst setup slack of each unit on its own | ≥ 0 ps | +84.9 ps (mk_jobq) to +500.7 ps (mk_bu), every unit met; mk_crr +132.8 ps on 207ef25, mk_jobq and mk_seq on their RTL before this round's timing changes | `make synth-unit-<unit>` |
 | units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | 9 of 10 units meet every check, each on main's RTL (table below); mk_dma does not pass (known issues); the whole engine was not laid out | `make pnr-unit-<unit>` |
 | routed netlists equal to their RTL | every laid-out unit | 8 of the 9 proved equal; mk_twg not decided: its routed netlist is proved equal to its synthesized netlist, but the proof of that netlist against the RTL ended with no answer after 72 minutes (known issues) | `make equiv-unit-<unit>` (`equiv-syn-unit-<unit>`, `equiv-route-unit-<unit>`) |
@@ -200,15 +199,6 @@ What stands between main and release 1.0 is marked (release).
   minutes. The checker needs about 10 GB to keep the synthesis steps that
   relate the registers; on the shared machine it ran out of memory, dropped
   them and could not relate the registers without them.
-- (release) 400 MHz is missed in synthesis by the one-datapath build, by
-  61.3 ps on commit 207ef25 (`make synth BUILD_SEL=dp1`), on the path from
-  the sequencer's store state through the choice of pass command into the
-  first address generator's decode (`u_seq.store_state_q[0]` to
-  `g_spm[0].u_agu.a_cfg_q[89]`). Its best figure is +2.2 ps on ecd4916,
-  before the sequencer's copies of the load and compute jobs moved the
-  command paths. The default, layout and no-carry builds meet the clock on
-  207ef25. Closing it needs the pass command presented from a register or
-  the decode split over two cycles, which changes when a pass starts.
 - The whole engine (1.6 million cells) and its top-level wiring have not
   been laid out; `make pnr` lays out its units one at a time.
 - The DMA's early input delay of 190 ps assumes that the registers driving
