@@ -108,7 +108,7 @@ were run on; syn/README.rst has the details.
 | result write bus use, N = 65,536 points | 90 % | 100.0 % | `make perf-event` (perf_ntt_65536) |
 | worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +99.8 ps (layout estimate +2 ps), commit 207ef25 | `make synth BUILD_SEL=default` |
 | worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +166.9 ps (layout estimate +8 ps), commit 207ef25 | `make synth BUILD_SEL=layout` |
-| worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | one-datapath +49.5 ps (layout estimate +2 ps), commit 4944e38; no-carry +103.5 ps (layout estimate +16 ps), commit 207ef25 | `make synth BUILD_SEL=dp1`, `nocarry` |
+| worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | one-datapath +49.5 ps (layout estimate +2 ps), commit 4944e38; no-carry +115.1 ps (layout estimate +2 ps), commit 4944e38 | `make synth BUILD_SEL=dp1`, `nocarry` |
 | worst setup slack of each unit on its own | ≥ 0 ps | +84.9 ps (mk_jobq) to +500.7 ps (mk_bu), every unit met; mk_crr +132.8 ps on 207ef25, mk_jobq and mk_seq on their RTL before this round's timing changes | `make synth-unit-<unit>` |
 | units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | 9 of 10 units meet every check, each on main's RTL (table below); mk_dma does not pass (known issues); the whole engine was not laid out | `make pnr-unit-<unit>` |
 | routed netlists equal to their RTL | every laid-out unit | 8 of the 9 proved equal; mk_twg not decided: its routed netlist is proved equal to its synthesized netlist, but the proof of that netlist against the RTL ended with no answer after 72 minutes (known issues) | `make equiv-unit-<unit>` (`equiv-syn-unit-<unit>`, `equiv-route-unit-<unit>`) |
