@@ -74,6 +74,9 @@ module mk_seq
 
   localparam int unsigned SlotCountWidth = JobIdxWidth + 1;
   localparam int unsigned EccJobWidth = EccCountWidth;
+  // Two words' corrected counts fit in the low part of a job's ECC count
+  localparam int unsigned EccLowWidth = EccWordCountWidth + 1;
+  localparam int unsigned EccHighWidth = EccJobWidth - EccLowWidth;
   localparam int unsigned TagWidth = 32;
   localparam int unsigned PointBytesLog2 = 3;
   // An end is an address plus up to two lengths
@@ -277,7 +280,7 @@ module mk_seq
   status_e [JobSlots-1:0] status_err_value;
   logic    [JobSlots-1:0] abort_hit;
   logic [JobSlots-1:0] compute_done_set, store_done_set;
-  logic [JobSlots-1:0][EccJobWidth-1:0] ecc_add;
+  logic [JobSlots-1:0][EccLowWidth-1:0] ecc_add;
 
   assign alloc = chk_valid;
 
@@ -285,6 +288,28 @@ module mk_seq
   always_comb begin
     for (int e = 0; e < JobSlots; e++) begin
       abort_hit[e] = valid_q[e] && abort_i[slot_q[e].queue] && (status_q[e] == StOk);
+    end
+  end
+
+  // Saturating ECC count per job
+  // The upper part's increment comes from the register alone and is picked
+  // by the carry of the low add, so no carry runs from the pointer's choice
+  // of count through all 32 bits.
+  logic [JobSlots-1:0][EccJobWidth-1:0] ecc_next;
+
+  always_comb begin
+    for (int e = 0; e < JobSlots; e++) begin
+      automatic
+      logic [EccLowWidth:0]
+      low_sum = {1'b0, ecc_q[e][EccLowWidth-1:0]} + (EccLowWidth + 1)'(ecc_add[e]);
+      automatic logic [EccHighWidth-1:0] high = ecc_q[e][EccJobWidth-1:EccLowWidth];
+      if (low_sum[EccLowWidth] && (high == '1)) begin
+        ecc_next[e] = '1;
+      end else if (low_sum[EccLowWidth]) begin
+        ecc_next[e] = {high + 1'b1, low_sum[EccLowWidth-1:0]};
+      end else begin
+        ecc_next[e] = {high, low_sum[EccLowWidth-1:0]};
+      end
     end
   end
 
@@ -329,7 +354,7 @@ module mk_seq
           store_done_q[e] <= 1'b1;
         end
         if (valid_q[e]) begin
-          ecc_q[e] <= (ecc_q[e] + ecc_add[e] < ecc_q[e]) ? '1 : ecc_q[e] + ecc_add[e];
+          ecc_q[e] <= ecc_next[e];
         end
       end
       if (retire) begin
@@ -927,13 +952,13 @@ module mk_seq
         status_err_set[compute_ptr_q]   = 1'b1;
         status_err_value[compute_ptr_q] = StEccError;
       end
-      ecc_add[compute_ptr_q] = EccJobWidth'(ecc_corrected_i[0]) + EccJobWidth'(ecc_corrected_i[1]);
+      ecc_add[compute_ptr_q] = EccLowWidth'(ecc_corrected_i[0]) + EccLowWidth'(ecc_corrected_i[1]);
     end else if (store_state_q != StoreIdle) begin
       if (ecc_fatal_i[0]) begin
         status_err_set[store_ptr_q]   = 1'b1;
         status_err_value[store_ptr_q] = StEccError;
       end
-      ecc_add[store_ptr_q] = EccJobWidth'(ecc_corrected_i[0]);
+      ecc_add[store_ptr_q] = EccLowWidth'(ecc_corrected_i[0]);
     end
     if (store_state_q != StoreIdle && store_done_i && (store_status_i != StOk)) begin
       status_err_set[store_ptr_q]   = 1'b1;
