@@ -295,14 +295,16 @@ module mk_seq
   // The upper part's increment comes from the register alone and is picked
   // by the carry of the low add, so no carry runs from the pointer's choice
   // of count through all 32 bits.
+  typedef logic [EccLowWidth:0] ecc_low_sum_t;
+
   logic [JobSlots-1:0][EccJobWidth-1:0] ecc_next;
 
   always_comb begin
     for (int e = 0; e < JobSlots; e++) begin
-      automatic
-      logic [EccLowWidth:0]
-      low_sum = {1'b0, ecc_q[e][EccLowWidth-1:0]} + (EccLowWidth + 1)'(ecc_add[e]);
-      automatic logic [EccHighWidth-1:0] high = ecc_q[e][EccJobWidth-1:EccLowWidth];
+      automatic ecc_low_sum_t low_sum;
+      automatic logic [EccHighWidth-1:0] high;
+      low_sum = ecc_low_sum_t'(ecc_q[e][EccLowWidth-1:0]) + ecc_low_sum_t'(ecc_add[e]);
+      high = ecc_q[e][EccJobWidth-1:EccLowWidth];
       if (low_sum[EccLowWidth] && (high == '1)) begin
         ecc_next[e] = '1;
       end else if (low_sum[EccLowWidth]) begin
