@@ -15,85 +15,95 @@ module mk_seq
     parameter int unsigned NumDatapaths = 2,
     parameter bit CarrySupport = 1'b1,
     parameter int unsigned MaxLogN = 16,
-    parameter int unsigned AxiAddrWidth = 48
+    parameter int unsigned AxiAddrWidth = 48,
+    localparam int unsigned NumSpms = 2
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
+    input  logic                                                    clk_i,
+    input  logic                                                    rst_ni,
     // Jobs from the queues
-    input  logic                             job_valid_i,
-    input  job_t                             job_i,
-    output logic                             done_valid_o,
-    input  logic                             done_ready_i,
-    output job_done_t                        done_o,
-    input  logic        [NumQueues-1:0]      abort_i,
+    input  logic                                                    job_valid_i,
+    input  job_t                                                    job_i,
+    output logic                                                    done_valid_o,
+    input  logic                                                    done_ready_i,
+    output job_done_t                                               done_o,
+    input  logic        [     NumQueues-1:0]                        abort_i,
     // Operand loads
-    output logic        [          1:0]      load_valid_o,
-    input  logic        [          1:0]      load_ready_i,
-    output load_cmd_t   [          1:0]      load_cmd_o,
-    output logic        [          1:0]      load_abort_o,
-    input  logic        [          1:0]      load_done_i,
-    input  status_e     [          1:0]      load_status_i,
+    output logic        [       NumSpms-1:0]                        load_valid_o,
+    input  logic        [       NumSpms-1:0]                        load_ready_i,
+    output load_cmd_t   [       NumSpms-1:0]                        load_cmd_o,
+    output logic        [       NumSpms-1:0]                        load_abort_o,
+    input  logic        [       NumSpms-1:0]                        load_done_i,
+    input  status_e     [       NumSpms-1:0]                        load_status_i,
     // Address generator passes, one per scratchpad
-    output logic        [          1:0]      pass_valid_o,
-    input  logic        [          1:0]      pass_ready_i,
-    output pass_cmd_t   [          1:0]      pass_cmd_o,
-    output logic        [          1:0]      pass_abort_o,
-    input  logic        [          1:0]      pass_done_i,
+    output logic        [       NumSpms-1:0]                        pass_valid_o,
+    input  logic        [       NumSpms-1:0]                        pass_ready_i,
+    output pass_cmd_t   [       NumSpms-1:0]                        pass_cmd_o,
+    output logic        [       NumSpms-1:0]                        pass_abort_o,
+    input  logic        [       NumSpms-1:0]                        pass_done_i,
     // Result store
-    output logic                             store_valid_o,
-    input  logic                             store_ready_i,
-    output store_cmd_t                       store_cmd_o,
-    output logic                             store_abort_o,
-    input  logic                             store_done_i,
-    input  status_e                          store_status_i,
+    output logic                                                    store_valid_o,
+    input  logic                                                    store_ready_i,
+    output store_cmd_t                                              store_cmd_o,
+    output logic                                                    store_abort_o,
+    input  logic                                                    store_done_i,
+    input  status_e                                                 store_status_i,
     // Carry resolution
-    output logic                             crr_start_o,
-    output digit_bits_t                      crr_digit_bits_o,
-    output log_n_t                           crr_log_n_o,
-    output logic        [         32:0]      crr_out_bytes_o,
-    input  logic                             crr_done_i,
-    input  logic                             crr_overflow_i,
+    output logic                                                    crr_start_o,
+    output digit_bits_t                                             crr_digit_bits_o,
+    output log_n_t                                                  crr_log_n_o,
+    output logic        [ResultLenWidth-1:0]                        crr_out_bytes_o,
+    input  logic                                                    crr_done_i,
+    input  logic                                                    crr_overflow_i,
     // Store read routing: scratchpad 0 to carry resolution or straight to the DMA
-    input  logic                             spm_st_issue_i,
-    input  logic                             spm_st_valid_i,
-    input  logic                             crr_in_ready_i,
-    input  logic                             dma_pts_ready_i,
-    output logic                             crr_in_valid_o,
-    output logic                             dma_pts_issue_o,
-    output logic                             dma_pts_valid_o,
-    output logic                             st_ready_o,
+    input  logic                                                    spm_st_issue_i,
+    input  logic                                                    spm_st_valid_i,
+    input  logic                                                    crr_in_ready_i,
+    input  logic                                                    dma_pts_ready_i,
+    output logic                                                    crr_in_valid_o,
+    output logic                                                    dma_pts_issue_o,
+    output logic                                                    dma_pts_valid_o,
+    output logic                                                    st_ready_o,
     // Scratchpad errors, aligned with read data
-    input  logic        [          1:0]      ecc_fatal_i,
-    input  logic        [          1:0][4:0] ecc_corrected_i,
+    input  logic        [       NumSpms-1:0]                        ecc_fatal_i,
+    input  logic        [       NumSpms-1:0][EccWordCountWidth-1:0] ecc_corrected_i,
     // Twiddle generator
-    output logic                             tw_flush_o,
+    output logic                                                    tw_flush_o,
     // Scratchpad of datapath 0, one-datapath build
-    output dp_route_e                        dp_route_o
+    output dp_route_e                                               dp_route_o
 );
 
   localparam int unsigned SlotCountWidth = JobIdxWidth + 1;
   localparam int unsigned EccJobWidth = EccCountWidth;
-  localparam int unsigned EndWidth = 66;
+  // Two words' corrected counts fit in the low part of a job's ECC count
+  localparam int unsigned EccLowWidth = EccWordCountWidth + 1;
+  localparam int unsigned EccHighWidth = EccJobWidth - EccLowWidth;
+  localparam int unsigned TagWidth = 32;
+  localparam int unsigned PointBytesLog2 = 3;
+  // An end is an address plus up to two lengths
+  localparam int unsigned EndWidth = HostAddrWidth + 2;
+  // Copies of the job at each load pointer and at the compute pointer
+  localparam int unsigned PassJobCopies = NumSpms + 1;
+  localparam int unsigned ComputeCopy = NumSpms;
   localparam int unsigned StoreReadCountWidth = $clog2(SpmReadLatency + 2) + 1;
   localparam bit Solo = (NumDatapaths == 1);
   // Job table
   typedef struct packed {
-    logic [QueueIdxWidth-1:0] queue;
-    logic [RingIdxWidth-1:0]  sq_index;
-    logic [31:0]              tag;
-    logic                     irq;
-    opcode_e                  opcode;
-    log_n_t                   log_n;
-    digit_bits_t              digit_bits;
-    logic [63:0]              a_addr;
-    logic [31:0]              a_len;
-    logic [63:0]              b_addr;
-    logic [31:0]              b_len;
-    logic [63:0]              r_addr;
-    logic [32:0]              r_len;
-    logic [EndWidth-1:0]      a_end;
-    logic [EndWidth-1:0]      b_end;
-    logic [EndWidth-1:0]      r_end;
+    logic [QueueIdxWidth-1:0]   queue;
+    logic [RingIdxWidth-1:0]    sq_index;
+    logic [TagWidth-1:0]        tag;
+    logic                       irq;
+    opcode_e                    opcode;
+    log_n_t                     log_n;
+    digit_bits_t                digit_bits;
+    logic [HostAddrWidth-1:0]   a_addr;
+    logic [OperandLenWidth-1:0] a_len;
+    logic [HostAddrWidth-1:0]   b_addr;
+    logic [OperandLenWidth-1:0] b_len;
+    logic [HostAddrWidth-1:0]   r_addr;
+    logic [ResultLenWidth-1:0]  r_len;
+    logic [EndWidth-1:0]        a_end;
+    logic [EndWidth-1:0]        b_end;
+    logic [EndWidth-1:0]        r_end;
   } slot_t;
 
   typedef logic [JobIdxWidth-1:0] slot_idx_t;
@@ -152,8 +162,9 @@ module mk_seq
     slot.b_addr = job.desc.b_addr;
     slot.b_len = job.desc.b_len;
     slot.r_addr = job.desc.r_addr;
-    slot.r_len = (job.desc.opcode == OpIntMul) ? (33'(job.desc.a_len) + 33'(job.desc.b_len)) :
-        (33'(1) << (job.desc.log_n[4:0] + 5'd3));
+    slot.r_len = (job.desc.opcode == OpIntMul) ?
+        (ResultLenWidth'(job.desc.a_len) + ResultLenWidth'(job.desc.b_len)) :
+        (ResultLenWidth'(1) << (job.desc.log_n[LogNWidth-1:0] + LogNWidth'(PointBytesLog2)));
     slot.a_end = a_end;
     slot.b_end = b_end;
     slot.r_end = r_end;
@@ -166,9 +177,10 @@ module mk_seq
   endfunction
 
   // Range ends come from the checks, so the hazard compares and never adds
-  function automatic logic overlaps(input logic [63:0] lo_a, input logic [EndWidth-1:0] hi_a,
-                                    input logic [32:0] len_a, input logic [63:0] lo_b,
-                                    input logic [EndWidth-1:0] hi_b, input logic [32:0] len_b);
+  function automatic logic overlaps(
+      input logic [HostAddrWidth-1:0] lo_a, input logic [EndWidth-1:0] hi_a,
+      input logic [ResultLenWidth-1:0] len_a, input logic [HostAddrWidth-1:0] lo_b,
+      input logic [EndWidth-1:0] hi_b, input logic [ResultLenWidth-1:0] len_b);
     return (EndWidth'(lo_a) < hi_b) && (EndWidth'(lo_b) < hi_a) && (len_a != '0) && (len_b != '0);
   endfunction
 
@@ -194,7 +206,7 @@ module mk_seq
             if (overlaps(
                     slot_q[e].a_addr,
                     slot_q[e].a_end,
-                    33'(slot_q[e].a_len),
+                    ResultLenWidth'(slot_q[e].a_len),
                     slot_q[k].r_addr,
                     slot_q[k].r_end,
                     slot_q[k].r_len
@@ -204,7 +216,7 @@ module mk_seq
             if (overlaps(
                     slot_q[e].b_addr,
                     slot_q[e].b_end,
-                    33'(slot_q[e].b_len),
+                    ResultLenWidth'(slot_q[e].b_len),
                     slot_q[k].r_addr,
                     slot_q[k].r_end,
                     slot_q[k].r_len
@@ -244,17 +256,18 @@ module mk_seq
   logic [JobSlots-1:0] slot_loaded_a, slot_loaded_b;
 
   // Load engines, index 0 loads A into scratchpad 0, index 1 loads B into scratchpad 1
-  load_state_e [1:0] load_state_q;
-  logic [1:0] load_dma_done_q, load_agu_done_q;
-  logic [1:0] load_cmd_sent_q, load_pass_sent_q;
-  slot_idx_t [1:0] load_ptr;
-  logic [1:0] load_done_set;
-  logic [1:0] load_needed, load_ready_to_start;
-  logic [1:0] load_twist;
+  load_state_e [NumSpms-1:0] load_state_q;
+  logic [NumSpms-1:0] load_dma_done_q, load_agu_done_q;
+  logic [NumSpms-1:0] load_cmd_sent_q, load_pass_sent_q;
+  logic [NumSpms-1:0] load_pass_pending, load_pass_taken;
+  slot_idx_t [NumSpms-1:0] load_ptr;
+  logic [NumSpms-1:0] load_done_set;
+  logic [NumSpms-1:0] load_needed, load_ready_to_start;
+  logic [NumSpms-1:0] load_twist;
   logic load_a_can_start;
   logic dp_free_a, dp_free_b;
-  logic [1:0] load_fail;
-  status_e [1:0] load_fail_status;
+  logic [NumSpms-1:0] load_fail;
+  status_e [NumSpms-1:0] load_fail_status;
 
   assign load_ptr[0] = load_a_ptr_q;
   assign load_ptr[1] = load_b_ptr_q;
@@ -267,7 +280,7 @@ module mk_seq
   status_e [JobSlots-1:0] status_err_value;
   logic    [JobSlots-1:0] abort_hit;
   logic [JobSlots-1:0] compute_done_set, store_done_set;
-  logic [JobSlots-1:0][EccJobWidth-1:0] ecc_add;
+  logic [JobSlots-1:0][EccLowWidth-1:0] ecc_add;
 
   assign alloc = chk_valid;
 
@@ -275,6 +288,30 @@ module mk_seq
   always_comb begin
     for (int e = 0; e < JobSlots; e++) begin
       abort_hit[e] = valid_q[e] && abort_i[slot_q[e].queue] && (status_q[e] == StOk);
+    end
+  end
+
+  // Saturating ECC count per job
+  // The upper part's increment comes from the register alone and is picked
+  // by the carry of the low add, so no carry runs from the pointer's choice
+  // of count through all 32 bits.
+  typedef logic [EccLowWidth:0] ecc_low_sum_t;
+
+  logic [JobSlots-1:0][EccJobWidth-1:0] ecc_next;
+
+  always_comb begin
+    for (int e = 0; e < JobSlots; e++) begin
+      automatic ecc_low_sum_t low_sum;
+      automatic logic [EccHighWidth-1:0] high;
+      low_sum = ecc_low_sum_t'(ecc_q[e][EccLowWidth-1:0]) + ecc_low_sum_t'(ecc_add[e]);
+      high = ecc_q[e][EccJobWidth-1:EccLowWidth];
+      if (low_sum[EccLowWidth] && (high == '1)) begin
+        ecc_next[e] = '1;
+      end else if (low_sum[EccLowWidth]) begin
+        ecc_next[e] = {high + 1'b1, low_sum[EccLowWidth-1:0]};
+      end else begin
+        ecc_next[e] = {high, low_sum[EccLowWidth-1:0]};
+      end
     end
   end
 
@@ -319,7 +356,7 @@ module mk_seq
           store_done_q[e] <= 1'b1;
         end
         if (valid_q[e]) begin
-          ecc_q[e] <= (ecc_q[e] + ecc_add[e] < ecc_q[e]) ? '1 : ecc_q[e] + ecc_add[e];
+          ecc_q[e] <= ecc_next[e];
         end
       end
       if (retire) begin
@@ -337,10 +374,10 @@ module mk_seq
 
   // ---------------------------------------------------------------------------
   // Loads
-  logic [1:0] load_ptr_advance;
+  logic [NumSpms-1:0] load_ptr_advance;
 
   always_comb begin
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < NumSpms; s++) begin
       automatic slot_idx_t e = load_ptr[s];
       automatic logic has_job = valid_q[e] && ((s == 0) ? !load_a_done_q[e] : !load_b_done_q[e]);
       load_needed[s] = has_job && (status_q[e] == StOk) &&
@@ -352,7 +389,7 @@ module mk_seq
   end
 
   always_comb begin
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < NumSpms; s++) begin
       load_fail[s] = load_done_i[s] && (load_status_i[s] != StOk);
       load_fail_status[s] = load_status_i[s];
     end
@@ -368,7 +405,7 @@ module mk_seq
       load_a_ptr_q <= '0;
       load_b_ptr_q <= '0;
     end else begin
-      for (int s = 0; s < 2; s++) begin
+      for (int s = 0; s < NumSpms; s++) begin
         unique case (load_state_q[s])
           LoadIdle: begin
             if (load_ready_to_start[s]) begin
@@ -383,7 +420,7 @@ module mk_seq
             if (load_valid_o[s] && load_ready_i[s]) begin
               load_cmd_sent_q[s] <= 1'b1;
             end
-            if (pass_valid_o[s] && pass_ready_i[s]) begin
+            if (load_pass_taken[s]) begin
               load_pass_sent_q[s] <= 1'b1;
             end
             if (load_done_i[s]) begin
@@ -399,6 +436,9 @@ module mk_seq
             end
           end
           LoadDrain: begin
+            if (load_pass_taken[s]) begin
+              load_pass_sent_q[s] <= 1'b1;
+            end
             if (load_done_i[s]) begin
               load_dma_done_q[s] <= 1'b1;
             end
@@ -406,7 +446,8 @@ module mk_seq
               load_agu_done_q[s] <= 1'b1;
             end
             if ((load_dma_done_q[s] || load_done_i[s] || !load_cmd_sent_q[s]) &&
-                (load_agu_done_q[s] || pass_done_i[s] || !load_pass_sent_q[s])) begin
+                (load_agu_done_q[s] || pass_done_i[s] ||
+                 !(load_pass_sent_q[s] || load_pass_pending[s]))) begin
               load_state_q[s] <= LoadIdle;
             end
           end
@@ -424,7 +465,7 @@ module mk_seq
 
   // A load ends when both the DMA and the address generator have finished
   always_comb begin
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < NumSpms; s++) begin
       load_done_set[s] = 1'b0;
       if (load_ptr_advance[s]) begin
         load_done_set[s] = 1'b1;
@@ -433,13 +474,14 @@ module mk_seq
             (load_agu_done_q[s] || pass_done_i[s]);
       end else if (load_state_q[s] == LoadDrain) begin
         load_done_set[s] = (load_dma_done_q[s] || load_done_i[s] || !load_cmd_sent_q[s]) &&
-            (load_agu_done_q[s] || pass_done_i[s] || !load_pass_sent_q[s]);
+            (load_agu_done_q[s] || pass_done_i[s] ||
+             !(load_pass_sent_q[s] || load_pass_pending[s]));
       end
     end
   end
 
   always_comb begin
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < NumSpms; s++) begin
       // verilator lint_off UNUSEDSIGNAL
       automatic slot_t job = slot_q[load_ptr[s]];
       // verilator lint_on UNUSEDSIGNAL
@@ -464,17 +506,18 @@ module mk_seq
     log_n_t  log_n;
   } pass_job_t;
 
-  pass_job_t [2:0] pass_job_q;
+  pass_job_t [PassJobCopies-1:0] pass_job_q;
 
   logic comp_has_job, comp_ready, comp_skip, comp_start;
   logic comp_failed;
   logic comp_active, comp_finish, comp_flush;
   logic comp_issue;
-  logic [1:0] comp_use;
+  logic [NumSpms-1:0] comp_room;
+  logic [NumSpms-1:0] comp_use;
   logic [StageIdxWidth-1:0] comp_stage;
   xform_e comp_xform;
   logic comp_operand_b;
-  logic [1:0] comp_abort;
+  logic [NumSpms-1:0] comp_abort;
   logic comp_spm1_release;
   dp_route_e comp_route;
   dp_route_e dp_route_q;
@@ -492,10 +535,10 @@ module mk_seq
       .rst_ni        (rst_ni),
       .start_i       (comp_start && !comp_active),
       .failed_i      (comp_failed),
-      .opcode_i      (pass_job_q[2].opcode),
-      .log_n_i       (pass_job_q[2].log_n),
+      .opcode_i      (pass_job_q[ComputeCopy].opcode),
+      .log_n_i       (pass_job_q[ComputeCopy].log_n),
       .route_i       (dp_route_q),
-      .pass_ready_i  (pass_ready_i),
+      .room_i        (comp_room),
       .pass_done_i   (pass_done_i),
       .issue_o       (comp_issue),
       .use_o         (comp_use),
@@ -523,8 +566,8 @@ module mk_seq
   // no pointer mux sits in front of the address generators' decode. Each
   // copy follows its pointer and takes a job written into its slot.
   pass_job_t new_pass_job;
-  slot_idx_t [2:0] pass_ptr;
-  logic [2:0] pass_step;
+  slot_idx_t [PassJobCopies-1:0] pass_ptr;
+  logic [PassJobCopies-1:0] pass_step;
 
   assign new_pass_job.opcode = opcode_e'(chk_job.desc.opcode);
   assign new_pass_job.log_n = log_n_t'(chk_job.desc.log_n);
@@ -539,7 +582,7 @@ module mk_seq
     if (!rst_ni) begin
       pass_job_q <= '0;
     end else begin
-      for (int p = 0; p < 3; p++) begin
+      for (int p = 0; p < PassJobCopies; p++) begin
         automatic slot_idx_t here = pass_ptr[p];
         automatic slot_idx_t ahead = pass_ptr[p] + 1'b1;
         automatic pass_job_t stay = '{opcode: slot_q[here].opcode, log_n: slot_q[here].log_n};
@@ -557,14 +600,13 @@ module mk_seq
 
   // One datapath: a twisted load sends its words through datapath 0, so it
   // neither starts nor runs beside a compute pass or the other twisted load
-  logic [1:0] dp_load_busy;
+  logic [NumSpms-1:0] dp_load_busy;
   logic dp_quiet;
-  logic [1:0] twist_issue;
+  logic [NumSpms-1:0] twist_issue;
 
-  for (genvar s = 0; s < 2; s++) begin : g_dp_load
+  for (genvar s = 0; s < NumSpms; s++) begin : g_dp_load
     assign dp_load_busy[s] = Solo && (load_state_q[s] != LoadIdle) && load_twist[s];
-    assign twist_issue[s] = dp_load_busy[s] && (load_state_q[s] == LoadRun) &&
-        !load_pass_sent_q[s] && pass_valid_o[s] && pass_ready_i[s];
+    assign twist_issue[s]  = dp_load_busy[s] && load_pass_taken[s];
   end
 
   assign comp_start = comp_ready && (dp_load_busy == '0);
@@ -576,7 +618,7 @@ module mk_seq
       (dp_quiet && !dp_load_busy[0] && !(load_a_can_start && load_twist[0]));
 
   always_comb begin
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < NumSpms; s++) begin
       automatic slot_idx_t e = load_ptr[s];
       load_ready_to_start[s] = load_needed[s] && ((s == 0) ? !spm0_busy_q : !spm1_busy_q) &&
           ((s == 0) ? !hazard_a_q[e] : !hazard_b_q[e]) && ((s == 0) ? dp_free_a : dp_free_b);
@@ -614,6 +656,7 @@ module mk_seq
   store_state_e store_state_q;
   logic store_cmd_sent_q, store_pass_sent_q, store_dma_done_q, store_pass_done_q;
   logic store_pass_end, store_released_q;
+  logic store_pass_pending, store_pass_taken;
   logic  store_crr_done_q;
   // verilator lint_off UNUSEDSIGNAL
   slot_t store_job;
@@ -672,8 +715,7 @@ module mk_seq
           if (store_valid_o && store_ready_i) begin
             store_cmd_sent_q <= 1'b1;
           end
-          if (pass_valid_o[0] && pass_ready_i[0] && (store_state_q == StoreIssue) &&
-              store_cmd_sent_q) begin
+          if (store_pass_taken) begin
             store_pass_sent_q <= 1'b1;
             store_state_q <= StoreRun;
           end
@@ -818,78 +860,79 @@ module mk_seq
   end
 
   // ---------------------------------------------------------------------------
-  // Pass commands: loads and stages share the address generators
-  // Each command is chosen from registered phase state alone, never from the
-  // ready or a job's status, so the address generators' decode stays off the
-  // handshake path. A load, a stage and the store never offer a pass to the
-  // same address generator in one cycle (asserted below), so only the valids
-  // need those terms.
-  logic [1:0] load_pass_open;
+  // Pass commands: loads, stages and the store share the address generators
+  // An offer is made only while its job's status is good now and after this
+  // edge, so a pass is never taken after its job has failed or been aborted.
+  logic [NumSpms-1:0] load_pass_open;
   logic store_pass_open;
+  logic [JobSlots-1:0] slot_ok_next;
+  logic [NumSpms-1:0] load_offer;
+  logic store_offer;
+  logic [NumSpms-1:0] stage_room;
+  logic [NumSpms-1:0] stage_taken;
+  opcode_e [NumSpms-1:0] load_opcode;
+  log_n_t [NumSpms-1:0] load_log_n;
 
-  for (genvar s = 0; s < 2; s++) begin : g_load_pass
-    assign load_pass_open[s] = (load_state_q[s] == LoadRun) && !load_pass_sent_q[s];
+  always_comb begin
+    for (int e = 0; e < JobSlots; e++) begin
+      slot_ok_next[e] = (status_q[e] == StOk) && !abort_hit[e] && !status_err_set[e];
+    end
   end
 
-  assign store_pass_open = (store_state_q == StoreIssue) && store_cmd_sent_q && !store_pass_sent_q;
+  for (genvar s = 0; s < NumSpms; s++) begin : g_load_pass
+    assign load_pass_open[s] = (load_state_q[s] == LoadRun) && !load_pass_sent_q[s] &&
+        !load_pass_pending[s];
+    assign load_offer[s] = load_pass_open[s] && slot_ok_next[load_ptr[s]];
+    assign load_opcode[s] = pass_job_q[s].opcode;
+    assign load_log_n[s] = pass_job_q[s].log_n;
+  end
 
-  // Valids and aborts
+  assign store_pass_open = (store_state_q == StoreIssue) && store_cmd_sent_q &&
+      !store_pass_sent_q && !store_pass_pending;
+  assign store_offer = store_pass_open && slot_ok_next[store_ptr_q];
+  assign comp_room = stage_room & {NumSpms{slot_ok_next[compute_ptr_q]}};
+
+  mk_seq_pass #(
+      .NumDatapaths(NumDatapaths)
+  ) u_pass (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .load_offer_i     (load_offer),
+      .load_opcode_i    (load_opcode),
+      .load_log_n_i     (load_log_n),
+      .load_pending_o   (load_pass_pending),
+      .load_taken_o     (load_pass_taken),
+      .stage_room_o     (stage_room),
+      .stage_issue_i    (comp_issue),
+      .stage_use_i      (comp_use),
+      .stage_opcode_i   (pass_job_q[ComputeCopy].opcode),
+      .stage_log_n_i    (pass_job_q[ComputeCopy].log_n),
+      .stage_i          (comp_stage),
+      .stage_xform_i    (comp_xform),
+      .stage_operand_b_i(comp_operand_b),
+      .stage_taken_o    (stage_taken),
+      .store_offer_i    (store_offer),
+      .store_opcode_i   (store_job.opcode),
+      .store_log_n_i    (store_job.log_n),
+      .store_pending_o  (store_pass_pending),
+      .store_taken_o    (store_pass_taken),
+      .pass_valid_o     (pass_valid_o),
+      .pass_ready_i     (pass_ready_i),
+      .pass_cmd_o       (pass_cmd_o)
+  );
+
+  // Aborts of taken passes
   always_comb begin
-    pass_valid_o = '0;
-    pass_abort_o = '0;
-    for (int s = 0; s < 2; s++) begin
-      if (load_pass_open[s]) begin
-        pass_valid_o[s] = status_q[load_ptr[s]] == StOk;
+    pass_abort_o = comp_abort;
+    for (int s = 0; s < NumSpms; s++) begin
+      if (load_state_q[s] != LoadIdle && load_pass_sent_q[s] && load_abort_o[s]) begin
+        pass_abort_o[s] = 1'b1;
       end
-      if (load_state_q[s] != LoadIdle && load_pass_sent_q[s]) begin
-        pass_abort_o[s] = load_abort_o[s];
-      end
-    end
-    // Both datapaths of a lockstep stage take their passes in one cycle
-    if (comp_issue) begin
-      pass_valid_o = pass_valid_o | comp_use;
-    end
-    pass_abort_o = pass_abort_o | comp_abort;
-    if (store_pass_open && (status_q[store_ptr_q] == StOk)) begin
-      pass_valid_o[0] = 1'b1;
     end
     // Scratchpad 0 is released when the store pass ends, so the next job's
     // load may already run on address generator 0 while the store drains
     if (store_state_q == StoreDrain && store_pass_sent_q && !store_pass_done_q) begin
       pass_abort_o[0] = 1'b1;
-    end
-  end
-
-  // Commands
-  always_comb begin
-    pass_cmd_o = '0;
-    for (int s = 0; s < 2; s++) begin
-      if (load_pass_open[s]) begin
-        pass_cmd_o[s].op = AguLoad;
-        pass_cmd_o[s].log_n = pass_job_q[s].log_n;
-        pass_cmd_o[s].twist = pass_job_q[s].opcode == OpPolyNegacyclic;
-        pass_cmd_o[s].xform = XformMulForward;
-        pass_cmd_o[s].solo = Solo && is_two_operand(pass_job_q[s].opcode);
-      end else begin
-        pass_cmd_o[s].op = AguStage;
-        pass_cmd_o[s].xform = comp_xform;
-        pass_cmd_o[s].log_n = pass_job_q[2].log_n;
-        pass_cmd_o[s].stage = comp_stage;
-        pass_cmd_o[s].negacyclic = pass_job_q[2].opcode == OpPolyNegacyclic;
-        pass_cmd_o[s].solo = Solo && is_two_operand(pass_job_q[2].opcode);
-        pass_cmd_o[s].operand_b = comp_operand_b;
-      end
-    end
-    if (store_pass_open) begin
-      pass_cmd_o[0] = '0;
-      pass_cmd_o[0].op = AguStore;
-      pass_cmd_o[0].log_n = store_job.log_n;
-      pass_cmd_o[0].solo = Solo && is_two_operand(store_job.opcode);
-      unique case (store_job.opcode)
-        OpNttForward: pass_cmd_o[0].xform = XformNttForward;
-        OpNttInverse: pass_cmd_o[0].xform = XformNttInverse;
-        default: pass_cmd_o[0].xform = XformMulInverse;
-      endcase
     end
   end
 
@@ -899,7 +942,7 @@ module mk_seq
     status_err_set = '0;
     status_err_value = '{default: StOk};
     ecc_add = '0;
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < NumSpms; s++) begin
       if (load_fail[s] && (load_state_q[s] != LoadIdle)) begin
         status_err_set[load_ptr[s]]   = 1'b1;
         status_err_value[load_ptr[s]] = load_fail_status[s];
@@ -911,13 +954,13 @@ module mk_seq
         status_err_set[compute_ptr_q]   = 1'b1;
         status_err_value[compute_ptr_q] = StEccError;
       end
-      ecc_add[compute_ptr_q] = EccJobWidth'(ecc_corrected_i[0]) + EccJobWidth'(ecc_corrected_i[1]);
+      ecc_add[compute_ptr_q] = EccLowWidth'(ecc_corrected_i[0]) + EccLowWidth'(ecc_corrected_i[1]);
     end else if (store_state_q != StoreIdle) begin
       if (ecc_fatal_i[0]) begin
         status_err_set[store_ptr_q]   = 1'b1;
         status_err_value[store_ptr_q] = StEccError;
       end
-      ecc_add[store_ptr_q] = EccJobWidth'(ecc_corrected_i[0]);
+      ecc_add[store_ptr_q] = EccLowWidth'(ecc_corrected_i[0]);
     end
     if (store_state_q != StoreIdle && store_done_i && (store_status_i != StOk)) begin
       status_err_set[store_ptr_q]   = 1'b1;
@@ -955,17 +998,27 @@ module mk_seq
              !(load_pass_open[0] && (store_pass_open || (comp_issue && comp_use[0]))), clk_i,
              rst_ni)
   `MK_ASSERT(LoadPassAloneB, !(load_pass_open[1] && comp_issue && comp_use[1]), clk_i, rst_ni)
-  for (genvar p = 0; p < 3; p++) begin : g_pass_job_check
+  for (genvar p = 0; p < PassJobCopies; p++) begin : g_pass_job_check
     `MK_ASSERT(PassJobKept,
                valid_q[pass_ptr[p]] |-> pass_job_q[p].opcode == slot_q[pass_ptr[p]].opcode
                && pass_job_q[p].log_n == slot_q[pass_ptr[p]].log_n,
                clk_i, rst_ni)
   end
   `MK_ASSERT(StorePassAlone, !(store_pass_open && comp_issue && comp_use[0]), clk_i, rst_ni)
-  `MK_ASSERT(LoadAndStagePassApart, !(load_valid_o[1] && comp_issue && comp_use[1]), clk_i, rst_ni)
-  `MK_ASSERT(DatapathOneUser, !(comp_issue && (twist_issue != '0)) && (twist_issue != 2'b11),
+  `MK_ASSERT(StoreTakenWhileGood,
+             store_pass_taken |-> store_state_q == StoreIssue && status_q[store_ptr_q] == StOk,
              clk_i, rst_ni)
-  `MK_ASSERT(DatapathFreeForTwist, (dp_load_busy != '0) |-> !comp_active && dp_load_busy != 2'b11,
+  `MK_ASSERT(StageTakenWhileGood,
+             (stage_taken != '0) |-> comp_active && status_q[compute_ptr_q] == StOk, clk_i, rst_ni)
+  for (genvar s = 0; s < NumSpms; s++) begin : g_load_taken_check
+    `MK_ASSERT(LoadTakenWhileGood,
+               load_pass_taken[s] |-> load_state_q[s] == LoadRun && status_q[load_ptr[s]] == StOk,
+               clk_i, rst_ni)
+  end
+  `MK_ASSERT(LoadAndStagePassApart, !(load_valid_o[1] && comp_issue && comp_use[1]), clk_i, rst_ni)
+  `MK_ASSERT(DatapathOneUser, !(comp_issue && (twist_issue != '0)) && (twist_issue != '1), clk_i,
+             rst_ni)
+  `MK_ASSERT(DatapathFreeForTwist, (dp_load_busy != '0) |-> !comp_active && dp_load_busy != '1,
              clk_i, rst_ni)
   `MK_ASSERT(OneComputeUser, comp_active |-> valid_q[compute_ptr_q], clk_i, rst_ni)
   `MK_ASSERT(StoreWordInItsStore, spm_st_valid_i |-> store_state_q != StoreIdle, clk_i, rst_ni)

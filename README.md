@@ -11,8 +11,8 @@ VLSI Design of Large Integer Multipliers for Fully Homomorphic Encryption"
 (Ye and Shieh), sections II to IV.
 
 This is not yet release 1.0. The section "Known issues" marks what stands
-between main and the release: the clock of the one-datapath build in
-synthesis (−61.3 ps).
+between main and the release: the sign-off runs on the final RTL listed
+below.
 
 ```
    AXI4-Lite ──► mk_jobq ──jobs──► mk_seq ──passes──► mk_agu[0], mk_agu[1]
@@ -108,7 +108,7 @@ were run on; syn/README.rst has the details.
 | result write bus use, N = 65,536 points | 90 % | 100.0 % | `make perf-event` (perf_ntt_65536) |
 | worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +99.8 ps (layout estimate +2 ps), commit 207ef25 | `make synth BUILD_SEL=default` |
 | worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +166.9 ps (layout estimate +8 ps), commit 207ef25 | `make synth BUILD_SEL=layout` |
-| worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | one-datapath −61.3 ps, missed (layout estimate +14 ps), commit 207ef25, best +2.2 ps on ecd4916 (known issues); no-carry +103.5 ps (layout estimate +16 ps), commit 207ef25 | `make synth BUILD_SEL=dp1`, `nocarry` |
+| worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | one-datapath +49.5 ps (layout estimate +2 ps), commit 4944e38; no-carry +115.1 ps (layout estimate +2 ps), commit 4944e38 | `make synth BUILD_SEL=dp1`, `nocarry` |
 | worst setup slack of each unit on its own | ≥ 0 ps | +84.9 ps (mk_jobq) to +500.7 ps (mk_bu), every unit met; mk_crr +132.8 ps on 207ef25, mk_jobq and mk_seq on their RTL before this round's timing changes | `make synth-unit-<unit>` |
 | units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | all 13 runs meet every check, nine units and the DMA's four sub-units, each on main's RTL (table below); the whole engine and the DMA's own top were not laid out | `make pnr-unit-<unit>` |
 | routed netlists equal to their RTL | every laid-out unit | all 13 proved equal; mk_twg by parts, because its flat proof had no answer: its synthesized netlist keeps four submodules and is proved in six proofs of its modules with a cover check (498 s, peak 214 MB, commit 090c760), and its routed netlist against that netlist (102 s, 852 MB, commit 39cb266), both on the layout of d999e45 (syn/README.rst, section Equivalence) | `make equiv-unit-<unit>` (`equiv-syn-unit-<unit>`, `equiv-route-unit-<unit>`) |
@@ -180,15 +180,6 @@ no bank FIFO is written when full, which the backlog proofs show.
 
 What stands between main and release 1.0 is marked (release).
 
-- (release) 400 MHz is missed in synthesis by the one-datapath build, by
-  61.3 ps on commit 207ef25 (`make synth BUILD_SEL=dp1`), on the path from
-  the sequencer's store state through the choice of pass command into the
-  first address generator's decode (`u_seq.store_state_q[0]` to
-  `g_spm[0].u_agu.a_cfg_q[89]`). Its best figure is +2.2 ps on ecd4916,
-  before the sequencer's copies of the load and compute jobs moved the
-  command paths. The default, layout and no-carry builds meet the clock on
-  207ef25. Closing it needs the pass command presented from a register or
-  the decode split over two cycles, which changes when a pass starts.
 - The whole engine (1.6 million cells) and its top-level wiring have not
   been laid out; `make pnr` lays out its units one at a time, and the DMA
   as its four sub-units, whose own top wiring is not laid out either.
