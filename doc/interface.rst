@@ -156,10 +156,10 @@ written. The engine has at most 32 reads and 16 writes outstanding.
      - completion records
 
 Responses of different IDs may interleave. Responses of one ID return in
-order, as AXI4 requires. Out of reset the engine holds ``m_axi_rready_o`` and
-``m_axi_bready_o`` high in every cycle, because it reserves room for a read's
-data and a write's response when it issues them, so it never applies
-backpressure on R or B.
+order, as AXI4 requires. The engine reserves room for a read's data and a
+write's response when it issues them, so it never applies backpressure on R
+or B: ``m_axi_rready_o`` and ``m_axi_bready_o`` are high in every cycle in
+which ``m_axi_rvalid_i`` or ``m_axi_bvalid_i`` is.
 
 
 Reset

@@ -241,4 +241,13 @@ module mk_tb_axi_monitor
   ))
   else fail("B changed before ready");
 
+  // The engine reserves room for every read and write response it issues
+  a_r_ready_high :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rvalid_i |-> rready_i)
+  else fail("R held off by the engine");
+
+  a_b_ready_high :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bvalid_i |-> bready_i)
+  else fail("B held off by the engine");
+
 endmodule
