@@ -274,6 +274,7 @@ module mk_engine
       .spm_st_valid_i  (spm_st_valid[0]),
       .crr_in_ready_i  (crr_in_ready),
       .dma_pts_ready_i (pts_ready),
+      .crr_in_issue_o  (crr_in_issue),
       .crr_in_valid_o  (crr_in_valid),
       .dma_pts_issue_o (pts_issue),
       .dma_pts_valid_o (pts_valid),
@@ -642,10 +643,6 @@ module mk_engine
 
   // ---------------------------------------------------------------------------
   if (CarrySupport) begin : g_crr
-    // Store reads that the sequencer does not route to the DMA belong to an
-    // integer store
-    assign crr_in_issue = st_valid[0] && !pts_issue;
-
     mk_crr u_crr (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),

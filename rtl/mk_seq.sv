@@ -59,6 +59,7 @@ module mk_seq
     input  logic                                                    spm_st_valid_i,
     input  logic                                                    crr_in_ready_i,
     input  logic                                                    dma_pts_ready_i,
+    output logic                                                    crr_in_issue_o,
     output logic                                                    crr_in_valid_o,
     output logic                                                    dma_pts_issue_o,
     output logic                                                    dma_pts_valid_o,
@@ -662,6 +663,7 @@ module mk_seq
   slot_t store_job;
   // verilator lint_on UNUSEDSIGNAL
   logic store_has_job, store_skip, store_is_int;
+  logic store_int_q;
 
   assign store_job = slot_q[store_ptr_q];
   assign store_has_job = valid_q[store_ptr_q] && compute_done_q[store_ptr_q] &&
@@ -696,6 +698,7 @@ module mk_seq
       store_dma_done_q <= 1'b0;
       store_pass_done_q <= 1'b0;
       store_crr_done_q <= 1'b0;
+      store_int_q <= 1'b0;
       store_ptr_q <= '0;
     end else begin
       unique case (store_state_q)
@@ -709,6 +712,7 @@ module mk_seq
             store_dma_done_q <= 1'b0;
             store_pass_done_q <= 1'b0;
             store_crr_done_q <= !store_is_int;
+            store_int_q <= store_is_int;
           end
         end
         StoreIssue, StoreRun: begin
@@ -794,10 +798,15 @@ module mk_seq
   assign crr_out_bytes_o = store_job.r_len;
 
   // Store reads go to carry resolution for integers, to the DMA for points
-  assign crr_in_valid_o = spm_st_valid_i && store_is_int;
-  assign dma_pts_issue_o = spm_st_issue_i && !store_is_int;
-  assign dma_pts_valid_o = spm_st_valid_i && !store_is_int;
-  assign st_ready_o = store_is_int ? crr_in_ready_i : dma_pts_ready_i;
+  // The route comes from a copy taken at the store's start, because the
+  // table read at the store pointer is too slow for carry resolution's
+  // credit. Store reads happen only between that start and the pointer's
+  // next step.
+  assign crr_in_issue_o = spm_st_issue_i && store_int_q;
+  assign crr_in_valid_o = spm_st_valid_i && store_int_q;
+  assign dma_pts_issue_o = spm_st_issue_i && !store_int_q;
+  assign dma_pts_valid_o = spm_st_valid_i && !store_int_q;
+  assign st_ready_o = store_int_q ? crr_in_ready_i : dma_pts_ready_i;
 
   // ---------------------------------------------------------------------------
   // Scratchpad ownership: 0 from the A load to the store's last read, 1 from the
@@ -1023,6 +1032,8 @@ module mk_seq
   `MK_ASSERT(OneComputeUser, comp_active |-> valid_q[compute_ptr_q], clk_i, rst_ni)
   `MK_ASSERT(StoreWordInItsStore, spm_st_valid_i |-> store_state_q != StoreIdle, clk_i, rst_ni)
   `MK_ASSERT(StoreReadsCounted, spm_st_valid_i |-> store_reads_q != '0, clk_i, rst_ni)
+  `MK_ASSERT(StoreRouteKept, (spm_st_issue_i || spm_st_valid_i) |-> store_int_q == store_is_int,
+             clk_i, rst_ni)
   // The store read count above is sized for this latency
   `MK_ASSERT(StoreReadLatency, spm_st_valid_i == $past(spm_st_issue_i, SpmReadLatency), clk_i,
              rst_ni)
