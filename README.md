@@ -244,10 +244,6 @@ What stands between main and release 1.0 is marked (release).
   each), written as packed registers. Synthesis does not time paths into
   and out of the RAM wrappers; the layouts do.
 - Found by review or by reading the code, without a failing test:
-  - carry resolution's input credit still counts on exactly four cycles from
-    a store read to its word; the sequencer's assertion `StoreReadLatency`
-    fails if that changes, where the DMA's point packer now counts the reads
-    in flight;
   - the two-port RAM wrapper on macros (`mk_ram_2p_macro`) with a single
     bank indexes its read data by a register that has no value before the
     first read, so its output is undefined until then (as the RAM's is);
@@ -257,10 +253,13 @@ What stands between main and release 1.0 is marked (release).
     the array is not a power of two;
   - `abort_inverse` places its abort in the inverse phase by the forward
     phase's cycle count, as no port shows the phase;
-  - the sequencer's pass commands are right only while a load, a stage and
-    the store never offer a pass to the same address generator in one
-    cycle; simulation assertions (`LoadPassAloneA`, `LoadPassAloneB`,
-    `StorePassAlone`) check it, and no proof covers `mk_seq`;
+  - the sequencer's pass command registers take one offer per address
+    generator by a fixed priority, and the stage sequencer issues only when
+    every generator of its pass has room; assertions in simulation check
+    that an offer is taken in the next cycle and that both halves of a
+    lockstep stage go together, and no proof covers `mk_seq`; no directed
+    test aborts a job in the cycle that its pass is offered, which only the
+    random abort tests and the assertions reach;
   - an abort may withdraw a twiddle request that the twiddle generator is
     holding off, which the assertions allow until the next flush; only the
     unit tests reach it, because the top-level traffic never fills the
@@ -271,17 +270,31 @@ What stands between main and release 1.0 is marked (release).
     command register of its issue stage are loaded at the start of a job
     and not reset; every use is qualified by a reset valid, so no output
     depends on them before the first job;
-  - the review also noted code that could be shared or named better, left
-    for a later change: state and struct types local to modules rather than
-    in a package, some bare widths in the sequencer, job queue, address
-    generator and DMA, and `mk_seq.sv` at about 590 lines of logic, close to
-    the 600 at which a file is split;
-  - the specification leaves three points open that the tests therefore do
-    not check: whether a queue that is the only eligible one keeps the grant
-    past its weight, whether `CPL_ERROR[31:24]` counts jobs that an abort
-    retires in ERROR, and whether writing `CQ_BASE` in STOPPED after an
-    error clears `CPL_ERROR`; nor do they check an AXI4-Lite access cut by
-    reset or a bit of `IRQ_STATUS` set and cleared in one cycle;
+  - `mk_seq.sv` holds about 615 lines of logic after the store route copy
+    and the pass registers' status checks, a little past the 600 at which a
+    file is split; the store phase (about 150 lines) is the part to move
+    into a module of its own, which was not done before the sign-off runs;
+  - a few bare widths remain on lines that the mutation table names (the
+    descriptor read address in `mk_dma_rd`, the ring fetch address in
+    `mk_jobq_queue`, two twiddle constants in `mk_agu_pkg`) and in the
+    address generator's size assertion, the packer's fill shift, the
+    two-load ports inside the DMA and the descriptor's field widths;
+  - the shared RAM FIFO keeps two forms of its room test and of its head's
+    data select, so that each of its four users keeps the netlist it was
+    signed off with; the forms differ only on an illegal pop;
+  - each FIFO user was proved equal to its old FIFO module in isolation
+    (dv/equiv/README.rst), but not whole against its old RTL, because the
+    proof tool splits those units into one partition per RAM bit; each such
+    unit was laid out again on the new RTL and proved equal to it instead;
+  - the saturation of `CPL_ERROR[31:24]` at 255 cannot be reached at the
+    ports, because only the jobs in the four-entry job table are counted in
+    one error, so no test checks it;
+  - the register-access race of point 4 of the specification's reset rules
+    is tested only with address and data presented together, because the
+    engine accepts a register write's address and data in the same cycle;
+    the cycle in which an `IRQ_STATUS` bit is set is not visible at the
+    ports, so `irq_race` lands its clear on it by sweeping over fixed
+    latencies;
   - one run of `random_47` on the one-datapath build took 2,753 s of wall
     time and an identical rerun 32 s, both passing, on a heavily loaded
     machine; the cause was not found;
