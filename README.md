@@ -289,9 +289,9 @@ What stands between main and release 1.0 is marked (release).
   - the saturation of `CPL_ERROR[31:24]` at 255 cannot be reached at the
     ports, because only the jobs in the four-entry job table are counted in
     one error, so no test checks it;
-  - the register-access race of point 4 of the specification's reset rules
-    is tested only with address and data presented together, because the
-    engine accepts a register write's address and data in the same cycle;
+  - a register write cut by a reset is tested only with its address and
+    data accepted together (`reset_lite`), because the engine takes a
+    register write's address and data in the same cycle;
     the cycle in which an `IRQ_STATUS` bit is set is not visible at the
     ports, so `irq_race` lands its clear on it by sweeping over fixed
     latencies;
