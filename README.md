@@ -106,13 +106,13 @@ were run on; syn/README.rst has the details.
 | operand read bus use, two point operands, N = 65,536, 200-cycle reads | 90 % | 95.5 % | `make perf-event` (perf_ntt_65536), `make unit-dma` |
 | operand read bus use, two integer operands, b = 24, N = 65,536 | none given | 86.6 % | `make unit-dma` |
 | result write bus use, N = 65,536 points | 90 % | 100.0 % | `make perf-event` (perf_ntt_65536) |
-| worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +99.8 ps (layout estimate +2 ps), commit 207ef25 | `make synth BUILD_SEL=default` |
-| worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +166.9 ps (layout estimate +8 ps), commit 207ef25 | `make synth BUILD_SEL=layout` |
-| worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | one-datapath +49.5 ps (layout estimate +2 ps), commit 4944e38; no-carry +115.1 ps (layout estimate +2 ps), commit 4944e38 | `make synth BUILD_SEL=dp1`, `nocarry` |
-| worst setup slack of each unit on its own | ≥ 0 ps | +84.9 ps (mk_jobq) to +500.7 ps (mk_bu), every unit met; mk_crr +132.8 ps on 207ef25, mk_jobq and mk_seq on their RTL before this round's timing changes | `make synth-unit-<unit>` |
+| worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +116.5 ps (layout estimate +8 ps), commit aa943bc | `make synth BUILD_SEL=default` |
+| worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +121.3 ps (layout estimate +57 ps), commit aa943bc | `make synth BUILD_SEL=layout` |
+| worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | one-datapath +42.7 ps (layout estimate +10 ps), no-carry +83.4 ps (layout estimate +26 ps), commit aa943bc | `make synth BUILD_SEL=dp1`, `nocarry` |
+| worst setup slack of each unit on its own | ≥ 0 ps | +43.0 ps (mk_seq) to +500.7 ps (mk_bu), every unit met, commit aa943bc | `make synth-units` |
 | units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | all 13 runs meet every check, nine units and the DMA's four sub-units, each on main's RTL (table below); the whole engine and the DMA's own top were not laid out | `make pnr-unit-<unit>` |
 | routed netlists equal to their RTL | every laid-out unit | all 13 proved equal; mk_twg by parts, because its flat proof had no answer: its synthesized netlist keeps four submodules and is proved in six proofs of its modules with a cover check (498 s, peak 214 MB, commit 090c760), and its routed netlist against that netlist (102 s, 852 MB, commit 39cb266), both on the layout of d999e45 (syn/README.rst, section Equivalence) | `make equiv-unit-<unit>` (`equiv-syn-unit-<unit>`, `equiv-route-unit-<unit>`) |
-| top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist of commit 207ef25 (`gate-top`: 21 checks in 381 s on two simulator threads; `gate-reset` passes) | `make gate-top`, `make gate-reset` |
+| top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist of commit aa943bc (`gate-top`: 21 checks in 140 s on one simulator thread; `gate-reset` passes) | `make gate-top`, `make gate-reset` |
 | line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % (1,546 of 1,555) / 99.0 % (871 of 880), every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt, on the data of `make test TOP_JOBS=4` on commit 12b31c5 | `make coverage` |
 | cover points of the test plan | all hit | 166 of 166 hit, on the same data | `make coverage` |
 | mutation table, 30 rows | every survivor killed, proved or waived (two waivers at most) | run whole in CI on commit f6e1618: 22 killed, 6 survivors proved equivalent (18, 22, 23, 24, 25, 32, each proof rerun on main's RTL), 2 waived (6, 17), none open; 810 s with eight rows at once | `make mutants` |
