@@ -90,18 +90,19 @@ which tool runs each step are in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
-Only figures that a make target measured are listed. Cycle counts are at the
+Only figures that a make target measured are listed. The figures of `make
+perf-event` are from commit aa943bc, the release RTL. Cycle counts are at the
 400 MHz clock, with the memory model's read latency at 200 cycles where the
 figure says so. Synthesis and layout figures name the commit whose RTL they
 were run on; syn/README.rst has the details.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| NTT + INTT phases, N = 65,536 | 33,152 cycles | 33,086 | `make perf-event` (perf_ntt_65536) |
-| NTT + INTT phases, N = 256 / 1,024 / 4,096 / 16,384 | 256 / 672 / 1,824 / 8,576 | 223 / 600 / 1,776 / 8,486 | `make perf-event` |
-| NTT + INTT phases, N = 512 / 2,048 / 8,192 / 32,768, against 2·⌈m/4⌉·(N/16 + 48) | 480 / 1,056 / 4,480 / 16,768 | 401 / 992 / 4,386 / 16,686 | `make perf-event` |
+| NTT + INTT phases, N = 65,536 | 33,152 cycles | 33,087 | `make perf-event` (perf_ntt_65536) |
+| NTT + INTT phases, N = 256 / 1,024 / 4,096 / 16,384 | 256 / 672 / 1,824 / 8,576 | 224 / 601 / 1,777 / 8,487 | `make perf-event` |
+| NTT + INTT phases, N = 512 / 2,048 / 8,192 / 32,768, against 2·⌈m/4⌉·(N/16 + 48) | 480 / 1,056 / 4,480 / 16,768 | 402 / 993 / 4,387 / 16,687 | `make perf-event` |
 | the same against the literal 2·(m/4)·(N/16 + 48) | 360 / 968 / 3,640 / 15,720 | missed, see known issues | `make perf-event` |
-| 786,432-bit INT_MUL, doorbell to completion record, 200-cycle reads | 43,225 cycles | 41,388 | `make perf-event` (perf_mul_65536) |
+| 786,432-bit INT_MUL, doorbell to completion record, 200-cycle reads | 43,225 cycles | 41,390 | `make perf-event` (perf_mul_65536) |
 | operand read bus use, one point operand, N = 65,536, 200-cycle reads | 90 % | 97.6 % | `make unit-dma` |
 | operand read bus use, two point operands, N = 65,536, 200-cycle reads | 90 % | 95.5 % | `make perf-event` (perf_ntt_65536), `make unit-dma` |
 | operand read bus use, two integer operands, b = 24, N = 65,536 | none given | 86.6 % | `make unit-dma` |
