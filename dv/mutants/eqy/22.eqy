@@ -1,6 +1,7 @@
 # Row 22: descriptor read address of mk_dma_rd
-# The gather buffer's RAM wrappers are left as black boxes on both sides, so
-# that their ports are compared instead of three slots of register bits.
+# The blackbox line was meant to keep the gather buffer's RAM wrappers as
+# boxes, but their elaborated names do not match it (the run warns so), so
+# the RAM contents are compared as registers, which is slower but complete.
 [gold]
 read_slang -D SYNTHESIS -I gold/rtl gold/rtl/mk_pkg.sv gold/rtl/mk_fifo.sv gold/rtl/mk_ram_2p.sv gold/rtl/mk_dma_rd.sv --top mk_dma_rd
 
