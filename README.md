@@ -174,8 +174,8 @@ no bank FIFO is written when full, which the backlog proofs show.
 | swr_counts_ind | switcher: word count conserved, no write-back to the bank being read | every mode | smtbmc yices | induction, k = 4 | PASS, 193 s |
 | swr_ind_fifo32 | switcher: every location written back exactly once | every mode, 32-entry bank FIFOs | smtbmc bitwuzla | induction, k = 2 | PASS, 292 s |
 | agu_n64_full | address generator, as above, with a read bitmap | N = 64 | abc pdr | unbounded | PASS, 1,370 s, before the write-back model was changed; not rerun |
-| agu_n64_bmc40, agu_n64_cover40 | as above, with the backlog bound of 4; reachability of a whole stage and store pass | N = 64 | smtbmc bitwuzla | 40 cycles | PASS, 717 s; both passes reached, at cycles 29 and 9 |
-| jobq_bmc24 | job queues, as above | four queues, rings of up to 4 entries | smtbmc yices | 24 cycles | PASS, 1,073 s, run on its own |
+| agu_n64_bmc40, agu_n64_cover40 | as above, with the backlog bound of 4; reachability of a whole stage and store pass | N = 64 | smtbmc bitwuzla | 40 cycles | PASS on aa943bc, 424 s and 241 s; both passes reached, at cycles 29 and 9 |
+| jobq_bmc24 | job queues, as above | four queues, rings of up to 4 entries | smtbmc yices | 24 cycles | PASS on aa943bc, 934 s |
 
 ## Known issues
 
