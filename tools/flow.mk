@@ -55,6 +55,15 @@ top-event-%: $(BUILD)/venv/.done
 	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --sim '$(EVENT_SIM)' --seed $(SEED) \
 	  --jobs $(TOP_JOBS) --files rtl/build_$*.f $(TOP_TESTS)
 
+# The two longer lists on a reduced build (random-long-dp1, edge-long-nocarry)
+random-long-%: $(BUILD)/venv/.done
+	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --sim '$(EVENT_SIM)' --seed $(SEED) \
+	  --jobs $(TOP_JOBS) --files rtl/build_$*.f --list dv/tests/random_long.txt
+
+edge-long-%: $(BUILD)/venv/.done
+	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --sim '$(EVENT_SIM)' --seed $(SEED) \
+	  --jobs $(TOP_JOBS) --files rtl/build_$*.f --list dv/tests/edge_long.txt
+
 # The layout build with the RAM wrappers on the macros' simulation models
 MACRO_MODELS := $(sort $(wildcard rtl/asap7/*.sv))
 
