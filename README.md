@@ -208,32 +208,25 @@ What stands between main and release 1.0 is marked (release).
   again whole (about an hour on the shared machine); the six part proofs take
   about eight minutes.
 - The random job mix runs seeds 1 to 3 and the chained mix seeds 1 and 2 in
-  CI. The longer list (`make random-long`: seeds 4 to 83 of the mix, 3 to 32
-  of the chained mix, 1 to 12 of the stress mix, `abort_compute` and the full
-  register map, ring and round robin tests) runs outside CI in the event
-  simulator only, so it adds no coverage, and `make random-long` runs it on
-  the default build only. On commit dd26402 seeds 4 to 33 and 3 to 12 passed,
-  40 of 40. On the RTL of this round before its timing changes, seeds 34 to
-  83 and 13 to 32 passed on the default and one-datapath builds (70 of 70
-  each), and seeds 34 to 63 and 13 to 27 on the no-carry build (45 of 45),
-  with the rest not run there; the stress seeds and the three full tests
-  passed on the default, one-datapath and no-carry builds (run with
-  `run_top.py --files` on each build's list). On commit bdff55b (main's
-  RTL) `make random-long` passed all 126 entries on the default build.
-  Three faults of the tests were
-  found and fixed on the way: the memory model stopped answering reads for
-  good when its interleave setting was turned on in mid-burst (stress seed 9),
-  a ring of the ring test overlapped its own completion ring, and the chained
-  mix put a read error on a line of a chained operand that an older job of
-  the round also read (chained seed 15, no-carry build). Seed 15 of the mix
-  had failed earlier on a fault of the memory model (it failed every record
-  sharing a 64-byte line with the record it was told to fail), which is
-  fixed.
+  CI. The longer list (dv/tests/random_long.txt, 126 entries: seeds 4 to 83
+  of the mix, 3 to 32 of the chained mix, 1 to 12 of the stress mix,
+  `abort_compute` and the full register map, ring and round robin tests)
+  runs outside CI in the event simulator only, so it adds no coverage. On
+  the RTL of commit fc8bc5e, with `TOP_JOBS=3` on a shared machine (load
+  average 11 to 42), `make random-long` passed 126 of 126 in about 1,520 s,
+  `make random-long-dp1` 126 of 126 in 1,498 s, and `make
+  random-long-nocarry` 126 of 126 in 1,293 s. About half of each run's time
+  goes to the reference model writing the vectors. No test ran slowly. The
+  longest took 37 s on the default build, 39 s on the one-datapath build
+  (`random_17` on both) and 33 s on the no-carry build (`random_28`), and
+  `random_47`, which once took 2,753 s on the one-datapath build, took 20 s
+  there.
 - The arithmetic edge tests at every N (`make edge-long`, outside CI) passed
-  on the default build, 19 of 19. On the one-datapath and no-carry builds the
-  eight up to N = 2,048 passed and the larger sizes were not run. The three
-  edge tests of the CI list pass on the default, one-datapath, no-carry and
-  layout builds in the event simulator.
+  on the default build, 19 of 19, on an earlier commit. On the one-datapath
+  and no-carry builds the eight up to N = 2,048 passed and the larger sizes
+  were not run. `make edge-long-dp1` and `make edge-long-nocarry` were not
+  run on commit fc8bc5e. The three edge tests of the CI list pass on the
+  default, one-datapath, no-carry and layout builds in the event simulator.
 - The mixed-radix cycle figure read literally, 2·log16 N·(N/16 + 48) with
   log16 N = m/4, is below the time needed to stream N points through a stage
   at 16 points per cycle (at N = 32,768 it allows 15,720 cycles for 16,384
