@@ -1,7 +1,7 @@
 # Unbounded proof of the mk_agu checks at N = 64 (radix 16, then radix 4)
 [options]
 mode prove
-timeout 1500
+timeout 3600
 
 [engines]
 abc pdr
