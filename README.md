@@ -199,8 +199,14 @@ What stands between main and release 1.0 is marked (release).
   the flow's cap lifted, with the reasons in syn/config.mk), 22,278 in
   `mk_bu` and 41,559 in `mk_twg`, because their clock trees are far slower
   than those of the small units. Hold at BC is met but below the flow's
-  20 ps repair margin in `mk_crr` (+16.8 ps), `mk_bu` (+19.3 ps) and
+  20 ps repair margin in `mk_crr` (+18.5 ps), `mk_bu` (+19.3 ps) and
   `mk_spm` (+19.6 ps).
+- The default build's margin in synthesis moves from run to run of the same
+  kind of change: +99.8 ps on 207ef25, +43.2 ps on 4944e38, +29.2 ps on
+  fc8bc5e and +116.5 ps on the release RTL (aa943bc), each time on a
+  different path of the sequencer (syn/README.rst, section Builds). The
+  layout estimates stay between +2 and +10 ps for the three larger builds,
+  so the whole engine has little margin once wires and clock tree are in.
 - `mk_twg` is synthesized for layout with `mk_twg_base`, `mk_twg_shift`,
   `mk_twg_queue` and `mk_twg_load` kept as modules, so that its netlist can
   be proved module by module. Nothing is optimized across their borders, and
@@ -222,7 +228,9 @@ What stands between main and release 1.0 is marked (release).
   longest took 37 s on the default build, 39 s on the one-datapath build
   (`random_17` on both) and 33 s on the no-carry build (`random_28`), and
   `random_47`, which once took 2,753 s on the one-datapath build, took 20 s
-  there.
+  there. The release RTL (aa943bc) differs from fc8bc5e only by the
+  sequencer's copy of the store's route, which the CI lists and `make
+  perf-event` ran on, and the longer lists were not run on it again.
 - The arithmetic edge tests at every N (`make edge-long`, outside CI) passed
   on the default build, 19 of 19, on an earlier commit. On the one-datapath
   and no-carry builds the eight up to N = 2,048 passed and the larger sizes
