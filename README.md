@@ -232,11 +232,10 @@ What stands between main and release 1.0 is marked (release).
   sequencer's copy of the store's route, which the CI lists and `make
   perf-event` ran on, and the longer lists were not run on it again.
 - The arithmetic edge tests at every N (`make edge-long`, outside CI) passed
-  on the default build, 19 of 19, on an earlier commit. On the one-datapath
-  and no-carry builds the eight up to N = 2,048 passed and the larger sizes
-  were not run. `make edge-long-dp1` and `make edge-long-nocarry` were not
-  run on commit fc8bc5e. The three edge tests of the CI list pass on the
-  default, one-datapath, no-carry and layout builds in the event simulator.
+  on the default build, 19 of 19, on an earlier commit, and were not run on
+  it again. On the release RTL (commit 86ec3df, whose RTL is that of
+  aa943bc) `make edge-long-dp1` and `make edge-long-nocarry` passed 19 of 19
+  each, in 507 s and 179 s with `TOP_JOBS=3`.
 - The mixed-radix cycle figure read literally, 2·log16 N·(N/16 + 48) with
   log16 N = m/4, is below the time needed to stream N points through a stage
   at 16 points per cycle (at N = 32,768 it allows 15,720 cycles for 16,384
