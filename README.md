@@ -66,7 +66,7 @@ map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 | `make lint` | Verilator -Wall and slang on each of the four builds (waivers with reasons in dv/lint/) |
 | `make elab` | the synthesis tool reads each build whole and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | reference model self-check, the nine unit testbenches, the top-level tests of dv/tests/top_tests.txt on the default, one-datapath and no-carry builds in the event simulator, the same tests under Verilator for coverage (the whole list on the default build, dv/tests/reduced_tests.txt on the two reduced builds, which reaches the code only they have), each from a random initial state, and the performance tests of dv/tests/perf_tests.txt, which check the cycle and bus targets. One job of each type at N = 16,384, 32,768 and 65,536 (dv/tests/large_tests.txt) runs under Verilator on the default build so that coverage counts it, and the performance tests of that list run only there |
-| `make coverage` | line and branch coverage of rtl/ per unit and the test plan's cover points, merged from the coverage files that `make test` leaves (dv/tests/README.rst) |
+| `make coverage` | line and branch coverage of rtl/ | 90 % / 90 % | 99.3 % (1,564 of 1,575) / 99.2 % (861 of 868), every unit at 90 % or more (lowest: the branches of the two FIFOs, 90.0 %), with the exclusions of dv/coverage/exclusions.txt, on the data of the CI run of commit e6e2e4d (RTL of aa943bc) | `make coverage` |
 | `make formal` | the CI set of proofs of dv/formal/, three at a time, each with its own time limit |
 | `make mutants` | the mutation table of dv/mutants/ |
 | `make top-verilator`, `make top-event`, `make perf-event` | parts of `make test` on their own; `make top-verilator-dp1 TOP_TESTS="$(cat dv/tests/top_tests.txt)"` runs the whole list on a reduced build under Verilator |
