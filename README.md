@@ -112,7 +112,7 @@ were run on; syn/README.rst has the details.
 | worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +121.3 ps (layout estimate +57 ps), commit aa943bc | `make synth BUILD_SEL=layout` |
 | worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | one-datapath +42.7 ps (layout estimate +10 ps), no-carry +83.4 ps (layout estimate +26 ps), commit aa943bc | `make synth BUILD_SEL=dp1`, `nocarry` |
 | worst setup slack of each unit on its own | ≥ 0 ps | +43.0 ps (mk_seq) to +500.7 ps (mk_bu), every unit met, commit aa943bc | `make synth-units` |
-| units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | all 13 runs meet every check, nine units and the DMA's four sub-units; ten of them on the release RTL (commits 11c4df5 and aa943bc, table below); the whole engine and the DMA's own top were not laid out | `make pnr-unit-<unit>` |
+| units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | all 13 runs meet every check, nine units and the DMA's four sub-units, all on the release RTL (commits 11c4df5 and aa943bc, table below); the whole engine and the DMA's own top were not laid out | `make pnr-unit-<unit>` |
 | routed netlists equal to their RTL | every laid-out unit | all 13 proved equal; mk_twg by parts, because its flat proof had no answer: its synthesized netlist keeps four submodules, proved in six proofs of its modules with a cover check, and its routed netlist against that netlist (syn/README.rst, section Equivalence) | `make equiv-unit-<unit>` (`equiv-syn-unit-<unit>`, `equiv-route-unit-<unit>`) |
 | top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist of commit aa943bc (`gate-top`: 21 checks in 140 s on one simulator thread; `gate-reset` passes) | `make gate-top`, `make gate-reset` |
 | line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % (1,546 of 1,555) / 99.0 % (871 of 880), every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt, on the data of `make test TOP_JOBS=4` on commit 12b31c5 | `make coverage` |
@@ -124,10 +124,8 @@ Layout of each unit of the layout build (`make pnr-unit-<unit>`, then `make
 equiv-unit-<unit>`), at 2,500 ps at the WC and BC corners. Every row has
 every net routed and no DRC violation. The commit is the one each run used.
 The RTL of every unit at 11c4df5 is that of the release commit aa943bc,
-which changed only the sequencer after it. The rows of 11c4df5 and aa943bc
-were run on this RTL; `mk_mulmod`, `mk_spm` and `mk_bu` keep their earlier
-runs, whose unit files have not changed since (the package they import only
-gained named constants). The DMA is laid out as its four sub-units, the read
+which changed only the sequencer after it, so every row was run on the
+release RTL. The DMA is laid out as its four sub-units, the read
 path, the write path with the point packer, and one of its two alike load
 controls and unpackers (syn/README.rst, section The DMA).
 
@@ -136,11 +134,11 @@ controls and unpackers (syn/README.rst, section The DMA).
 | mk_agu | 11c4df5 | 20,845 | 2,506 | +763.0 / +880.4 | +39.1 / +25.4 | proved |
 | mk_jobq | 11c4df5 | 15,133 | 2,050 | +491.2 / +873.1 | +38.2 / +34.1 | proved |
 | mk_seq | aa943bc | 21,317 | 2,864 | +300.5 / +826.1 | +33.1 / +37.4 | proved |
-| mk_mulmod | 207ef25 | 18,586 | 2,423 | +774.8 / +1,287.5 | +53.3 / +23.9 | proved |
+| mk_mulmod | aa943bc | 18,586 | 2,423 | +774.8 / +1,287.5 | +53.3 / +23.9 | proved |
 | mk_crr | 11c4df5 | 53,534 (12) | 8,275 | +92.2 / +569.8 | +52.9 / +18.5 | proved |
-| mk_spm | 18015f1 | 56,647 (36) | 19,401 | +559.8 / +1,275.6 | +77.9 / +19.6 | proved |
+| mk_spm | aa943bc | 56,647 (36) | 19,401 | +559.8 / +1,275.6 | +77.9 / +19.6 | proved |
 | mk_swr | 11c4df5 | 44,713 (80) | 13,458 | +188.1 / +622.2 | +87.8 / +23.9 | proved |
-| mk_bu | 18015f1 | 134,457 | 18,847 | +788.0 / +1,347.3 | +45.8 / +19.3 | proved |
+| mk_bu | aa943bc | 134,457 | 18,847 | +788.0 / +1,347.3 | +45.8 / +19.3 | proved |
 | mk_twg | 11c4df5 | 567,768 (62) | 82,471 | +276.6 / +1,072.2 | +44.6 / +22.9 | proved, by parts |
 | mk_dma_rd | 11c4df5 | 27,470 (96) | 25,146 | +295.4 / +657.6 | +35.0 / +34.9 | proved |
 | mk_dma_wr | 11c4df5 | 55,750 (36) | 10,066 | +263.2 / +646.8 | +36.8 / +24.3 | proved |
