@@ -66,7 +66,7 @@ map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 | `make lint` | Verilator -Wall and slang on each of the four builds (waivers with reasons in dv/lint/) |
 | `make elab` | the synthesis tool reads each build whole and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | reference model self-check, the nine unit testbenches, the top-level tests of dv/tests/top_tests.txt on the default, one-datapath and no-carry builds in the event simulator, the same tests under Verilator for coverage (the whole list on the default build, dv/tests/reduced_tests.txt on the two reduced builds, which reaches the code only they have), each from a random initial state, and the performance tests of dv/tests/perf_tests.txt, which check the cycle and bus targets. One job of each type at N = 16,384, 32,768 and 65,536 (dv/tests/large_tests.txt) runs under Verilator on the default build so that coverage counts it, and the performance tests of that list run only there |
-| `make coverage` | line and branch coverage of rtl/ | 90 % / 90 % | 99.3 % (1,564 of 1,575) / 99.2 % (861 of 868), every unit at 90 % or more (lowest: the branches of the two FIFOs, 90.0 %), with the exclusions of dv/coverage/exclusions.txt, on the data of the CI run of commit e6e2e4d (RTL of aa943bc) | `make coverage` |
+| `make coverage` | line and branch coverage of rtl/ per unit and the test plan's cover points, merged from the coverage files that `make test` leaves (dv/tests/README.rst) |
 | `make formal` | the CI set of proofs of dv/formal/, three at a time, each with its own time limit |
 | `make mutants` | the mutation table of dv/mutants/ |
 | `make top-verilator`, `make top-event`, `make perf-event` | parts of `make test` on their own; `make top-verilator-dp1 TOP_TESTS="$(cat dv/tests/top_tests.txt)"` runs the whole list on a reduced build under Verilator |
@@ -100,9 +100,9 @@ were run on; syn/README.rst has the details.
 | figure | target | measured | make target |
 |---|---|---|---|
 | NTT + INTT phases, N = 65,536 | 33,152 cycles | 33,087 | `make perf-event` (perf_ntt_65536) |
-| NTT + INTT phases, N = 256 / 1,024 / 4,096 / 16,384 | 256 / 672 / 1,824 / 8,576 | 224 / 601 / 1,777 / 8,487 | `make perf-event` |
-| NTT + INTT phases, N = 512 / 2,048 / 8,192 / 32,768, against 2·⌈m/4⌉·(N/16 + 48) | 480 / 1,056 / 4,480 / 16,768 | 402 / 993 / 4,387 / 16,687 | `make perf-event` |
-| the same against the literal 2·(m/4)·(N/16 + 48) | 360 / 968 / 3,640 / 15,720 | missed, see known issues | `make perf-event` |
+| NTT + INTT phases, N = 256 / 4,096 | 256 / 1,824 | 224 / 1,777 | `make perf-event` |
+| NTT + INTT phases, N = 512 / 1,024 / 2,048 / 8,192 / 16,384 / 32,768, the last stage counted as one stage at its radix, 2·⌈m/4⌉·(N/16 + 48) | 480 / 672 / 1,056 / 4,480 / 8,576 / 16,768 | 402 / 601 / 993 / 4,387 / 8,487 / 16,687 | `make perf-event` |
+| the same against the formula read literally, 2·(m/4)·(N/16 + 48) | 360 / 560 / 968 / 3,640 / 7,504 / 15,720 | missed at every mixed-radix size, see known issues | `make perf-event` |
 | 786,432-bit INT_MUL, doorbell to completion record, 200-cycle reads | 43,225 cycles | 41,390 | `make perf-event` (perf_mul_65536) |
 | operand read bus use, one point operand, N = 65,536, 200-cycle reads | 90 % | 97.6 % | `make unit-dma` |
 | operand read bus use, two point operands, N = 65,536, 200-cycle reads | 90 % | 95.5 % | `make perf-event` (perf_ntt_65536), `make unit-dma` |
@@ -118,7 +118,7 @@ were run on; syn/README.rst has the details.
 | line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % (1,546 of 1,555) / 99.0 % (871 of 880), every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt, on the data of `make test TOP_JOBS=4` on commit 12b31c5 | `make coverage` |
 | cover points of the test plan | all hit | 166 of 166 hit, on the same data | `make coverage` |
 | mutation table, 30 rows | every survivor killed, proved or waived (two waivers at most) | run whole in CI on commit f6e1618: 22 killed, 6 survivors proved equivalent (18, 22, 23, 24, 25, 32, each proof rerun on main's RTL), 2 waived (6, 17), none open; 810 s with eight rows at once | `make mutants` |
-| CI, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes aimed at, 60 at most | 2,145 s (35.8 minutes) on commit dd26402 on an idle machine; 2,354 s (39.2 minutes) on commit f6e1618 beside a synthesis run and simulations: test 1,540 s, coverage 4 s, mutants 810 s, with lint (234 s), elab (4 s) and formal (1,537 s) beside the tests | `.ci/run` |
+| CI, `bash .ci/run` on a clean clone with an empty HOME | half an hour aimed at | 2,145 s (35.8 minutes) on commit dd26402 on an idle machine; 2,354 s (39.2 minutes) on commit f6e1618 beside a synthesis run and simulations: test 1,540 s, coverage 4 s, mutants 810 s, with lint (234 s), elab (4 s) and formal (1,537 s) beside the tests | `.ci/run` |
 
 Layout of each unit of the layout build (`make pnr-unit-<unit>`, then `make
 equiv-unit-<unit>`), at 2,500 ps at the WC and BC corners. Every row has
@@ -152,7 +152,7 @@ The proofs and their harnesses are described in
 first group below, `make formal-deep` the second. An induction proof holds
 for every reachable state; a bounded proof holds for the stated number of
 cycles from reset. The times in the table are wall-clock with two proofs at
-once on a shared machine (load average 30 to 60). In the run of `.ci/run` on
+once on a loaded machine (load average 30 to 60). In the run of `.ci/run` on
 commit f6e1618, on a loaded machine, the fourteen proofs of the CI set passed
 in 1,537 s, three at a time beside the tests.
 
@@ -211,14 +211,14 @@ What stands between main and release 1.0 is marked (release).
   its synthesis misses 2,500 ps by 63.2 ps with ideal clocks on the path from
   `flush_i` into the depth-64 queue's count, which the layout closes (setup
   +276.6 ps at WC). After any change of its RTL the unit has to be laid out
-  again whole (about an hour on the shared machine); the six part proofs take
+  again whole (about an hour on the loaded machine); the six part proofs take
   about eight minutes.
 - The random job mix runs seeds 1 to 3 and the chained mix seeds 1 and 2 in
   CI. The longer list (dv/tests/random_long.txt, 126 entries: seeds 4 to 83
   of the mix, 3 to 32 of the chained mix, 1 to 12 of the stress mix,
   `abort_compute` and the full register map, ring and round robin tests)
   runs outside CI in the event simulator only, so it adds no coverage. On
-  the RTL of commit fc8bc5e, with `TOP_JOBS=3` on a shared machine (load
+  the RTL of commit fc8bc5e, with `TOP_JOBS=3` on a loaded machine (load
   average 11 to 42), `make random-long` passed 126 of 126 in about 1,520 s,
   `make random-long-dp1` 126 of 126 in 1,498 s, and `make
   random-long-nocarry` 126 of 126 in 1,293 s. About half of each run's time
@@ -244,7 +244,7 @@ What stands between main and release 1.0 is marked (release).
   port can do: the lane windows of the two unpackers of the DMA (16,384 bits
   each), written as packed registers. Synthesis does not time paths into
   and out of the RAM wrappers; the layouts do.
-- Found by review or by reading the code, without a failing test:
+- Found by reading the code, without a failing test:
   - the two-port RAM wrapper on macros (`mk_ram_2p_macro`) with a single
     bank indexes its read data by a register that has no value before the
     first read, so its output is undefined until then (as the RAM's is);
