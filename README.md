@@ -235,10 +235,14 @@ What stands between main and release 1.0 is marked (release).
   aa943bc) `make edge-long-dp1` and `make edge-long-nocarry` passed 19 of 19
   each, in 507 s and 179 s with `TOP_JOBS=3`.
 - The mixed-radix cycle figure read literally, 2·log16 N·(N/16 + 48) with
-  log16 N = m/4, is below the time needed to stream N points through a stage
-  at 16 points per cycle (at N = 32,768 it allows 15,720 cycles for 16,384
-  cycles of streaming), so it cannot be met. The design is built to
-  2·⌈m/4⌉·(N/16 + 48), which it meets at every N (`make perf-event`).
+  log16 N = m/4, is missed at every mixed-radix size. At N = 8,192, 16,384
+  and 32,768 it is below the time needed to stream N points through
+  ⌈m/4⌉ passes at 16 points per cycle (at N = 32,768 it allows 15,720
+  cycles for 16,384 cycles of streaming), so no design with these passes
+  can meet it. At N = 512, 1,024 and 2,048 it would need a pass's fixed
+  latency well under the 48 cycles that the formula itself allows. The
+  design is built to 2·⌈m/4⌉·(N/16 + 48), the last stage counted as one
+  stage at its radix, which it meets at every N (`make perf-event`).
 - Two register arrays over 4,096 bits are not behind the RAM wrappers,
   because every cycle reads all of their entries at once, which no macro
   port can do: the lane windows of the two unpackers of the DMA (16,384 bits
