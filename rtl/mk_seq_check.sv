@@ -38,7 +38,11 @@ module mk_seq_check
   // to two rows here, so that stage 2 holds a single two-operand add like the
   // other ends.
   localparam int unsigned LowWidth = 32;
+  localparam int unsigned DescFieldWidth = 8;
+  localparam int unsigned ByteBitsLog2 = 3;
+  localparam int unsigned PointBytesLog2 = 3;
 
+  typedef logic [DescFieldWidth-1:0] desc_field_t;
   typedef logic [LowWidth:0] low_sum_t;
   typedef logic [LowWidth+1:0] low_sum2_t;
 
@@ -68,14 +72,15 @@ module mk_seq_check
 
   logic job_valid_q;
   job_t job_q;
-  logic [4:0] log_n_in;
+  log_n_t log_n_in;
   logic [LowWidth-1:0] point_len;
   low_sum_t a_low_q, b_low_q, r_point_low_q;
   low_sum2_t r_int_low_q;
   high_t a_high_next_q, b_high_next_q, r_high_next_q, r_high_next2_q;
 
-  assign log_n_in = (job_in_q.desc.log_n > 8'(MaxLogNLimit)) ? 5'(MaxLogNLimit) : job_in_q.desc.log_n[4:0];
-  assign point_len = LowWidth'(1) << (log_n_in + 5'd3);
+  assign log_n_in = (job_in_q.desc.log_n > desc_field_t'(MaxLogNLimit)) ? log_n_t'(MaxLogNLimit)
+      : log_n_t'(job_in_q.desc.log_n);
+  assign point_len = LowWidth'(1) << (log_n_in + log_n_t'(PointBytesLog2));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -92,44 +97,40 @@ module mk_seq_check
       b_low_q <= low_sum_t'(job_in_q.desc.b_addr[LowWidth-1:0]) + low_sum_t'(job_in_q.desc.b_len);
       r_int_low_q <= low_sum2_t'(r_int_sum_q) + low_sum2_t'(r_int_carry_q);
       r_point_low_q <= low_sum_t'(job_in_q.desc.r_addr[LowWidth-1:0]) + low_sum_t'(point_len);
-      a_high_next_q <= high_t'(job_in_q.desc.a_addr[63:LowWidth]) + high_t'(1);
-      b_high_next_q <= high_t'(job_in_q.desc.b_addr[63:LowWidth]) + high_t'(1);
-      r_high_next_q <= high_t'(job_in_q.desc.r_addr[63:LowWidth]) + high_t'(1);
-      r_high_next2_q <= high_t'(job_in_q.desc.r_addr[63:LowWidth]) + high_t'(2);
+      a_high_next_q <= high_t'(job_in_q.desc.a_addr[HostAddrWidth-1:LowWidth]) + high_t'(1);
+      b_high_next_q <= high_t'(job_in_q.desc.b_addr[HostAddrWidth-1:LowWidth]) + high_t'(1);
+      r_high_next_q <= high_t'(job_in_q.desc.r_addr[HostAddrWidth-1:LowWidth]) + high_t'(1);
+      r_high_next2_q <= high_t'(job_in_q.desc.r_addr[HostAddrWidth-1:LowWidth]) + high_t'(2);
     end
   end
 
   // End from the low sum's carry
   logic [RangeWidth-1:0] a_end, b_end, r_int_end, r_point_end;
+  high_t a_high, b_high, r_high;
+
+  assign a_high = high_t'(job_q.desc.a_addr[HostAddrWidth-1:LowWidth]);
+  assign b_high = high_t'(job_q.desc.b_addr[HostAddrWidth-1:LowWidth]);
+  assign r_high = high_t'(job_q.desc.r_addr[HostAddrWidth-1:LowWidth]);
 
   always_comb begin
-    a_end = {
-      a_low_q[LowWidth] ? a_high_next_q : high_t'(job_q.desc.a_addr[63:LowWidth]),
-      a_low_q[LowWidth-1:0]
-    };
-    b_end = {
-      b_low_q[LowWidth] ? b_high_next_q : high_t'(job_q.desc.b_addr[63:LowWidth]),
-      b_low_q[LowWidth-1:0]
-    };
-    r_point_end = {
-      r_point_low_q[LowWidth] ? r_high_next_q : high_t'(job_q.desc.r_addr[63:LowWidth]),
-      r_point_low_q[LowWidth-1:0]
-    };
+    a_end = {a_low_q[LowWidth] ? a_high_next_q : a_high, a_low_q[LowWidth-1:0]};
+    b_end = {b_low_q[LowWidth] ? b_high_next_q : b_high, b_low_q[LowWidth-1:0]};
+    r_point_end = {r_point_low_q[LowWidth] ? r_high_next_q : r_high, r_point_low_q[LowWidth-1:0]};
     unique case (r_int_low_q[LowWidth+1:LowWidth])
       2'd1: r_int_end = {r_high_next_q, r_int_low_q[LowWidth-1:0]};
       2'd2: r_int_end = {r_high_next2_q, r_int_low_q[LowWidth-1:0]};
-      default: r_int_end = {high_t'(job_q.desc.r_addr[63:LowWidth]), r_int_low_q[LowWidth-1:0]};
+      default: r_int_end = {r_high, r_int_low_q[LowWidth-1:0]};
     endcase
   end
 
-  // Stage 3: checks in the specification's order
+  // Stage 3: checks in priority order
   // The tag passes through unchecked
   // verilator lint_off UNUSEDSIGNAL
   desc_t desc;
   // verilator lint_on UNUSEDSIGNAL
   logic is_int, is_poly, is_ntt, two_operands;
   logic bad_opcode, bad_reserved, unsupported, bad_size, bad_digit, bad_length, bad_align;
-  logic [7:0] log_n;
+  desc_field_t log_n;
   digit_bits_t digit_bits;
   logic [RangeWidth-1:0] addr_limit;
   logic [RangeWidth-1:0] r_end;
@@ -141,7 +142,7 @@ module mk_seq_check
 
   assign desc = job_q.desc;
   assign log_n = desc.log_n;
-  assign log_n_sat = (log_n > 8'(MaxLogNLimit)) ? log_n_t'(MaxLogNLimit) : log_n_t'(log_n);
+  assign log_n_sat = (log_n > desc_field_t'(MaxLogNLimit)) ? log_n_t'(MaxLogNLimit) : log_n_t'(log_n);
   assign digit_bits = digit_bits_t'(desc.digit_bits);
   assign is_int = desc.opcode == OpIntMul;
   assign is_poly = (desc.opcode == OpPolyCyclic) || (desc.opcode == OpPolyNegacyclic);
@@ -150,24 +151,24 @@ module mk_seq_check
 
   assign bad_opcode = !(is_int || is_poly || is_ntt);
 
-  assign bad_reserved = (desc.flags[7:1] != '0) || (desc.reserved != '0) ||
+  assign bad_reserved = (desc.flags[DescFieldWidth-1:1] != '0) || (desc.reserved != '0) ||
       (!is_int && (desc.digit_bits != '0)) ||
       (is_ntt && ((desc.b_addr != '0) || (desc.b_len != '0)));
 
   assign unsupported = is_int && !CarrySupport;
 
-  assign bad_size = (log_n < 8'(MinLogN)) || (log_n > 8'(MaxLogN));
+  assign bad_size = (log_n < desc_field_t'(MinLogN)) || (log_n > desc_field_t'(MaxLogN));
 
-  assign bad_digit = is_int && ((desc.digit_bits < 8'(MinDigitBits)) ||
-                                (desc.digit_bits > 8'(max_digit_bits(
+  assign bad_digit = is_int && ((desc.digit_bits < desc_field_t'(MinDigitBits)) ||
+                                (desc.digit_bits > desc_field_t'(max_digit_bits(
       log_n_sat
   ))));
 
   // Integer operands: ceil(8 len / b) > N/2 exactly when 8 len > b N/2
   assign digit_capacity = RangeWidth'(digit_bits) << (log_n_sat - 1'b1);
-  assign point_capacity = RangeWidth'(1) << (log_n_sat + 5'd3);
-  assign a_bits = RangeWidth'(desc.a_len) << 3;
-  assign b_bits = RangeWidth'(desc.b_len) << 3;
+  assign point_capacity = RangeWidth'(1) << (log_n_sat + log_n_t'(PointBytesLog2));
+  assign a_bits = RangeWidth'(desc.a_len) << ByteBitsLog2;
+  assign b_bits = RangeWidth'(desc.b_len) << ByteBitsLog2;
 
   assign addr_limit = RangeWidth'(1) << AxiAddrWidth;
   assign r_end = is_int ? r_int_end : r_point_end;
@@ -180,10 +181,10 @@ module mk_seq_check
     if (is_int && ((a_bits > digit_capacity) || (b_bits > digit_capacity))) begin
       bad_length = 1'b1;
     end
-    if (!is_int && ((desc.a_len[2:0] != '0) || (RangeWidth'(desc.a_len) > point_capacity))) begin
+    if (!is_int && ((desc.a_len[PointBytesLog2-1:0] != '0) || (RangeWidth'(desc.a_len) > point_capacity))) begin
       bad_length = 1'b1;
     end
-    if (is_poly && ((desc.b_len[2:0] != '0) || (RangeWidth'(desc.b_len) > point_capacity))) begin
+    if (is_poly && ((desc.b_len[PointBytesLog2-1:0] != '0) || (RangeWidth'(desc.b_len) > point_capacity))) begin
       bad_length = 1'b1;
     end
     if ((a_end > addr_limit) || (two_operands && (b_end > addr_limit)) || (r_end > addr_limit)) begin
@@ -191,8 +192,8 @@ module mk_seq_check
     end
   end
 
-  assign bad_align = !is_int && ((desc.a_addr[2:0] != '0) || (desc.r_addr[2:0] != '0) ||
-                                 (is_poly && (desc.b_addr[2:0] != '0)));
+  assign bad_align = !is_int && ((desc.a_addr[PointBytesLog2-1:0] != '0) || (desc.r_addr[PointBytesLog2-1:0] != '0) ||
+                                 (is_poly && (desc.b_addr[PointBytesLog2-1:0] != '0)));
 
   always_comb begin
     if (job_q.fetch_aborted) begin
