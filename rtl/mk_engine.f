@@ -41,5 +41,6 @@ rtl/mk_jobq.sv
 rtl/mk_seq_check.sv
 rtl/mk_seq_xform.sv
 rtl/mk_seq_pass.sv
+rtl/mk_seq_store.sv
 rtl/mk_seq.sv
 rtl/mk_engine.sv

@@ -85,7 +85,6 @@ module mk_seq
   // Copies of the job at each load pointer and at the compute pointer
   localparam int unsigned PassJobCopies = NumSpms + 1;
   localparam int unsigned ComputeCopy = NumSpms;
-  localparam int unsigned StoreReadCountWidth = $clog2(SpmReadLatency + 2) + 1;
   localparam bit Solo = (NumDatapaths == 1);
   // Job table
   typedef struct packed {
@@ -116,7 +115,7 @@ module mk_seq
   logic [JobSlots-1:0][EccJobWidth-1:0] ecc_q;
 
   slot_idx_t head_q, tail_q;
-  slot_idx_t load_a_ptr_q, load_b_ptr_q, compute_ptr_q, store_ptr_q;
+  slot_idx_t load_a_ptr_q, load_b_ptr_q, compute_ptr_q;
 
   // Checks
   logic    chk_valid;
@@ -243,13 +242,6 @@ module mk_seq
     LoadRun,
     LoadDrain
   } load_state_e;
-
-  typedef enum logic [2:0] {
-    StoreIdle,
-    StoreIssue,
-    StoreRun,
-    StoreDrain
-  } store_state_e;
 
   // Scratchpad ownership
   logic spm0_busy_q, spm1_busy_q;
@@ -654,159 +646,60 @@ module mk_seq
 
   // ---------------------------------------------------------------------------
   // Store
-  store_state_e store_state_q;
-  logic store_cmd_sent_q, store_pass_sent_q, store_dma_done_q, store_pass_done_q;
-  logic store_pass_end, store_released_q;
-  logic store_pass_pending, store_pass_taken;
-  logic  store_crr_done_q;
   // verilator lint_off UNUSEDSIGNAL
   slot_t store_job;
   // verilator lint_on UNUSEDSIGNAL
-  logic store_has_job, store_skip, store_is_int;
-  logic store_int_q;
+  slot_idx_t store_ptr;
+  logic store_active;
+  logic store_pass_open, store_pass_pending, store_pass_taken;
+  logic store_pass_abort;
 
-  assign store_job = slot_q[store_ptr_q];
-  assign store_has_job = valid_q[store_ptr_q] && compute_done_q[store_ptr_q] &&
-      !store_done_q[store_ptr_q];
-  assign store_skip = store_has_job && (status_q[store_ptr_q] != StOk);
-  assign store_is_int = store_job.opcode == OpIntMul;
+  assign store_job = slot_q[store_ptr];
 
-  // Store reads in flight
-  // The address generator ends a store pass two cycles after its last read,
-  // before that read's word leaves the scratchpad. A store that a write error
-  // ends at once therefore waits for its words, which would otherwise be
-  // routed and counted for the next job's store.
-  logic [StoreReadCountWidth-1:0] store_reads_q;
-  logic store_reads_idle;
+  mk_seq_store u_store (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ptr_o           (store_ptr),
+      .job_valid_i     (valid_q[store_ptr]),
+      .job_computed_i  (compute_done_q[store_ptr]),
+      .job_stored_i    (store_done_q[store_ptr]),
+      .job_status_i    (status_q[store_ptr]),
+      .job_loaded_a_i  (slot_loaded_a[store_ptr]),
+      .job_opcode_i    (store_job.opcode),
+      .job_log_n_i     (store_job.log_n),
+      .job_digit_bits_i(store_job.digit_bits),
+      .job_r_addr_i    (store_job.r_addr),
+      .job_r_len_i     (store_job.r_len),
+      .done_set_o      (store_done_set),
+      .writes_open_o   (writes_open),
+      .active_o        (store_active),
+      .pass_open_o     (store_pass_open),
+      .pass_pending_i  (store_pass_pending),
+      .pass_taken_i    (store_pass_taken),
+      .pass_done_i     (pass_done_i[0]),
+      .pass_abort_o    (store_pass_abort),
+      .spm0_release_o  (spm0_release),
+      .store_valid_o   (store_valid_o),
+      .store_ready_i   (store_ready_i),
+      .store_cmd_o     (store_cmd_o),
+      .store_abort_o   (store_abort_o),
+      .store_done_i    (store_done_i),
+      .crr_start_o     (crr_start_o),
+      .crr_digit_bits_o(crr_digit_bits_o),
+      .crr_log_n_o     (crr_log_n_o),
+      .crr_out_bytes_o (crr_out_bytes_o),
+      .crr_done_i      (crr_done_i),
+      .spm_st_issue_i  (spm_st_issue_i),
+      .spm_st_valid_i  (spm_st_valid_i),
+      .crr_in_ready_i  (crr_in_ready_i),
+      .dma_pts_ready_i (dma_pts_ready_i),
+      .crr_in_issue_o  (crr_in_issue_o),
+      .crr_in_valid_o  (crr_in_valid_o),
+      .dma_pts_issue_o (dma_pts_issue_o),
+      .dma_pts_valid_o (dma_pts_valid_o),
+      .st_ready_o      (st_ready_o)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      store_reads_q <= '0;
-    end else begin
-      store_reads_q <= store_reads_q + StoreReadCountWidth'(spm_st_issue_i)
-                     - StoreReadCountWidth'(spm_st_valid_i);
-    end
-  end
-
-  assign store_reads_idle = (store_reads_q == '0) && !spm_st_issue_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      store_state_q <= StoreIdle;
-      store_cmd_sent_q <= 1'b0;
-      store_pass_sent_q <= 1'b0;
-      store_dma_done_q <= 1'b0;
-      store_pass_done_q <= 1'b0;
-      store_crr_done_q <= 1'b0;
-      store_int_q <= 1'b0;
-      store_ptr_q <= '0;
-    end else begin
-      unique case (store_state_q)
-        StoreIdle: begin
-          if (store_skip) begin
-            store_ptr_q <= store_ptr_q + 1'b1;
-          end else if (store_has_job) begin
-            store_state_q <= StoreIssue;
-            store_cmd_sent_q <= 1'b0;
-            store_pass_sent_q <= 1'b0;
-            store_dma_done_q <= 1'b0;
-            store_pass_done_q <= 1'b0;
-            store_crr_done_q <= !store_is_int;
-            store_int_q <= store_is_int;
-          end
-        end
-        StoreIssue, StoreRun: begin
-          if (store_valid_o && store_ready_i) begin
-            store_cmd_sent_q <= 1'b1;
-          end
-          if (store_pass_taken) begin
-            store_pass_sent_q <= 1'b1;
-            store_state_q <= StoreRun;
-          end
-          if (store_done_i) begin
-            store_dma_done_q <= 1'b1;
-          end
-          if (store_pass_end) begin
-            store_pass_done_q <= 1'b1;
-          end
-          if (crr_done_i) begin
-            store_crr_done_q <= 1'b1;
-          end
-          if (status_q[store_ptr_q] != StOk) begin
-            store_state_q <= StoreDrain;
-          end else if ((store_dma_done_q || store_done_i) &&
-                       (store_pass_done_q || store_pass_end) &&
-                       (store_crr_done_q || crr_done_i) && store_reads_idle) begin
-            store_state_q <= StoreIdle;
-            store_ptr_q   <= store_ptr_q + 1'b1;
-          end
-        end
-        StoreDrain: begin
-          if (store_done_i) begin
-            store_dma_done_q <= 1'b1;
-          end
-          if (store_pass_end) begin
-            store_pass_done_q <= 1'b1;
-          end
-          if ((store_dma_done_q || store_done_i || !store_cmd_sent_q) &&
-              (store_pass_done_q || store_pass_end || !store_pass_sent_q) && store_reads_idle) begin
-            store_state_q <= StoreIdle;
-            store_ptr_q   <= store_ptr_q + 1'b1;
-          end
-        end
-        default: store_state_q <= StoreIdle;
-      endcase
-    end
-  end
-
-  // A job that fails or is aborted during its store keeps its range closed
-  // until the store has drained, because its issued writes still land.
-  always_comb begin
-    writes_open = '0;
-    writes_open[store_ptr_q] = (store_state_q != StoreIdle);
-  end
-
-  always_comb begin
-    store_done_set = '0;
-    if ((store_state_q == StoreIdle) && store_skip) begin
-      store_done_set[store_ptr_q] = 1'b1;
-    end
-    if ((store_state_q == StoreIssue || store_state_q == StoreRun) &&
-        (status_q[store_ptr_q] == StOk) && (store_dma_done_q || store_done_i) &&
-        (store_pass_done_q || store_pass_end) &&
-        (store_crr_done_q || crr_done_i) && store_reads_idle) begin
-      store_done_set[store_ptr_q] = 1'b1;
-    end
-    if ((store_state_q == StoreDrain) &&
-        (store_dma_done_q || store_done_i || !store_cmd_sent_q) &&
-        (store_pass_done_q || store_pass_end || !store_pass_sent_q) && store_reads_idle) begin
-      store_done_set[store_ptr_q] = 1'b1;
-    end
-  end
-
-  assign store_cmd_o.addr = store_job.r_addr;
-  assign store_cmd_o.len = store_job.r_len;
-  assign store_cmd_o.is_int = store_is_int;
-  assign store_cmd_o.log_n = store_job.log_n;
-  assign store_valid_o = (store_state_q == StoreIssue) && !store_cmd_sent_q &&
-      (status_q[store_ptr_q] == StOk);
-  assign store_abort_o = (store_state_q != StoreIdle) && (status_q[store_ptr_q] != StOk);
-
-  assign crr_start_o = store_valid_o && store_ready_i && store_is_int;
-  assign crr_digit_bits_o = store_job.digit_bits;
-  assign crr_log_n_o = store_job.log_n;
-  assign crr_out_bytes_o = store_job.r_len;
-
-  // Store reads go to carry resolution for integers, to the DMA for points
-  // The route comes from a copy taken at the store's start, because the
-  // table read at the store pointer is too slow for carry resolution's
-  // credit. Store reads happen only between that start and the pointer's
-  // next step.
-  assign crr_in_issue_o = spm_st_issue_i && store_int_q;
-  assign crr_in_valid_o = spm_st_valid_i && store_int_q;
-  assign dma_pts_issue_o = spm_st_issue_i && !store_int_q;
-  assign dma_pts_valid_o = spm_st_valid_i && !store_int_q;
-  assign st_ready_o = store_int_q ? crr_in_ready_i : dma_pts_ready_i;
 
   // ---------------------------------------------------------------------------
   // Scratchpad ownership: 0 from the A load to the store's last read, 1 from the
@@ -829,22 +722,6 @@ module mk_seq
     end
   end
 
-  // The owner of scratchpad 0 lets go when its store reads end or it fails
-  // Other passes of address generator 0 end while a store waits for its
-  // responses, so only the first done after the store pass is the store's
-  assign store_pass_end = pass_done_i[0] && store_pass_sent_q && !store_pass_done_q;
-  assign spm0_release = store_pass_end ||
-      ((store_done_set[store_ptr_q]) && !store_released_q && slot_loaded_a[store_ptr_q]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      store_released_q <= 1'b0;
-    end else if (|store_done_set) begin
-      store_released_q <= 1'b0;
-    end else if (store_pass_end) begin
-      store_released_q <= 1'b1;
-    end
-  end
   assign spm1_release = comp_spm1_release ||
       (!comp_active && comp_skip && slot_loaded_b[compute_ptr_q]);
 
@@ -873,7 +750,6 @@ module mk_seq
   // An offer is made only while its job's status is good now and after this
   // edge, so a pass is never taken after its job has failed or been aborted.
   logic [NumSpms-1:0] load_pass_open;
-  logic store_pass_open;
   logic [JobSlots-1:0] slot_ok_next;
   logic [NumSpms-1:0] load_offer;
   logic store_offer;
@@ -896,10 +772,8 @@ module mk_seq
     assign load_log_n[s] = pass_job_q[s].log_n;
   end
 
-  assign store_pass_open = (store_state_q == StoreIssue) && store_cmd_sent_q &&
-      !store_pass_sent_q && !store_pass_pending;
-  assign store_offer = store_pass_open && slot_ok_next[store_ptr_q];
-  assign comp_room = stage_room & {NumSpms{slot_ok_next[compute_ptr_q]}};
+  assign store_offer = store_pass_open && slot_ok_next[store_ptr];
+  assign comp_room   = stage_room & {NumSpms{slot_ok_next[compute_ptr_q]}};
 
   mk_seq_pass #(
       .NumDatapaths(NumDatapaths)
@@ -938,9 +812,7 @@ module mk_seq
         pass_abort_o[s] = 1'b1;
       end
     end
-    // Scratchpad 0 is released when the store pass ends, so the next job's
-    // load may already run on address generator 0 while the store drains
-    if (store_state_q == StoreDrain && store_pass_sent_q && !store_pass_done_q) begin
+    if (store_pass_abort) begin
       pass_abort_o[0] = 1'b1;
     end
   end
@@ -964,21 +836,21 @@ module mk_seq
         status_err_value[compute_ptr_q] = StEccError;
       end
       ecc_add[compute_ptr_q] = EccLowWidth'(ecc_corrected_i[0]) + EccLowWidth'(ecc_corrected_i[1]);
-    end else if (store_state_q != StoreIdle) begin
+    end else if (store_active) begin
       if (ecc_fatal_i[0]) begin
-        status_err_set[store_ptr_q]   = 1'b1;
-        status_err_value[store_ptr_q] = StEccError;
+        status_err_set[store_ptr]   = 1'b1;
+        status_err_value[store_ptr] = StEccError;
       end
-      ecc_add[store_ptr_q] = EccLowWidth'(ecc_corrected_i[0]);
+      ecc_add[store_ptr] = EccLowWidth'(ecc_corrected_i[0]);
     end
-    if (store_state_q != StoreIdle && store_done_i && (store_status_i != StOk)) begin
-      status_err_set[store_ptr_q]   = 1'b1;
-      status_err_value[store_ptr_q] = store_status_i;
+    if (store_active && store_done_i && (store_status_i != StOk)) begin
+      status_err_set[store_ptr]   = 1'b1;
+      status_err_value[store_ptr] = store_status_i;
     end
     // A carry past the result length means a corrupted transform
-    if (store_state_q != StoreIdle && crr_done_i && crr_overflow_i) begin
-      status_err_set[store_ptr_q]   = 1'b1;
-      status_err_value[store_ptr_q] = StEccError;
+    if (store_active && crr_done_i && crr_overflow_i) begin
+      status_err_set[store_ptr]   = 1'b1;
+      status_err_value[store_ptr] = StEccError;
     end
   end
 
@@ -1001,7 +873,6 @@ module mk_seq
   `MK_ASSERT(TableNeverOverflows, alloc |-> !valid_q[tail_q], clk_i, rst_ni)
   `MK_ASSERT(UsedCountInRange, 32'(used_count) <= JobSlots, clk_i, rst_ni)
   `MK_ASSERT_HANDSHAKE(DoneHandshake, done_valid_o, done_ready_i, done_o, clk_i, rst_ni)
-  `MK_ASSERT(StoreAfterCompute, store_has_job |-> compute_done_q[store_ptr_q], clk_i, rst_ni)
   `MK_ASSERT(RetireInOrder, retire |-> store_done_q[head_q], clk_i, rst_ni)
   `MK_ASSERT(LoadPassAloneA,
              !(load_pass_open[0] && (store_pass_open || (comp_issue && comp_use[0]))), clk_i,
@@ -1014,9 +885,6 @@ module mk_seq
                clk_i, rst_ni)
   end
   `MK_ASSERT(StorePassAlone, !(store_pass_open && comp_issue && comp_use[0]), clk_i, rst_ni)
-  `MK_ASSERT(StoreTakenWhileGood,
-             store_pass_taken |-> store_state_q == StoreIssue && status_q[store_ptr_q] == StOk,
-             clk_i, rst_ni)
   `MK_ASSERT(StageTakenWhileGood,
              (stage_taken != '0) |-> comp_active && status_q[compute_ptr_q] == StOk, clk_i, rst_ni)
   for (genvar s = 0; s < NumSpms; s++) begin : g_load_taken_check
@@ -1030,12 +898,5 @@ module mk_seq
   `MK_ASSERT(DatapathFreeForTwist, (dp_load_busy != '0) |-> !comp_active && dp_load_busy != '1,
              clk_i, rst_ni)
   `MK_ASSERT(OneComputeUser, comp_active |-> valid_q[compute_ptr_q], clk_i, rst_ni)
-  `MK_ASSERT(StoreWordInItsStore, spm_st_valid_i |-> store_state_q != StoreIdle, clk_i, rst_ni)
-  `MK_ASSERT(StoreReadsCounted, spm_st_valid_i |-> store_reads_q != '0, clk_i, rst_ni)
-  `MK_ASSERT(StoreRouteKept, (spm_st_issue_i || spm_st_valid_i) |-> store_int_q == store_is_int,
-             clk_i, rst_ni)
-  // The store read count above is sized for this latency
-  `MK_ASSERT(StoreReadLatency, spm_st_valid_i == $past(spm_st_issue_i, SpmReadLatency), clk_i,
-             rst_ni)
 
 endmodule

@@ -1,0 +1,266 @@
+// Store phase of the sequencer. It takes finished jobs in table order, sends
+// the result store to the DMA and the store pass to address generator 0, and
+// for integer products starts carry resolution and routes the scratchpad's
+// reads to it. A job that fails during its store drains what it issued
+// before the store pointer moves on.
+
+`include "mk_assert.svh"
+
+module mk_seq_store
+  import mk_pkg::*;
+(
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    // Job at the store pointer
+    output logic        [   JobIdxWidth-1:0] ptr_o,
+    input  logic                             job_valid_i,
+    input  logic                             job_computed_i,
+    input  logic                             job_stored_i,
+    input  status_e                          job_status_i,
+    input  logic                             job_loaded_a_i,
+    input  opcode_e                          job_opcode_i,
+    input  log_n_t                           job_log_n_i,
+    input  digit_bits_t                      job_digit_bits_i,
+    input  logic        [ HostAddrWidth-1:0] job_r_addr_i,
+    input  logic        [ResultLenWidth-1:0] job_r_len_i,
+    // Job table
+    output logic        [      JobSlots-1:0] done_set_o,
+    output logic        [      JobSlots-1:0] writes_open_o,
+    output logic                             active_o,
+    // Store pass on address generator 0
+    output logic                             pass_open_o,
+    input  logic                             pass_pending_i,
+    input  logic                             pass_taken_i,
+    input  logic                             pass_done_i,
+    output logic                             pass_abort_o,
+    output logic                             spm0_release_o,
+    // Result store
+    output logic                             store_valid_o,
+    input  logic                             store_ready_i,
+    output store_cmd_t                       store_cmd_o,
+    output logic                             store_abort_o,
+    input  logic                             store_done_i,
+    // Carry resolution
+    output logic                             crr_start_o,
+    output digit_bits_t                      crr_digit_bits_o,
+    output log_n_t                           crr_log_n_o,
+    output logic        [ResultLenWidth-1:0] crr_out_bytes_o,
+    input  logic                             crr_done_i,
+    // Store reads of scratchpad 0
+    input  logic                             spm_st_issue_i,
+    input  logic                             spm_st_valid_i,
+    input  logic                             crr_in_ready_i,
+    input  logic                             dma_pts_ready_i,
+    output logic                             crr_in_issue_o,
+    output logic                             crr_in_valid_o,
+    output logic                             dma_pts_issue_o,
+    output logic                             dma_pts_valid_o,
+    output logic                             st_ready_o
+);
+
+  localparam int unsigned StoreReadCountWidth = $clog2(SpmReadLatency + 2) + 1;
+
+  typedef enum logic [2:0] {
+    StoreIdle,
+    StoreIssue,
+    StoreRun,
+    StoreDrain
+  } store_state_e;
+
+  store_state_e store_state_q;
+  logic [JobIdxWidth-1:0] store_ptr_q;
+  logic store_cmd_sent_q, store_pass_sent_q, store_dma_done_q, store_pass_done_q;
+  logic store_crr_done_q;
+  logic store_int_q;
+  logic store_released_q;
+  logic store_pass_end;
+  logic store_has_job, store_skip, store_is_int;
+  logic [JobSlots-1:0] store_done_set;
+
+  assign store_has_job = job_valid_i && job_computed_i && !job_stored_i;
+  assign store_skip = store_has_job && (job_status_i != StOk);
+  assign store_is_int = job_opcode_i == OpIntMul;
+
+  // Store reads in flight
+  // The address generator ends a store pass two cycles after its last read,
+  // before that read's word leaves the scratchpad. A store that a write error
+  // ends at once therefore waits for its words, which would otherwise be
+  // routed and counted for the next job's store.
+  logic [StoreReadCountWidth-1:0] store_reads_q;
+  logic store_reads_idle;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_reads_q <= '0;
+    end else begin
+      store_reads_q <= store_reads_q + StoreReadCountWidth'(spm_st_issue_i)
+                     - StoreReadCountWidth'(spm_st_valid_i);
+    end
+  end
+
+  assign store_reads_idle = (store_reads_q == '0) && !spm_st_issue_i;
+
+  // Store state machine
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_state_q <= StoreIdle;
+      store_cmd_sent_q <= 1'b0;
+      store_pass_sent_q <= 1'b0;
+      store_dma_done_q <= 1'b0;
+      store_pass_done_q <= 1'b0;
+      store_crr_done_q <= 1'b0;
+      store_int_q <= 1'b0;
+      store_ptr_q <= '0;
+    end else begin
+      unique case (store_state_q)
+        StoreIdle: begin
+          if (store_skip) begin
+            store_ptr_q <= store_ptr_q + 1'b1;
+          end else if (store_has_job) begin
+            store_state_q <= StoreIssue;
+            store_cmd_sent_q <= 1'b0;
+            store_pass_sent_q <= 1'b0;
+            store_dma_done_q <= 1'b0;
+            store_pass_done_q <= 1'b0;
+            store_crr_done_q <= !store_is_int;
+            store_int_q <= store_is_int;
+          end
+        end
+        StoreIssue, StoreRun: begin
+          if (store_valid_o && store_ready_i) begin
+            store_cmd_sent_q <= 1'b1;
+          end
+          if (pass_taken_i) begin
+            store_pass_sent_q <= 1'b1;
+            store_state_q <= StoreRun;
+          end
+          if (store_done_i) begin
+            store_dma_done_q <= 1'b1;
+          end
+          if (store_pass_end) begin
+            store_pass_done_q <= 1'b1;
+          end
+          if (crr_done_i) begin
+            store_crr_done_q <= 1'b1;
+          end
+          if (job_status_i != StOk) begin
+            store_state_q <= StoreDrain;
+          end else if ((store_dma_done_q || store_done_i) &&
+                       (store_pass_done_q || store_pass_end) &&
+                       (store_crr_done_q || crr_done_i) && store_reads_idle) begin
+            store_state_q <= StoreIdle;
+            store_ptr_q   <= store_ptr_q + 1'b1;
+          end
+        end
+        StoreDrain: begin
+          if (store_done_i) begin
+            store_dma_done_q <= 1'b1;
+          end
+          if (store_pass_end) begin
+            store_pass_done_q <= 1'b1;
+          end
+          if ((store_dma_done_q || store_done_i || !store_cmd_sent_q) &&
+              (store_pass_done_q || store_pass_end || !store_pass_sent_q) && store_reads_idle) begin
+            store_state_q <= StoreIdle;
+            store_ptr_q   <= store_ptr_q + 1'b1;
+          end
+        end
+        default: store_state_q <= StoreIdle;
+      endcase
+    end
+  end
+
+  assign ptr_o = store_ptr_q;
+  assign active_o = store_state_q != StoreIdle;
+
+  // A job that fails or is aborted during its store keeps its range closed
+  // until the store has drained, because its issued writes still land.
+  always_comb begin
+    writes_open_o = '0;
+    writes_open_o[store_ptr_q] = (store_state_q != StoreIdle);
+  end
+
+  always_comb begin
+    store_done_set = '0;
+    if ((store_state_q == StoreIdle) && store_skip) begin
+      store_done_set[store_ptr_q] = 1'b1;
+    end
+    if ((store_state_q == StoreIssue || store_state_q == StoreRun) &&
+        (job_status_i == StOk) && (store_dma_done_q || store_done_i) &&
+        (store_pass_done_q || store_pass_end) &&
+        (store_crr_done_q || crr_done_i) && store_reads_idle) begin
+      store_done_set[store_ptr_q] = 1'b1;
+    end
+    if ((store_state_q == StoreDrain) &&
+        (store_dma_done_q || store_done_i || !store_cmd_sent_q) &&
+        (store_pass_done_q || store_pass_end || !store_pass_sent_q) && store_reads_idle) begin
+      store_done_set[store_ptr_q] = 1'b1;
+    end
+  end
+
+  assign done_set_o = store_done_set;
+
+  // DMA store and carry resolution
+  assign store_cmd_o.addr = job_r_addr_i;
+  assign store_cmd_o.len = job_r_len_i;
+  assign store_cmd_o.is_int = store_is_int;
+  assign store_cmd_o.log_n = job_log_n_i;
+  assign store_valid_o = (store_state_q == StoreIssue) && !store_cmd_sent_q &&
+      (job_status_i == StOk);
+  assign store_abort_o = (store_state_q != StoreIdle) && (job_status_i != StOk);
+
+  assign crr_start_o = store_valid_o && store_ready_i && store_is_int;
+  assign crr_digit_bits_o = job_digit_bits_i;
+  assign crr_log_n_o = job_log_n_i;
+  assign crr_out_bytes_o = job_r_len_i;
+
+  // Store reads go to carry resolution for integers, to the DMA for points
+  // The route comes from a copy taken at the store's start, because the
+  // table read at the store pointer is too slow for carry resolution's
+  // credit. Store reads happen only between that start and the pointer's
+  // next step.
+  assign crr_in_issue_o = spm_st_issue_i && store_int_q;
+  assign crr_in_valid_o = spm_st_valid_i && store_int_q;
+  assign dma_pts_issue_o = spm_st_issue_i && !store_int_q;
+  assign dma_pts_valid_o = spm_st_valid_i && !store_int_q;
+  assign st_ready_o = store_int_q ? crr_in_ready_i : dma_pts_ready_i;
+
+  // Store pass
+  assign pass_open_o = (store_state_q == StoreIssue) && store_cmd_sent_q &&
+      !store_pass_sent_q && !pass_pending_i;
+
+  // Scratchpad 0 was released when the store pass ended, so the next job's
+  // load may already run on address generator 0 while the store drains
+  assign pass_abort_o = (store_state_q == StoreDrain) && store_pass_sent_q && !store_pass_done_q;
+
+  // Release of scratchpad 0
+  // The owner lets go when its store reads end or it fails. Other passes of
+  // address generator 0 end while a store waits for its responses, so only
+  // the first done after the store pass is the store's.
+  assign store_pass_end = pass_done_i && store_pass_sent_q && !store_pass_done_q;
+  assign spm0_release_o = store_pass_end ||
+      ((store_done_set[store_ptr_q]) && !store_released_q && job_loaded_a_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_released_q <= 1'b0;
+    end else if (|store_done_set) begin
+      store_released_q <= 1'b0;
+    end else if (store_pass_end) begin
+      store_released_q <= 1'b1;
+    end
+  end
+
+  // Assertions
+  `MK_ASSERT(StoreAfterCompute, store_has_job |-> job_computed_i, clk_i, rst_ni)
+  `MK_ASSERT(StoreTakenWhileGood,
+             pass_taken_i |-> store_state_q == StoreIssue && job_status_i == StOk, clk_i, rst_ni)
+  `MK_ASSERT(StoreWordInItsStore, spm_st_valid_i |-> store_state_q != StoreIdle, clk_i, rst_ni)
+  `MK_ASSERT(StoreReadsCounted, spm_st_valid_i |-> store_reads_q != '0, clk_i, rst_ni)
+  `MK_ASSERT(StoreRouteKept, (spm_st_issue_i || spm_st_valid_i) |-> store_int_q == store_is_int,
+             clk_i, rst_ni)
+  // The store read count above is sized for this latency
+  `MK_ASSERT(StoreReadLatency, spm_st_valid_i == $past(spm_st_issue_i, SpmReadLatency), clk_i,
+             rst_ni)
+
+endmodule
