@@ -26,6 +26,7 @@ FLIP, ERR_CLEAR, BUDGET = 16, 17, 18
 RD32_GE, MEM_GE, SKIP_UNLESS, ARM, WAIT_BEATS, FLIP_ALL, PERF, NO_STORE, BYTE_IN = range(19, 28)
 WAIT_COMPUTE, IN_COMPUTE, WORD_IN, WAIT_STORE, WAIT_RECORD, COMPARE, CHECK_EITHER = range(28, 35)
 FETCH_LOG, FETCH_CHECK, ACCESS_PAIR, FETCH_BOUND, LITE_RESET, IRQ_WATCH, IRQ_SEEN, IRQ_TALLY, FETCH_SPAN = range(35, 44)
+FETCH_QUIET, SWEEP_TALLY, FETCH_RUN, SKIP_UNLESS_FETCHED, SWEEP_READ, RESET_HELD = range(44, 50)
 
 # Measurements
 PERF_DOORBELL, PERF_PHASES, PERF_READ, PERF_STORE = range(4)
@@ -2141,6 +2142,7 @@ def test_cpl_error_ring(s, case):
         s.error_range(slots[0], 16, rng.choice([WR_SLVERR, WR_DECERR]))
         later = [s.product(12, 26, 0xC0A0) if running else mix.bad_job(rng.randrange(1 << 32), 1)]
         later += [mix.bad_job(rng.randrange(1 << 32), 1) for _ in range(2)]
+        s.cmd(ARM)
         s.submit(0, [failing] + later)
         queue.unchecked, queue.cq_tail, queue.phase = [], cq_tail, phase
         for slot, data in zip(slots, old):
@@ -2161,6 +2163,9 @@ def test_cpl_error_ring(s, case):
             s.rd32(qreg(0, CPL_ERROR), cpl_error)
         s.rd32(qreg(0, CONTROL), 0, 1)
         if abort:
+            # The product must not have reached its store when the abort comes
+            if running:
+                s.cmd(NO_STORE)
             s.wr32(qreg(0, ABORT), 1)
             s.poll(qreg(0, STATUS), 2, 0x703)
             s.rd32(qreg(0, IRQ_STATUS), 6)
@@ -2412,6 +2417,312 @@ def test_irq_race(s, case):
         s.cmd(IRQ_EXPECT, 0)
         s.wr32(qreg(3, CONTROL), 1)
     s.cmd(IRQ_TALLY)
+
+
+# ENABLE cleared and ABORT written in steps of one cycle over the acceptance of
+# queue 0's descriptors, which wait for a slot in a job table that queue 1's
+# slow fetches fill, so the acceptance cycle is fixed. A job accepted before
+# the write completes normally after the clear and ends ABORTED after the
+# abort, a job not yet accepted is fetched once ENABLE is set again, and no
+# descriptor is fetched while the queue is off.
+def test_accept_race(s, case):
+    rng = s.rng
+    mix = RandomMix(s, 0, 12)
+    mix.forbid()
+    sq_log, cq_log = 7, 7
+    stride = 64 << sq_log
+    base = s.buffer(4 * stride)
+    s.setup_queue(0, sq_log, cq_log, sq_base=base)
+    s.setup_queue(1, sq_log, cq_log, sq_base=base + stride)
+    latency = 60
+    s.cfg(rd_latency=latency, rd_jitter=0, ar_stall=0, b_latency=0, b_jitter=1, lite_delay=0)
+    queue = s.queues[0]
+    for action in ("clear", "abort"):
+        for delay in range(52, 74):
+            first_slots = queue.sq_tail
+            s.submit(1, [mix.bad_job(rng.randrange(1 << 32), 0) for _ in range(4)])
+            s.cmd(WAIT_TRAFFIC, 4, 0, 2000)
+            s.cmd(FETCH_LOG, 1)
+            jobs = [submit_tracked(s, 0, mix.bad_job(rng.randrange(1 << 32), 0)) for _ in range(2)]
+            s.wr32(qreg(0, SQ_TAIL), queue.sq_tail)
+            s.cmd(WAIT, delay)
+            if action == "clear":
+                s.wr32(qreg(0, CONTROL), 0)
+                s.poll(qreg(0, STATUS), 0, 0x703)
+            else:
+                s.wr32(qreg(0, ABORT), 1)
+                s.poll(qreg(0, STATUS), 2, 0x703)
+                s.rd32(qreg(0, IRQ_STATUS), 2, 2)
+            s.cmd(FETCH_QUIET, latency + 60)
+            s.wr32(qreg(0, CONTROL), 1)
+            s.wait_done(1)
+            s.wait_done(0, check=False)
+            if action == "abort":
+                # A job fetched before the abort took hold had no descriptor yet
+                check_abortable(s, 0, jobs)
+                for index, job in enumerate(jobs):
+                    phase = s.mem.read(job.slot, 16)[7]
+                    s.cmd(SKIP_UNLESS_FETCHED, index + 1)
+                    s.check_bytes(job.slot, m.completion(None, job.sq_index, m.ABORTED, phase)[:8])
+            s.check_queue(0)
+            s.cmd(FETCH_LOG, 0)
+            s.cmd(FETCH_CHECK, base, stride, 0x01_01_01_01 | sq_log << 32, 2, first_slots)
+            s.rd32(qreg(0, STATUS), 1, 0x703)
+            s.wr32(qreg(0, IRQ_STATUS), 7)
+        s.cmd(SWEEP_TALLY)
+
+
+# WEIGHT written while queue 0 holds the grant, with the job table full so
+# that the run lasts. That run ends at the old or the new weight, and every
+# later run of every queue takes its new weight.
+def test_wrr_reweight(s, case):
+    rng = s.rng
+    mix = RandomMix(s, 0, 12)
+    mix.forbid()
+    sq_log, cq_log = 6, 7
+    stride = 64 << sq_log
+    base = s.buffer(4 * stride)
+    for q in range(3):
+        s.setup_queue(q, sq_log, cq_log, sq_base=base + q * stride)
+    s.cfg(rd_latency=150, rd_jitter=0, ar_stall=0, b_latency=0, lite_delay=0)
+    counts = [40, 12, 12]
+    for old, new in (((16, 1, 2), (12, 3, 4)), ((6, 2, 1), (10, 1, 3))):
+        first_slots = sum(s.queues[q].sq_tail << (16 * q) for q in range(3))
+        for q in range(3):
+            s.wr32(qreg(q, CONTROL), 1 | (old[q] - 1) << 8)
+            s.submit(q, [mix.bad_job(rng.randrange(1 << 32), 0) for _ in range(counts[q])], doorbell=False)
+        s.cmd(FETCH_LOG, 1)
+        for q in range(3):
+            s.wr32(qreg(q, SQ_TAIL), s.queues[q].sq_tail)
+        s.cmd(WAIT_TRAFFIC, 4, 0, 2000)
+        s.cmd(WAIT, 60)
+        for q in range(3):
+            s.wr32(qreg(q, CONTROL), 1 | (new[q] - 1) << 8)
+        s.cmd(FETCH_LOG, 2)
+        for q in range(3):
+            s.wait_done(q)
+        s.cmd(FETCH_LOG, 0)
+        s.cmd(FETCH_RUN, base, stride, old[0], new[0])
+        s.cmd(FETCH_CHECK, base, stride, sum(w << (8 * q) for q, w in enumerate(new)) | sq_log << 32,
+              sum(c << (16 * q) for q, c in enumerate(counts)), first_slots)
+    for q in range(3):
+        s.rd32(qreg(q, STATUS), 1, 0x703)
+
+
+# Result ranges that overlap, and results written over an older job's
+# operands, on one queue and then across two. The younger job's bytes must be
+# in memory at the end, and the older job must have read its operands as they
+# were before.
+def test_memory_overlap(s, case):
+    rng = s.rng
+    s.cfg(rd_latency=150, rd_jitter=20, b_latency=60, commit_at_b=1, lite_delay=0)
+    s.setup_queue(0)
+    s.setup_queue(1, weight=2)
+    size = 0x8000
+    region = s.buffer(size)
+    s.load(region, rng.randbytes(size))
+
+    def points_at(addr, count):
+        s.load(addr, s.points(count))
+        return addr
+
+    def int_mul_at(log_n, bits, a_len, b_len, r_addr, tag, a_addr=None):
+        a_addr = s.operand(rng.randbytes(a_len), 5) if a_addr is None else a_addr
+        b_addr = s.operand(rng.randbytes(b_len), 11)
+        return m.Desc(m.INT_MUL, 0, log_n, bits, tag, a_addr, b_addr, r_addr, a_len, b_len)
+
+    # One queue: job 2 writes into job 1's operand B, job 3 over the end of
+    # job 1's result, and two integer results overlap at odd offsets
+    a1 = points_at(region, 1024)
+    b1 = points_at(region + 0x2000, 1024)
+    r1 = region + 0x4000
+    small = s.operand(s.points(256), 8)
+    first = m.Desc(m.POLY_CYCLIC, 0, 10, 0, 0x0E01, a1, b1, r1, 0x2000, 0x2000)
+    write_after_read = m.Desc(m.NTT_FWD, 0, 8, 0, 0x0E02, small, 0, b1 + 8 * 100, 0x800, 0)
+    write_after_write = m.Desc(m.NTT_INV, 0, 9, 0, 0x0E03, small, 0, r1 + 8 * 700, 0x800, 0)
+    left = int_mul_at(8, 16, 200, 150, region + 0x6003, 0x0E04)
+    right = int_mul_at(8, 16, 180, 170, region + 0x6003 + 171, 0x0E05)
+    s.submit(0, [first, write_after_read, write_after_write, left, right])
+    s.wait_done(0, check=False)
+    s.check_queue(0)
+    s.check(region, size)
+
+    # Two queues: queue 1's jobs are accepted after queue 0's, then write into
+    # its operand A and over the start of its result
+    s.load(region, rng.randbytes(size))
+    older = int_mul_at(10, 27, 1728, 1728, region + 0x5001, 0x0E11, a_addr=region + 0x1000)
+    s.submit(0, [older], doorbell=False)
+    s.submit(1, [m.Desc(m.NTT_FWD, 0, 8, 0, 0x0E12, small, 0, region + 0x1000 + 8 * 31, 0x800, 0),
+                 int_mul_at(9, 20, 600, 500, region + 0x5001 - 300, 0x0E13)], doorbell=False)
+    s.wr32(qreg(0, SQ_TAIL), s.queues[0].sq_tail)
+    s.poll(qreg(0, SQ_HEAD), s.queues[0].sq_tail, 0xFFFF)
+    s.wr32(qreg(1, SQ_TAIL), s.queues[1].sq_tail)
+    for q in range(2):
+        s.wait_done(q, check=False)
+    for q in range(2):
+        s.check_queue(q)
+    s.check(region, size)
+    for q in range(2):
+        s.rd32(qreg(q, STATUS), 1, 0x703)
+
+
+# SQ_TAIL written in steps of one cycle over the failed record write that puts
+# the queue in ERROR. A descriptor accepted first is retired without a record
+# and counted in CPL_ERROR. One that is not waits at SQ_HEAD while the queue is
+# in ERROR and is fetched once the ring is programmed again and ENABLE is set.
+def test_error_doorbell(s, case):
+    rng = s.rng
+    mix = RandomMix(s, 0, 12)
+    mix.forbid()
+    sq_log, cq_log = 7, 3
+    stride = 64 << sq_log
+    base = s.buffer(4 * stride)
+    s.setup_queue(0, sq_log, cq_log, sq_base=base)
+    s.cfg(rd_latency=20, rd_jitter=0, ar_stall=0, aw_stall=0, w_stall=0, b_latency=40, b_jitter=1,
+          lite_delay=0)
+    queue = s.queues[0]
+    ring = 1 << sq_log
+    for delay in range(60, 84):
+        first = queue.sq_tail
+        failing = mix.bad_job(rng.randrange(1 << 32), 0)
+        late = mix.bad_job(rng.randrange(1 << 32), 1)
+        s.load(queue.sq_base + 64 * first, failing.pack())
+        s.load(queue.sq_base + 64 * ((first + 1) % ring), late.pack())
+        queue.sq_tail = (first + 2) % ring
+        old = s.mem.read(queue.cq_base, 16)
+        s.error_range(queue.cq_base, 16, rng.choice([WR_SLVERR, WR_DECERR]))
+        cpl_error = first | m.check(failing, s.build) << 16
+
+        s.wr32(qreg(0, SQ_TAIL), (first + 1) % ring)
+        s.cmd(WAIT_TRAFFIC, 1, 0, 2000)
+        s.cmd(FETCH_LOG, 1)
+        s.cmd(WAIT, delay)
+        s.wr32(qreg(0, SQ_TAIL), queue.sq_tail)
+        s.poll(qreg(0, STATUS), 3, 0x703)
+        s.cmd(FETCH_QUIET, 100, 1)
+        s.check_bytes(queue.cq_base, old)
+        s.rd32(qreg(0, CONTROL), 0, 1)
+        s.rd32(qreg(0, IRQ_STATUS), 4)
+        s.cmd(SKIP_UNLESS_FETCHED, 1, 0)
+        s.rd32(qreg(0, CPL_ERROR), cpl_error | 1 << 24)
+        s.cmd(SKIP_UNLESS_FETCHED, 1, 1)
+        s.rd32(qreg(0, CPL_ERROR), cpl_error)
+        s.cmd(SKIP_UNLESS_FETCHED, 1, 0)
+        s.rd32(qreg(0, SQ_HEAD), queue.sq_tail, 0xFFFF)
+        s.cmd(SKIP_UNLESS_FETCHED, 1, 1)
+        s.rd32(qreg(0, SQ_HEAD), (first + 1) % ring, 0xFFFF)
+        s.cmd(ERR_CLEAR)
+        s.write_errors = []
+        mix.forbid()
+
+        # The ring programmed again, then ENABLE
+        s.wr32(qreg(0, CQ_BASE_LO), queue.cq_base & 0xFFFF_FFFF)
+        s.rd32(qreg(0, STATUS), 0, 0x703)
+        s.rd32(qreg(0, CPL_ERROR), 0)
+        s.wr32(qreg(0, IRQ_STATUS), 7)
+        s.wr32(qreg(0, CONTROL), 1)
+        s.poll(qreg(0, SQ_HEAD), queue.sq_tail, 0xFFFF)
+        s.cmd(SKIP_UNLESS_FETCHED, 1, 1)
+        s.poll(qreg(0, CQ_TAIL), 1 | 1 << 16)
+        s.cmd(WAIT, 50)
+        record = m.completion(late, (first + 1) % ring, m.check(late, s.build), 1)
+        s.cmd(SKIP_UNLESS_FETCHED, 1, 1)
+        s.check_bytes(queue.cq_base, record)
+        s.cmd(SKIP_UNLESS_FETCHED, 1, 1)
+        s.rd32(qreg(0, IRQ_STATUS), 1)
+        s.cmd(SKIP_UNLESS_FETCHED, 1, 0)
+        s.rd32(qreg(0, CQ_TAIL), 1 << 16)
+        s.cmd(SKIP_UNLESS_FETCHED, 1, 0)
+        s.rd32(qreg(0, IRQ_STATUS), 0)
+        s.rd32(qreg(0, STATUS), 1, 0x703)
+        s.cmd(FETCH_LOG, 0)
+        s.cmd(FETCH_CHECK, base, stride, 0x01_01_01_01 | sq_log << 32, 1, (first + 1) % ring)
+
+        # Back to an empty ring at entry 0 for the next step
+        s.wr32(qreg(0, CONTROL), 0)
+        s.poll(qreg(0, STATUS), 0, 0x703)
+        s.wr32(qreg(0, CQ_BASE_LO), queue.cq_base & 0xFFFF_FFFF)
+        s.load(queue.cq_base, b"\xee" * 16)
+        s.wr32(qreg(0, IRQ_STATUS), 7)
+        s.wr32(qreg(0, CONTROL), 1)
+    s.cmd(SWEEP_TALLY)
+
+
+# AXI4-Lite requests held valid through a reset of one and of four cycles:
+# a write, a read, and both at once. The engine must raise no ready during the
+# reset and give no response after it, and the register must read its reset
+# value. A read and a write in the first cycle after each reset are served.
+def test_reset_held(s, case):
+    s.cfg(lite_delay=0)
+    target = qreg(1, CQ_BASE_HI)
+    for cycles in (1, 4):
+        for mode in (1, 2, 3):
+            s.setup_queue(0)
+            s.wr32(target, 0x5A5A_0000 + mode)
+            first_value = 0x3C3C_0000 + (cycles << 4) + mode
+            s.cmd(RESET_HELD, mode | cycles << 8, target | (0xC3C3_0000 + mode) << 32, qreg(0, CONTROL),
+                  ID | 0x4D4B4E54 << 32, qreg(2, CQ_BASE_HI) | first_value << 32)
+            s.cmd(IRQ_EXPECT, 0)
+            s.rd32(qreg(2, CQ_BASE_HI), first_value)
+            for offset in range(0, 0x40, 4):
+                s.rd32(qreg(0, offset), 0)
+                s.rd32(qreg(1, offset), 0)
+    s.setup_queue(0)
+    s.submit(0, [s.random_int_mul(8, 16, 0x4E1D, flags=1)])
+    s.wait_done(0)
+    s.rd32(qreg(0, IRQ_STATUS), 1)
+
+
+# IRQ_ENABLE set in steps of one cycle over the record response that sets
+# IRQ_STATUS.COMPLETION. Whichever comes first, irq_o must rise after the
+# response and stay high while the bit is set and enabled.
+def test_irq_enable_race(s, case):
+    rng = s.rng
+    mix = RandomMix(s, 0, 12)
+    mix.forbid()
+    s.cfg(lite_delay=0, rd_jitter=0, b_jitter=1, b_latency=4, rd_latency=8)
+    s.setup_queue(1, sq_log=7, cq_log=7, irq_enable=0)
+    s.cmd(IRQ_WATCH, 1)
+    for delay in range(40):
+        s.submit(1, [mix.bad_job(rng.randrange(1 << 32), 1)])
+        s.cmd(WAIT, delay)
+        s.wr32(qreg(1, IRQ_ENABLE), 1)
+        s.wait_done(1)
+        s.cmd(IRQ_SEEN, 4, qreg(1, IRQ_STATUS), 1)
+        s.cmd(IRQ_EXPECT, 0b0010)
+        s.wr32(qreg(1, IRQ_ENABLE), 0)
+        s.cmd(IRQ_EXPECT, 0)
+        s.rd32(qreg(1, IRQ_STATUS), 1)
+        s.wr32(qreg(1, IRQ_STATUS), 7)
+
+
+# A write of ECC_COUNT in steps of one cycle over the correction of a single
+# flipped bit in forward stage 0. The count must end at zero or one, at one
+# while the write comes first and at zero once it comes after, and the
+# record's own count is one.
+def test_ecc_count_race(s, case):
+    log_n = 8
+    n = 1 << log_n
+    s.cfg(rd_latency=20, lite_delay=0, rd_jitter=0, b_jitter=1)
+    s.setup_queue(0, sq_log=6, cq_log=6)
+    order = stage0_locations(log_n)
+    index = len(order) - 1
+    loc = order[index]
+    for delay in range(28, 50):
+        desc = s.point_job(m.POLY_CYCLIC, log_n, s.points(n), s.points(n), 0xEC00 + delay)
+        s.cmd(ARM)
+        s.submit(0, [desc])
+        s.cmd(WAIT_COMPUTE, 1, 200_000)
+        s.cmd(FLIP, 0, bin(loc).count("1") & 1, loc >> 1, index % 16, s.rng.randrange(64))
+        s.cmd(WAIT, delay)
+        s.wr32(ECC_COUNT, 0)
+        slot, record = s.last_record(0)
+        s.mem.write(slot, record[:8] + (1).to_bytes(4, "little") + record[12:])
+        s.wait_done(0)
+        s.rd32(ECC_COUNT, 0, 0xFFFF_FFFE)
+        s.cmd(SWEEP_READ, ECC_COUNT, 1, 0xFFFF_FFFF)
+        s.wr32(ECC_COUNT, 0)
+    s.cmd(SWEEP_TALLY)
 
 
 class StressMix(RandomMix):
@@ -2748,6 +3059,13 @@ TESTS = {
     "cpl_error_restart": test_cpl_error_restart,
     "reset_lite": test_reset_lite,
     "irq_race": test_irq_race,
+    "accept_race": test_accept_race,
+    "wrr_reweight": test_wrr_reweight,
+    "memory_overlap": test_memory_overlap,
+    "error_doorbell": test_error_doorbell,
+    "reset_held": test_reset_held,
+    "irq_enable_race": test_irq_enable_race,
+    "ecc_count_race": test_ecc_count_race,
     **{f"ones_{1 << log_n}": ones_test(log_n) for log_n in (10, 12, 14, 15, 16)},
     "mixed_512": mixed_test(9),
     "mixed_2048": mixed_test(11),

@@ -45,10 +45,12 @@ module mk_tb_axil_master
   logic bready_q = 1'b0;
   logic rready_q = 1'b0;
 
-  // Valids and readies drop with the reset of the interconnect
-  assign awvalid_o = awvalid_q && rst_ni;
-  assign wvalid_o  = wvalid_q && rst_ni;
-  assign arvalid_o = arvalid_q && rst_ni;
+  // Valids and readies drop with the reset of the interconnect, unless a test
+  // holds the valids through the reset on purpose
+  bit hold_in_reset = 1'b0;
+  assign awvalid_o = awvalid_q && (rst_ni || hold_in_reset);
+  assign wvalid_o  = wvalid_q && (rst_ni || hold_in_reset);
+  assign arvalid_o = arvalid_q && (rst_ni || hold_in_reset);
   assign bready_o  = bready_q && rst_ni;
   assign rready_o  = rready_q && rst_ni;
   assign awprot_o  = 3'b000;
@@ -166,6 +168,21 @@ module mk_tb_axil_master
       waited++;
       @(negedge clk_i);
     end
+  endtask
+
+  // A write's AW and W and a read's AR presented at once, with no handshake
+  // expected
+  task automatic present(input bit write, input logic [AxilAddrWidth-1:0] write_addr,
+                         input logic [31:0] data, input bit read,
+                         input logic [AxilAddrWidth-1:0] read_addr);
+    @(negedge clk_i);
+    awaddr_o  = write_addr;
+    wdata_o   = data;
+    wstrb_o   = 4'hF;
+    araddr_o  = read_addr;
+    awvalid_q = write;
+    wvalid_q  = write;
+    arvalid_q = read;
   endtask
 
   // Every valid and ready dropped, as the manager does in a reset

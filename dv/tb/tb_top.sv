@@ -74,7 +74,13 @@ module tb_top
     CmdIrqWatch = 8'd40,
     CmdIrqSeen = 8'd41,
     CmdIrqTally = 8'd42,
-    CmdFetchSpan = 8'd43
+    CmdFetchSpan = 8'd43,
+    CmdFetchQuiet = 8'd44,
+    CmdSweepTally = 8'd45,
+    CmdFetchRun = 8'd46,
+    CmdSkipUnlessFetched = 8'd47,
+    CmdSweepRead = 8'd48,
+    CmdResetHeld = 8'd49
   } cmd_e;
 
   // Measurements that CmdPerf prints
@@ -672,6 +678,99 @@ module tb_top
     end
   endfunction
 
+  // A sweep that moves a register write over an event in steps of one cycle.
+  // Each step tells whether the write took hold first, and once a step has
+  // seen the event first, every later step must too.
+  int event_first = 0;
+  int write_first = 0;
+  int sweep_unordered = 0;
+  int quiet_fetches = 0;
+
+  function automatic void sweep_step(input bit write_before);
+    if (write_before) begin
+      if (event_first > 0) sweep_unordered++;
+      write_first++;
+    end else begin
+      event_first++;
+    end
+  endfunction
+
+  // Tallies whether a descriptor was fetched since the log was cleared, then no
+  // fetch may follow for the given cycles. The fetch is the swept write's own
+  // when fetched_by_write is set, and the event that it races otherwise.
+  task automatic fetch_quiet(input logic [63:0] cycles, input bit fetched_by_write);
+    quiet_fetches = fetch_log.size();
+    sweep_step((fetch_log.size() != 0) == fetched_by_write);
+    fetch_mark = fetch_log.size();
+    repeat (int'(cycles)) @(posedge clk);
+    report(fetch_log.size() == fetch_mark, $sformatf(
+           "%0d descriptor fetches after acceptance had stopped", fetch_log.size() - fetch_mark));
+  endtask
+
+  // The run under way at the mark must be one of two lengths
+  function automatic void fetch_run(input logic [63:0] base, input logic [63:0] stride,
+                                    input logic [63:0] first_length,
+                                    input logic [63:0] second_length);
+    int q, start, stop;
+    if (fetch_mark >= fetch_log.size()) begin
+      report(1'b0, "no descriptor fetch after the mark");
+      return;
+    end
+    q = int'((fetch_log[fetch_mark] - base) / stride);
+    start = fetch_mark;
+    stop = fetch_mark;
+    while (start > 0 && int'((fetch_log[start-1] - base) / stride) == q) start--;
+    while (stop + 1 < fetch_log.size() && int'((fetch_log[stop+1] - base) / stride) == q) stop++;
+    report(stop - start + 1 == int'(first_length) || stop - start + 1 == int'(second_length),
+           $sformatf(
+           "run of queue %0d under way at the mark took %0d acceptances, expected %0d or %0d",
+           q,
+           stop - start + 1,
+           first_length,
+           second_length
+           ));
+    $display("%s: run of queue %0d under way at the mark took %0d acceptances", test_name, q,
+             stop - start + 1);
+  endfunction
+
+  // AW and W (mode bit 0) and AR (mode bit 1) presented while the reset is low
+  // and dropped before it rises, so the engine must accept and answer none of
+  // them, which the AXI4-Lite manager checks. A read and a write follow in the
+  // first cycle after the reset (address and value in d and e).
+  task automatic reset_held(input logic [63:0] a, input logic [63:0] write,
+                            input logic [63:0] read_addr, input logic [63:0] first_read,
+                            input logic [63:0] first_write);
+    logic [1:0] read_resp, write_resp;
+    logic [31:0] data;
+    int unsigned saved_delay;
+    saved_delay = u_axil.max_delay;
+    u_axil.max_delay = 0;
+    rst_n <= 1'b0;
+    @(posedge clk);
+    u_axil.hold_in_reset = 1'b1;
+    u_axil.present(a[0], AxilAddrWidth'(write[31:0]), write[63:32], a[1],
+                   AxilAddrWidth'(read_addr[31:0]));
+    repeat (int'(a[15:8])) @(posedge clk);
+    @(negedge clk);
+    u_axil.drop();
+    u_axil.hold_in_reset = 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    fork
+      u_axil.read32(AxilAddrWidth'(first_read[31:0]), data, read_resp);
+      u_axil.write32(AxilAddrWidth'(first_write[31:0]), first_write[63:32], write_resp);
+    join
+    u_axil.max_delay = saved_delay;
+    report(data == first_read[63:32] && read_resp == AxiRespOkay, $sformatf(
+           "first read after a reset with requests held: %h response %0d, expected %h",
+           data,
+           read_resp,
+           first_read[63:32]
+           ));
+    report(write_resp == AxiRespOkay, $sformatf(
+           "first write after a reset with requests held: response %0d", write_resp));
+  endtask
+
   // A register access left open by a reset: mode and reset length in a, the open
   // access's address and data in b, then a read and a write presented in the
   // first cycle after the reset (address and value in c and d). No response may
@@ -688,6 +787,14 @@ module tb_top
                    response);
     $display("%s: open access mode %0d at %h: address %0b, data %0b, response %0b", test_name,
              a[7:0], b[31:0], address_done, data_done, response);
+    // The reset must meet the access in the state its mode stands for
+    case (a[7:0])
+      2, 3:
+      report(response, $sformatf("open access mode %0d: no response before the reset", a[7:0]));
+      4: report(address_done && data_done, "open access mode 4: AW and W not accepted");
+      5: report(address_done, "open access mode 5: AR not accepted");
+      default: ;
+    endcase
     u_axil.drop();
     reset(64'(a[15:8]));
     fork
@@ -1138,6 +1245,27 @@ module tb_top
         end
         CmdIrqSeen: irq_seen(a, b, c);
         CmdFetchSpan: fetch_span(a, b);
+        CmdFetchQuiet: fetch_quiet(a, b[0]);
+        CmdFetchRun: fetch_run(a, b, c, d);
+        CmdSkipUnlessFetched: skip_next = b[0] ? quiet_fetches >= int'(a) : quiet_fetches < int'(a);
+        CmdSweepTally: begin
+          report(event_first > 0 && write_first > 0 && sweep_unordered == 0, $sformatf(
+                 "write before the event %0d times, after it %0d times, %0d out of order",
+                 write_first,
+                 event_first,
+                 sweep_unordered
+                 ));
+          $display("%s: write took hold first %0d times, event came first %0d times", test_name,
+                   write_first, event_first);
+          event_first = 0;
+          write_first = 0;
+          sweep_unordered = 0;
+        end
+        CmdSweepRead: begin
+          read_reg(a, data);
+          sweep_step((data & c[31:0]) == b[31:0]);
+        end
+        CmdResetHeld: reset_held(a, b, c, d, e);
         CmdIrqTally: begin
           // The sweep must have met the setting from both sides
           report(irq_ends_set > 0 && irq_ends_clear > 0 && irq_unordered == 0, $sformatf(
