@@ -789,15 +789,25 @@ Requests that meet
    * - ``SQ_TAIL`` written in STOPPED or ERROR
      - The value is taken. The descriptors are fetched from ``SQ_HEAD`` once
        the queue is RUNNING again.
+   * - ``SQ_TAIL`` written in the cycle that a failed record write puts
+       the queue in ERROR
+     - The order is free. A descriptor accepted first is retired without a
+       record and counted in ``CPL_ERROR[31:24]``. Otherwise it waits at
+       ``SQ_HEAD`` until the queue is RUNNING again.
    * - An ``IRQ_STATUS`` bit set by hardware and cleared by the host in the
        same cycle
      - The bit ends set and ``irq_o`` rises one cycle later if it is enabled
        (Interrupts).
+   * - ``IRQ_ENABLE`` written in the cycle that an event sets the bit
+     - ``irq_o`` follows the new enable and the set bit one cycle later, so
+       it rises and stays high while the bit is set and enabled (Interrupts).
    * - ``ECC_COUNT`` written in the cycle that a correction counts
      - The order is free, so the count ends at zero or one.
    * - A register access in flight when ``rst_ni`` falls
      - Dropped, with no response after the reset and no register written
        (Reset).
+   * - A register request held valid while ``rst_ni`` is low
+     - Neither accepted nor answered, and no register is written (Reset).
    * - A register access in the first cycle after reset
      - Served normally.
    * - ``CQ_HEAD`` written with a value outside the occupied span
