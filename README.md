@@ -225,7 +225,9 @@ What stands between main and release 1.0 is marked (release).
   goes to the reference model writing the vectors. No test ran slowly. The
   longest took 37 s on the default build, 39 s on the one-datapath build
   (`random_17` on both) and 33 s on the no-carry build (`random_28`), and
-  `random_47`, which once took 2,753 s on the one-datapath build, took 20 s
+  `random_47`, which once took 2,753 s of wall time on the one-datapath
+  build (cause not found, the test passed and its cycle watchdog did not
+  fire), took 20 s
   there. The release RTL (aa943bc) differs from fc8bc5e only by the
   sequencer's copy of the store's route, which the CI lists and `make
   perf-event` ran on, and the longer lists were not run on it again.
@@ -271,10 +273,14 @@ What stands between main and release 1.0 is marked (release).
     generator's queue past 46 of its 64 words;
   - the DMA's unpacker sums its held and in-flight words per lane in two
     bits, which is enough while the asserted bound of two holds;
-  - `is_int_q` and `remaining_q` in the DMA's point packer and the load
-    command register of its issue stage are loaded at the start of a job
-    and not reset; every use is qualified by a reset valid, so no output
-    depends on them before the first job;
+  - some registers that are loaded together with a reset valid flag have
+    no reset of their own: `is_int_q` and `remaining_q` in the DMA's point
+    packer, the load command, output and per-lane beat registers of its
+    issue stage, the butterfly's mode pipeline, the job registers of the
+    queues and of the sequencer's checks and table, the step registers of
+    the twiddle generator and its load stage, and the entry locations of
+    the address generator's load stage; every use is qualified by its valid
+    flag, so no output depends on them before their first load;
   - `mk_seq.sv` holds about 615 lines of logic after the store route copy
     and the pass registers' status checks, a little past the 600 at which a
     file is split; the store phase (about 150 lines) is the part to move
@@ -283,7 +289,10 @@ What stands between main and release 1.0 is marked (release).
     descriptor read address in `mk_dma_rd`, the ring fetch address in
     `mk_jobq_queue`, two twiddle constants in `mk_agu_pkg`) and in the
     address generator's size assertion, the packer's fill shift, the
-    two-load ports inside the DMA and the descriptor's field widths;
+    two-load ports inside the DMA and the byte fields of the descriptor
+    type in `mk_pkg`;
+  - a comment in the read path of the DMA (`mk_dma_rd`, above its slot
+    select) speaks of a case statement where the code has a loop;
   - the shared RAM FIFO keeps two forms of its room test and of its head's
     data select, so that each of its four users keeps the netlist it was
     signed off with; the forms differ only on an illegal pop;
@@ -300,9 +309,6 @@ What stands between main and release 1.0 is marked (release).
     the cycle in which an `IRQ_STATUS` bit is set is not visible at the
     ports, so `irq_race` lands its clear on it by sweeping over fixed
     latencies;
-  - one run of `random_47` on the one-datapath build took 2,753 s of wall
-    time and an identical rerun 32 s, both passing, on a heavily loaded
-    machine; the cause was not found;
   - the synthesis tool keeps 17,836 register bits as constants, some of them
     registers without reset, so the gate-level start from X does not treat
     them as unknown.
