@@ -755,11 +755,24 @@ Requests that meet
      - A record already issued keeps its status. Every job not yet issued
        completes as ``ABORTED`` unless it already has an error status.
    * - ENABLE cleared with jobs accepted
-     - The accepted jobs complete normally. Nothing more is fetched.
+     - The accepted jobs complete normally. Nothing more is fetched until
+       ENABLE is set again.
    * - ENABLE cleared or ABORT written in the cycle that a job of the queue
        is accepted
      - The order is free. A job accepted in that cycle completes normally
        after ENABLE is cleared and is aborted after ABORT.
+   * - ENABLE set again while the queue drains after ENABLE was cleared
+     - The queue stays RUNNING and accepts jobs again from ``SQ_HEAD``,
+       behind the jobs it had accepted. Whether a write in the cycle that the
+       last record write has its response finds the queue RUNNING or IDLE is
+       free, and both end in RUNNING with fetching from ``SQ_HEAD``.
+   * - ENABLE set while an abort drains the queue
+     - Ignored. The queue enters STOPPED with ENABLE at zero and
+       ``IRQ_STATUS.STOPPED`` set once the drain ends, and only a later
+       ENABLE resumes fetching (Queue states). For a write in the cycle that
+       the drain ends the order is free, so the queue either stays STOPPED or
+       moves on to RUNNING and fetches from ``SQ_HEAD``.
+       ``IRQ_STATUS.STOPPED`` is set in both cases.
    * - WEIGHT written while the queue holds the grant
      - Whether the run in progress ends at the old or the new weight is free.
        Later runs take the new weight.
@@ -773,6 +786,11 @@ Requests that meet
        between the two (Arbitration).
    * - ABORT and ENABLE written to the same queue
      - Registers are written in AXI4-Lite order, one access at a time.
+   * - A register read and a register write presented in the same cycle,
+       also to one register
+     - They are served one after the other, in a free order. A read of the
+       register being written returns its value from before the write or
+       from after it, and the write takes effect in both cases.
    * - ABORT during a descriptor fetch
      - The job gets its record as for any abort. ``SQ_HEAD`` has moved past
        its slot by the time the queue enters STOPPED, so ENABLE does not
@@ -780,9 +798,30 @@ Requests that meet
    * - ABORT of a queue in ERROR with jobs in the job table
      - The jobs retire without records and are counted in
        ``CPL_ERROR[31:24]``, which STOPPED keeps (Completion records).
+   * - A record write that fails while an abort drains the queue
+     - Handled as any failed record write. ``CQ_TAIL`` does not advance,
+       ``CPL_ERROR`` takes the job's SQ index and status, ``IRQ_STATUS.ERROR``
+       is set, and the later jobs of the queue retire without records and are
+       counted in ``CPL_ERROR[31:24]``. The drain still ends in STOPPED with
+       ``IRQ_STATUS.STOPPED`` set, as after an abort in ERROR, and
+       ``CPL_ERROR`` keeps its value. An ``ABORT`` written in the cycle of the
+       failure ends the same way.
+   * - A record write that fails after ENABLE was cleared, also the last
+       record write of the queue
+     - The queue enters ERROR, not IDLE, and stays there until its ring is
+       programmed again or it is aborted (Completion records). Later jobs
+       retire without records and are counted in ``CPL_ERROR[31:24]``.
+       ENABLE cleared in the cycle of the failure ends the same way.
    * - ``CQ_BASE_*`` or ``CQ_SIZE`` written in STOPPED or ERROR
      - With no job in flight the ring restarts and ``CPL_ERROR`` is cleared
        (Queue registers). With a job in flight the write is ignored.
+   * - ``CQ_BASE_*`` or ``CQ_SIZE`` written in the cycle that the last
+       record write of a queue going IDLE or STOPPED has its response
+     - The order is free, with two outcomes. Either the write is ignored and
+       ``CQ_TAIL`` has moved past the record, or it is taken after the
+       record, so ``CQ_HEAD`` and ``CQ_TAIL`` are zero, the phase is one and
+       ``CPL_ERROR`` is zero. In both cases the record is in memory at its
+       entry of the old ring and sets ``IRQ_STATUS.COMPLETION`` as usual.
    * - ENABLE written in ERROR
      - Ignored. ENABLE reads zero and the queue stays in ERROR (Completion
        records).
