@@ -27,6 +27,7 @@ RD32_GE, MEM_GE, SKIP_UNLESS, ARM, WAIT_BEATS, FLIP_ALL, PERF, NO_STORE, BYTE_IN
 WAIT_COMPUTE, IN_COMPUTE, WORD_IN, WAIT_STORE, WAIT_RECORD, COMPARE, CHECK_EITHER = range(28, 35)
 FETCH_LOG, FETCH_CHECK, ACCESS_PAIR, FETCH_BOUND, LITE_RESET, IRQ_WATCH, IRQ_SEEN, IRQ_TALLY, FETCH_SPAN = range(35, 44)
 FETCH_QUIET, SWEEP_TALLY, FETCH_RUN, SKIP_UNLESS_FETCHED, SWEEP_READ, RESET_HELD = range(44, 50)
+ORDER_MARK, SWEEP_ORDER, SKIP_UNLESS_STEP, ACCESS_SAME = range(50, 54)
 
 # Measurements
 PERF_DOORBELL, PERF_PHASES, PERF_READ, PERF_STORE = range(4)
@@ -2725,6 +2726,262 @@ def test_ecc_count_race(s, case):
     s.cmd(SWEEP_TALLY)
 
 
+# ENABLE set while queue 0 drains, swept in steps of one cycle over the
+# response of the record that ends the drain. After an abort the write is
+# ignored while the drain lasts, so the queue must reach STOPPED with ENABLE
+# at zero and fetch nothing until a later ENABLE. After a cleared ENABLE the
+# queue stays RUNNING and must fetch the waiting descriptor either way.
+def drain_enable_test(abort):
+    return lambda s, case: test_drain_enable(s, abort)
+
+
+def test_drain_enable(s, abort):
+    rng = s.rng
+    mix = RandomMix(s, 0, 12)
+    mix.forbid()
+    sq_log, cq_log = 7, 7
+    stride = 64 << sq_log
+    base = s.buffer(4 * stride)
+    s.setup_queue(0, sq_log, cq_log, sq_base=base)
+    s.cfg(rd_latency=20, rd_jitter=0, ar_stall=0, aw_stall=0, w_stall=0, b_latency=60, b_jitter=1,
+          lite_delay=0)
+    queue = s.queues[0]
+    weights = 0x01_01_01_01 | sq_log << 32
+
+    for delay in range(40, 70) if abort else range(38, 68):
+        s.submit(0, [mix.bad_job(rng.randrange(1 << 32), 0)])
+        s.cmd(WAIT_RECORD, 2000)
+        s.wr32(qreg(0, ABORT) if abort else qreg(0, CONTROL), 1 if abort else 0)
+        waiting = queue.sq_tail
+        s.submit(0, [mix.bad_job(rng.randrange(1 << 32), 0)])
+        s.cmd(FETCH_LOG, 1)
+        if abort:
+            s.cmd(WAIT, delay)
+            s.wr32(qreg(0, CONTROL), 1)
+            s.cmd(WAIT, 150)
+            s.cmd(FETCH_QUIET, 100, 0)
+            s.rd32(qreg(0, IRQ_STATUS), 2, 2)
+            s.cmd(SKIP_UNLESS_STEP, 1)
+            s.rd32(qreg(0, STATUS), 2, 0x703)
+            s.cmd(SKIP_UNLESS_STEP, 1)
+            s.rd32(qreg(0, CONTROL), 0, 1)
+            s.cmd(SKIP_UNLESS_STEP, 1)
+            s.rd32(qreg(0, SQ_HEAD), waiting, 0xFFFF)
+            s.cmd(SKIP_UNLESS_STEP, 0)
+            s.rd32(qreg(0, STATUS), 1, 0x3)
+            s.wr32(qreg(0, CONTROL), 1)
+            s.wait_done(0)
+            s.rd32(qreg(0, STATUS), 1, 0x703)
+            s.wr32(qreg(0, IRQ_STATUS), 7)
+        else:
+            s.cmd(ORDER_MARK)
+            s.cmd(WAIT, delay)
+            s.cmd(FETCH_LOG, 0)
+            s.cmd(FETCH_CHECK, base, stride, weights, 0, waiting)
+            s.cmd(FETCH_LOG, 1)
+            s.wr32(qreg(0, CONTROL), 1)
+            s.rd32(qreg(0, STATUS), 1, 0x3)
+            s.cmd(WAIT, 100)
+            s.cmd(SWEEP_ORDER, 4)
+            s.rd32(qreg(0, SQ_HEAD), queue.sq_tail, 0xFFFF)
+            s.cmd(WAIT, 100)
+            s.rd32(qreg(0, CQ_TAIL), s.cq_tail_value(0))
+            s.rd32(qreg(0, STATUS), 1, 0x703)
+
+            # Where the write above was lost the checks have failed, and a
+            # second ENABLE lets the next step start from a running queue
+            s.wr32(qreg(0, CONTROL), 1)
+            s.wait_done(0)
+            s.rd32(qreg(0, IRQ_STATUS), 0)
+        s.cmd(FETCH_LOG, 0)
+        s.cmd(FETCH_CHECK, base, stride, weights, 1, waiting)
+    s.cmd(SWEEP_TALLY)
+
+
+# A record write of queue 0 fails while an abort drains the queue or after
+# ENABLE was cleared. The failure must load CPL_ERROR and count the later jobs
+# as in any ERROR, the abort must still end in STOPPED, and the clear must
+# leave the queue in ERROR, not IDLE. Directed rounds first, then the abort
+# and the clear swept in steps of one cycle over the failing response.
+def test_drain_error(s, case):
+    rng = s.rng
+    mix = RandomMix(s, 0, 12)
+    mix.forbid()
+    s.cfg(rd_latency=20, rd_jitter=0, ar_stall=0, aw_stall=0, w_stall=0, b_jitter=1, lite_delay=0)
+    s.setup_queue(0, sq_log=4, cq_log=3, irq_enable=6)
+    queue = s.queues[0]
+
+    def failing_jobs(later_count):
+        """Submits a job whose record write fails and later jobs that get no record."""
+        cq_tail, phase = queue.cq_tail, queue.phase
+        slots = [queue.cq_base + 16 * ((cq_tail + i) % (1 << queue.cq_log)) for i in range(later_count + 1)]
+        old = [s.mem.read(slot, 16) for slot in slots]
+        first = queue.sq_tail
+        failing = mix.bad_job(rng.randrange(1 << 32), 0)
+        s.error_range(slots[0], 16, rng.choice([WR_SLVERR, WR_DECERR]))
+        before = len(queue.unchecked)
+        s.submit(0, [failing] + [mix.bad_job(rng.randrange(1 << 32), 1) for _ in range(later_count)])
+        del queue.unchecked[before:]
+        queue.cq_tail, queue.phase = cq_tail, phase
+        for slot, data in zip(slots, old):
+            s.mem.write(slot, data)
+        return first | m.check(failing, s.build) << 16 | later_count << 24, slots, old
+
+    def end_state(abort, cpl_error, slots, old):
+        s.rd32(qreg(0, STATUS), 2 if abort else 3, 0x703)
+        s.rd32(qreg(0, CPL_ERROR), cpl_error)
+        s.rd32(qreg(0, IRQ_STATUS), 6 if abort else 4)
+        s.rd32(qreg(0, CONTROL), 0, 1)
+        s.rd32(qreg(0, CQ_TAIL), s.cq_tail_value(0))
+        s.rd32(qreg(0, SQ_HEAD), queue.sq_tail, 0xFFFF)
+        for slot, data in zip(slots, old):
+            s.check_bytes(slot, data)
+
+    def restart(abort, job=None):
+        s.cmd(ERR_CLEAR)
+        s.write_errors = []
+        mix.forbid()
+        s.wr32(qreg(0, CQ_BASE_LO), queue.cq_base & 0xFFFF_FFFF)
+        queue.cq_tail, queue.phase = 0, 1
+        s.rd32(qreg(0, STATUS), 2 if abort else 0, 0x703)
+        s.rd32(qreg(0, CPL_ERROR), 0)
+        s.wr32(qreg(0, IRQ_STATUS), 7)
+        s.wr32(qreg(0, CONTROL), 1)
+        if job:
+            s.submit(0, [job])
+            s.wait_done(0)
+            s.rd32(qreg(0, STATUS), 1, 0x703)
+            s.rd32(qreg(0, IRQ_STATUS), 1)
+            s.wr32(qreg(0, IRQ_STATUS), 7)
+
+    # The abort or the clear written while the failing record or a good
+    # record ahead of it waits for its response
+    rounds = ((True, False, 2), (True, True, 1), (False, False, 0), (False, True, 0), (False, False, 1))
+    s.cfg(b_latency=300)
+    for index, (abort, good_first, later_count) in enumerate(rounds):
+        if good_first:
+            s.submit(0, [mix.bad_job(rng.randrange(1 << 32), 0)], doorbell=False)
+        cpl_error, slots, old = failing_jobs(later_count)
+        s.cmd(WAIT_RECORD, 2000)
+        s.wr32(qreg(0, ABORT if abort else CONTROL), 1 if abort else 0)
+        s.cmd(WAIT, 1000)
+        end_state(abort, cpl_error, slots, old)
+        s.check_queue(0)
+        restart(abort, s.product(8, 16, 0xDE00 + index, flags=1, full_size=False))
+
+    # Swept over the failing response, one later job each time
+    s.cfg(b_latency=40)
+    for abort in (True, False):
+        for delay in range(60, 90):
+            cpl_error, slots, old = failing_jobs(1)
+            s.cmd(ORDER_MARK)
+            s.cmd(WAIT, delay)
+            s.wr32(qreg(0, ABORT if abort else CONTROL), 1 if abort else 0)
+            s.cmd(WAIT, 150)
+            s.cmd(SWEEP_ORDER, 4)
+            end_state(abort, cpl_error, slots, old)
+            restart(abort)
+        s.cmd(SWEEP_TALLY)
+
+
+# CQ_BASE_LO, CQ_SIZE and CQ_BASE_HI written in steps of one cycle over the
+# response of the last record of queue 0, once ENABLE was cleared or the queue
+# aborted. The write must be ignored with CQ_TAIL past the record, or taken
+# with the ring restarted at entry 0, and the record must be in the old ring.
+def test_drain_ring_write(s, case):
+    rng = s.rng
+    mix = RandomMix(s, 0, 12)
+    mix.forbid()
+    s.setup_queue(0, sq_log=7, cq_log=3, irq_enable=0)
+    queue = s.queues[0]
+    other = s.buffer(16 << 4)
+    s.cfg(rd_latency=20, rd_jitter=0, ar_stall=0, aw_stall=0, w_stall=0, b_latency=60, b_jitter=1,
+          lite_delay=0)
+    sweeps = ((False, CQ_BASE_LO, queue.cq_base & 0xFFFF_FFFF, other & 0xFFFF_FFFF, 0xFFFF_FFF0),
+              (True, CQ_SIZE, queue.cq_log, queue.cq_log + 1, 0xF),
+              (False, CQ_BASE_HI, queue.cq_base >> 32, (queue.cq_base >> 32) + 1, 0xFFFF_FFFF))
+    for abort, register, old, new, mask in sweeps:
+        for delay in range(44, 74):
+            # One record consumed, so a restarted ring shows in CQ_HEAD
+            s.submit(0, [mix.bad_job(rng.randrange(1 << 32), 0)])
+            s.wait_done(0)
+            head = queue.cq_tail
+            s.submit(0, [mix.bad_job(rng.randrange(1 << 32), 1)])
+            s.cmd(WAIT_RECORD, 2000)
+            s.wr32(qreg(0, ABORT if abort else CONTROL), 1 if abort else 0)
+            s.cmd(WAIT, delay)
+            s.wr32(qreg(0, register), new)
+            s.cmd(WAIT, 100)
+            s.cmd(SWEEP_READ, qreg(0, register), old, mask)
+            s.cmd(SKIP_UNLESS_STEP, 0)
+            s.rd32(qreg(0, register), new, mask)
+            s.check_queue(0)
+            s.rd32(qreg(0, STATUS), 2 if abort else 0, 0x703)
+            s.rd32(qreg(0, IRQ_STATUS), 3 if abort else 1)
+            s.rd32(qreg(0, CONTROL), 0, 1)
+            s.rd32(qreg(0, CPL_ERROR), 0)
+            s.cmd(SKIP_UNLESS_STEP, 1)
+            s.rd32(qreg(0, CQ_TAIL), s.cq_tail_value(0))
+            s.cmd(SKIP_UNLESS_STEP, 1)
+            s.rd32(qreg(0, CQ_HEAD), head)
+            s.cmd(SKIP_UNLESS_STEP, 0)
+            s.rd32(qreg(0, CQ_TAIL), 1 << 16)
+            s.cmd(SKIP_UNLESS_STEP, 0)
+            s.rd32(qreg(0, CQ_HEAD), 0)
+
+            # The old ring again for the next step
+            s.wr32(qreg(0, register), old)
+            queue.cq_tail, queue.phase = 0, 1
+            s.rd32(qreg(0, CQ_TAIL), 1 << 16)
+            s.wr32(qreg(0, IRQ_STATUS), 7)
+            s.wr32(qreg(0, CONTROL), 1)
+        s.cmd(SWEEP_TALLY)
+    s.submit(0, [s.product(8, 16, 0xD0E1, flags=1, full_size=False)])
+    s.wait_done(0)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
+
+
+# A read and a write of one register presented in the same cycle, over the
+# registers of two idle queues. The read must return the value from before or
+# after the write, which must take effect.
+def test_access_same_register(s, case):
+    rng = s.rng
+    s.cfg(lite_delay=0)
+
+    def pair(high):
+        return rng.sample(range(high), 2)
+
+    for _ in range(2):
+        for q in (2, 3):
+            # Sizes before the tail and head, which must be below them
+            cases = [(SQ_BASE_LO, 0xFFFF_FFC0, [rng.randrange(1 << 32) for _ in range(2)]),
+                     (SQ_BASE_HI, 0xFFFF_FFFF, [rng.randrange(1 << 32) for _ in range(2)]),
+                     (SQ_SIZE, 0xF, [5, 7]),
+                     (CQ_BASE_LO, 0xFFFF_FFF0, [rng.randrange(1 << 32) for _ in range(2)]),
+                     (CQ_BASE_HI, 0xFFFF_FFFF, [rng.randrange(1 << 32) for _ in range(2)]),
+                     (CQ_SIZE, 0xF, [6, 8]),
+                     (SQ_TAIL, 0xFFFF, pair(1 << 7)),
+                     (CQ_HEAD, 0xFFFF, pair(1 << 8)),
+                     (CONTROL, 0xF00, [weight << 8 for weight in pair(16)]),
+                     (IRQ_ENABLE, 0x7, pair(8))]
+            for offset, mask, (old, new) in cases:
+                s.wr32(qreg(q, offset), old)
+                s.rd32(qreg(q, offset), old & mask, mask)
+                s.cmd(ACCESS_SAME, qreg(q, offset), new, old & mask, new & mask, mask)
+                s.rd32(qreg(q, offset), new & mask, mask)
+                if offset in (SQ_BASE_LO, SQ_BASE_HI, SQ_SIZE):
+                    s.rd32(qreg(q, SQ_TAIL), 0)
+                    s.rd32(qreg(q, SQ_HEAD), 0)
+
+            # A set bit of IRQ_STATUS, from an abort of the idle queue
+            s.wr32(qreg(q, ABORT), 1)
+            s.rd32(qreg(q, STATUS), 2, 0x703)
+            s.cmd(ACCESS_SAME, qreg(q, IRQ_STATUS), 2, 2, 0, 7)
+            s.rd32(qreg(q, IRQ_STATUS), 0)
+            s.cmd(ACCESS_SAME, ECC_COUNT, 0, 0, 0, 0xFFFF_FFFF)
+    s.cmd(IRQ_EXPECT, 0)
+
+
 class StressMix(RandomMix):
     """The job mix under heavy stalls on every channel, long and jittered
     latencies, and more aborts, resets and record errors. The memory settings
@@ -3066,6 +3323,11 @@ TESTS = {
     "reset_held": test_reset_held,
     "irq_enable_race": test_irq_enable_race,
     "ecc_count_race": test_ecc_count_race,
+    "drain_enable_abort": drain_enable_test(True),
+    "drain_enable_clear": drain_enable_test(False),
+    "drain_error": test_drain_error,
+    "drain_ring_write": test_drain_ring_write,
+    "access_same_register": test_access_same_register,
     **{f"ones_{1 << log_n}": ones_test(log_n) for log_n in (10, 12, 14, 15, 16)},
     "mixed_512": mixed_test(9),
     "mixed_2048": mixed_test(11),

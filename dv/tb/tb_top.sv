@@ -80,7 +80,11 @@ module tb_top
     CmdFetchRun = 8'd46,
     CmdSkipUnlessFetched = 8'd47,
     CmdSweepRead = 8'd48,
-    CmdResetHeld = 8'd49
+    CmdResetHeld = 8'd49,
+    CmdOrderMark = 8'd50,
+    CmdSweepOrder = 8'd51,
+    CmdSkipUnlessStep = 8'd52,
+    CmdAccessSame = 8'd53
   } cmd_e;
 
   // Measurements that CmdPerf prints
@@ -685,8 +689,10 @@ module tb_top
   int write_first = 0;
   int sweep_unordered = 0;
   int quiet_fetches = 0;
+  bit last_write_first = 1'b0;
 
   function automatic void sweep_step(input bit write_before);
+    last_write_first = write_before;
     if (write_before) begin
       if (event_first > 0) sweep_unordered++;
       write_first++;
@@ -705,6 +711,74 @@ module tb_top
     repeat (int'(cycles)) @(posedge clk);
     report(fetch_log.size() == fetch_mark, $sformatf(
            "%0d descriptor fetches after acceptance had stopped", fetch_log.size() - fetch_mark));
+  endtask
+
+  // Where the outcome is the same either way, the sweep is told apart at the
+  // ports: the first register write and the first record response after the
+  // mark. Steps closer than the margin count for neither side, as the write
+  // takes hold a few cycles after its handshake.
+  bit order_marked = 1'b0;
+  longint unsigned order_write_cycle = 0;
+  longint unsigned order_response_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && order_marked) begin
+      if (order_write_cycle == 0 && axil_awvalid && axil_awready) order_write_cycle = cycle;
+      if (order_response_cycle == 0 && axi_bvalid && axi_bready &&
+          axi_bid == AxiIdWidth'(WrIdCompletion)) begin
+        order_response_cycle = cycle;
+      end
+    end
+  end
+
+  function automatic void sweep_order(input logic [63:0] margin);
+    order_marked = 1'b0;
+    if (order_write_cycle == 0 || order_response_cycle == 0) begin
+      report(1'b0, $sformatf(
+             "no register write (cycle %0d) or record response (cycle %0d) after the mark",
+             order_write_cycle,
+             order_response_cycle
+             ));
+      return;
+    end
+    $display("%s: write at cycle %0d, record response at cycle %0d", test_name, order_write_cycle,
+             order_response_cycle);
+    if (order_write_cycle + margin <= order_response_cycle) sweep_step(1'b1);
+    else if (order_write_cycle >= order_response_cycle + margin) sweep_step(1'b0);
+  endfunction
+
+  // A read and a write of one register presented in the same cycle. The read
+  // must return the value from before the write or from after it.
+  task automatic access_same(input logic [63:0] addr, input logic [63:0] value,
+                             input logic [63:0] old_value, input logic [63:0] new_value,
+                             input logic [63:0] mask);
+    logic [1:0] read_resp, write_resp;
+    logic [31:0] data, masked;
+    int unsigned saved_delay;
+    saved_delay = u_axil.max_delay;
+    u_axil.max_delay = 0;
+    fork
+      u_axil.read32(AxilAddrWidth'(addr), data, read_resp);
+      u_axil.write32(AxilAddrWidth'(addr), value[31:0], write_resp);
+    join
+    u_axil.max_delay = saved_delay;
+    masked = data & mask[31:0];
+    report((masked == old_value[31:0] || masked == new_value[31:0]) && read_resp == AxiRespOkay,
+           $sformatf(
+           "read %h beside a write of it: %h response %0d, expected %h or %h under mask %h",
+           addr,
+           data,
+           read_resp,
+           old_value[31:0],
+           new_value[31:0],
+           mask[31:0]
+           ));
+    report(write_resp == AxiRespOkay, $sformatf(
+           "write %h beside a read of it: response %0d", addr, write_resp));
+    if (old_value[31:0] != new_value[31:0]) begin
+      $display("%s: read of %h served %s the write", test_name, addr,
+               masked == old_value[31:0] ? "before" : "after");
+    end
   endtask
 
   // The run under way at the mark must be one of two lengths
@@ -1266,6 +1340,14 @@ module tb_top
           sweep_step((data & c[31:0]) == b[31:0]);
         end
         CmdResetHeld: reset_held(a, b, c, d, e);
+        CmdOrderMark: begin
+          order_write_cycle = 0;
+          order_response_cycle = 0;
+          order_marked = 1'b1;
+        end
+        CmdSweepOrder: sweep_order(a);
+        CmdSkipUnlessStep: skip_next = last_write_first != a[0];
+        CmdAccessSame: access_same(a, b, c, d, e);
         CmdIrqTally: begin
           // The sweep must have met the setting from both sides
           report(irq_ends_set > 0 && irq_ends_clear > 0 && irq_unordered == 0, $sformatf(
