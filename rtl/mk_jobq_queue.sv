@@ -189,11 +189,15 @@ module mk_jobq_queue
   assign record_irq_o  = slot_q.irq;
 
   // Queue state
+  // An ENABLE write in the cycle that a cleared queue drains keeps it running,
+  // because the write sees RUNNING and would otherwise leave ENABLE set in IDLE
   logic enter_stopped;
   logic enter_idle;
+  logic enable_set;
 
+  assign enable_set = write_control && reg_wdata_i[CtrlEnableBit];
   assign enter_stopped = abort_q && quiet;
-  assign enter_idle = (state_q == QueueRunning) && !enable_q && !abort_q && quiet;
+  assign enter_idle = (state_q == QueueRunning) && !enable_q && !abort_q && quiet && !enable_set;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -498,5 +502,6 @@ module mk_jobq_queue
   `MK_ASSERT(IssuedKept, cq_issued_q == cq_issued, clk_i, rst_ni)
   `MK_ASSERT(UsedKept, span_t'(cq_used_q) == cq_used, clk_i, rst_ni)
   `MK_ASSERT(StoppedQuiet, state_q == QueueStopped |-> !enable_q, clk_i, rst_ni)
+  `MK_ASSERT(IdleDisabled, state_q == QueueIdle |-> !enable_q, clk_i, rst_ni)
 
 endmodule
