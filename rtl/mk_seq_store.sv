@@ -259,8 +259,26 @@ module mk_seq_store
   `MK_ASSERT(StoreReadsCounted, spm_st_valid_i |-> store_reads_q != '0, clk_i, rst_ni)
   `MK_ASSERT(StoreRouteKept, (spm_st_issue_i || spm_st_valid_i) |-> store_int_q == store_is_int,
              clk_i, rst_ni)
-  // The store read count above is sized for this latency
-  `MK_ASSERT(StoreReadLatency, spm_st_valid_i == $past(spm_st_issue_i, SpmReadLatency), clk_i,
-             rst_ni)
+  // The store read count above is sized for this latency. The check waits
+  // for that many cycles after a reset, because a read issued before a short
+  // reset is dropped by the scratchpad.
+`ifdef MK_ASSERT_ON
+  localparam int unsigned SettleWidth = $clog2(SpmReadLatency + 1);
+
+  logic [SettleWidth-1:0] settle_q;
+  logic settled;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else if (!settled) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
+
+  assign settled = settle_q == SettleWidth'(SpmReadLatency);
+`endif
+  `MK_ASSERT(StoreReadLatency, settled |-> spm_st_valid_i == $past(spm_st_issue_i, SpmReadLatency),
+             clk_i, rst_ni)
 
 endmodule
