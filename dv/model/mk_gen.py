@@ -10,6 +10,7 @@ Each test gets OUT_DIR/TEST/cmd.hex (commands of six 64-bit words) and
 OUT_DIR/TEST/stage.hex (bytes that LOAD and CHECK commands refer to).
 """
 
+import dataclasses
 import os
 import random
 import sys
@@ -26,6 +27,10 @@ FLIP, ERR_CLEAR, BUDGET = 16, 17, 18
 RD32_GE, MEM_GE, SKIP_UNLESS, ARM, WAIT_BEATS, FLIP_ALL, PERF, NO_STORE, BYTE_IN = range(19, 28)
 WAIT_COMPUTE, IN_COMPUTE, WORD_IN, WAIT_STORE, WAIT_RECORD, COMPARE, CHECK_EITHER = range(28, 35)
 FETCH_LOG, FETCH_CHECK, ACCESS_PAIR, FETCH_BOUND, LITE_RESET, IRQ_WATCH, IRQ_SEEN, IRQ_TALLY, FETCH_SPAN = range(35, 44)
+SKIP_UNLESS_REG, SWEEP, STEP, BUS_IDLE = range(44, 48)
+
+# Operations of SWEEP
+SWEEP_START, SWEEP_ORIGIN, SWEEP_MARK, SWEEP_OUTCOME, SWEEP_TALLY, SWEEP_FIXED = range(6)
 
 # Measurements
 PERF_DOORBELL, PERF_PHASES, PERF_READ, PERF_STORE = range(4)
@@ -35,7 +40,7 @@ RD_SLVERR, RD_DECERR, WR_SLVERR, WR_DECERR, RD_FORBIDDEN = 1, 2, 3, 4, 5
 
 # Memory model settings
 (RD_LATENCY, RD_JITTER, AR_STALL, AW_STALL, W_STALL, R_GAP, B_GAP, B_LATENCY,
- COMMIT_AT_B, INTERLEAVE, LITE_DELAY, WRITE_STROBE, B_JITTER) = range(13)
+ COMMIT_AT_B, INTERLEAVE, LITE_DELAY, WRITE_STROBE, B_JITTER, OLDEST_FIRST) = range(14)
 
 # Registers
 ID, VERSION, CAPABILITY, ECC_COUNT = 0x000, 0x004, 0x008, 0x00C
@@ -50,6 +55,7 @@ def capability(build):
 
 FORBIDDEN_BASE = 0x7000_0000
 STAGE_BYTES = 1 << 23
+MAX_COMMANDS = 1 << 18
 TOP = 1 << 48
 
 
@@ -311,6 +317,8 @@ class Scenario:
     def finish(self, out_dir):
         if len(self.stage) > STAGE_BYTES:
             sys.exit(f"mk_gen: {self.name} stages {len(self.stage)} bytes, tb_top holds {STAGE_BYTES}")
+        if len(self.cmds) >= MAX_COMMANDS:
+            sys.exit(f"mk_gen: {self.name} has {len(self.cmds)} commands, tb_top holds {MAX_COMMANDS - 1}")
         self.cmd(END)
         folder = os.path.join(out_dir, self.name)
         os.makedirs(folder, exist_ok=True)
@@ -2414,6 +2422,322 @@ def test_irq_race(s, case):
     s.cmd(IRQ_TALLY)
 
 
+# Abort and reset sweeps
+
+RECORD_FILL = b"\xee" * 16
+NO_STEP = (1 << 64) - 1
+
+
+class SweepJob:
+    """A job whose operands stay in place and that every step of a sweep submits again.
+
+    The result buffer is filled again before each step, so that an earlier
+    step's result cannot pass for this one's.
+    """
+
+    def __init__(self, s, desc):
+        self.s, self.desc = s, desc
+        _, status, writes = m.run_job(desc.pack(), s.mem, s.build)
+        if status != m.OK:
+            sys.exit(f"mk_gen: {s.name}: sweep job ends with status {status}")
+        self.r_addr, self.length = m.result_range(desc)
+        around = s.mem.read(self.r_addr - 64, self.length + 128)
+        self.fill = s.staged(around)
+        self.expected = s.staged(around[:64] + writes[self.r_addr] + around[-64:])
+        s.cmd(ALLOW, self.r_addr, self.length)
+
+    def refill(self):
+        self.s.cmd(LOAD, self.r_addr - 64, self.fill, self.length + 128)
+
+    def check_result(self):
+        self.s.cmd(CHECK, self.r_addr - 64, self.expected, self.length + 128)
+
+    def allow(self):
+        self.s.cmd(ALLOW, self.r_addr, self.length)
+
+
+class SweepEntry:
+    def __init__(self, job, tag, sq_index, slot, phase):
+        self.job, self.tag, self.sq_index, self.slot, self.phase = job, tag, sq_index, slot, phase
+
+    def record(self, status=m.OK):
+        return m.pack_record(self.tag, self.sq_index, status, self.phase)
+
+
+def sweep_submit(s, q, job, tag, flags):
+    """Puts a descriptor in the next slot of queue q without a doorbell. The rings never wrap."""
+    queue = s.queues[q]
+    if queue.sq_tail + 1 >= 1 << queue.sq_log or queue.cq_tail + 1 >= 1 << queue.cq_log:
+        sys.exit(f"mk_gen: {s.name}: sweep rings of queue {q} too small")
+    raw = dataclasses.replace(job.desc, tag=tag, flags=flags).pack()
+    s.cmd(LOAD, queue.sq_base + 64 * queue.sq_tail, s.staged(raw), 64)
+    entry = SweepEntry(job, tag, queue.sq_tail, queue.cq_base + 16 * queue.cq_tail, queue.phase)
+    queue.sq_tail += 1
+    queue.cq_tail += 1
+    return entry
+
+
+def check_aborted_or_own(s, entry):
+    """A record that an abort may have reached: OK with its tag and result, or
+    ABORTED with its tag or, where the descriptor had not arrived, zero."""
+    record = entry.record()
+    s.check_bytes(entry.slot + 4, record[4:6])
+    s.check_bytes(entry.slot + 7, record[7:16])
+    s.cmd(BYTE_IN, entry.slot + 6, m.OK, m.ABORTED)
+    s.cmd(SKIP_UNLESS, entry.slot + 6, m.OK)
+    s.check_bytes(entry.slot, record[:4])
+    s.cmd(SKIP_UNLESS, entry.slot + 6, m.ABORTED)
+    s.cmd(WORD_IN, entry.slot, entry.tag, 0)
+    s.cmd(SKIP_UNLESS, entry.slot + 6, m.OK)
+    entry.job.check_result()
+
+
+def sweep_delays(step, span):
+    """Waits of the early steps, which write the other queue's doorbell after the
+    abort or reset, and of the later ones, which write it before."""
+    return [(True, wait) for wait in range(1, 13, step)] + [(False, wait) for wait in range(1, span, step)]
+
+
+def sweep_tag(label, index):
+    # The low byte is never zero, so that it tells a record's tag from a zero tag
+    return (index + 1) << 28 | label << 8 | 0x5A
+
+
+def sweep_settings(s):
+    s.cfg(rd_latency=30, rd_jitter=0, b_latency=10, b_jitter=0, lite_delay=0, oldest_first=1)
+
+
+# Waits up to which a sweep runs, past the job's record in both builds
+SWEEP_SPANS = {"poly": 900, "int_mul": 700, "ntt": 850}
+
+
+def sweep_jobs(s, kind):
+    n = 256
+    if kind == "poly":
+        return [SweepJob(s, s.point_job(m.POLY_NEGACYCLIC, 8, s.points(n), s.points(n), 0))]
+    if kind == "int_mul":
+        return [SweepJob(s, s.product(8, 28, 0))]
+    return [SweepJob(s, s.point_job(m.NTT_FWD, 8, s.points(n), b"", 0)),
+            SweepJob(s, s.point_job(m.NTT_INV, 8, s.points(n), b"", 0))]
+
+
+# One step of an abort sweep: queue 0's jobs, queue 1's job behind them, and
+# the abort. Every accepted job of queue 0 ends OK or ABORTED, and a later one
+# can only be ABORTED after an earlier one was. A job that the abort kept from
+# being accepted stays in the ring and runs once ENABLE is set again. Each
+# branch below starts from the CQ_TAIL that one count of accepted jobs gives.
+def abort_step(s, jobs, other, wait, other_after, flags, label, deadline):
+    q0, q1 = s.queues[0], s.queues[1]
+    s.cmd(STEP, label, deadline)
+    for job in jobs + [other]:
+        job.refill()
+    first_sq, first_cq = q0.sq_tail, q0.cq_tail
+    entries = [sweep_submit(s, 0, job, sweep_tag(label, index), flags) for index, job in enumerate(jobs)]
+    behind = sweep_submit(s, 1, other, sweep_tag(label, 3), 0)
+    s.wr32(qreg(0, SQ_TAIL), q0.sq_tail)
+    s.cmd(SWEEP, SWEEP_ORIGIN)
+    if not other_after:
+        s.wr32(qreg(1, SQ_TAIL), q1.sq_tail)
+    s.cmd(WAIT, wait)
+    s.wr32(qreg(0, ABORT), 1)
+    s.cmd(SWEEP, SWEEP_MARK, 0)
+    if other_after:
+        s.wr32(qreg(1, SQ_TAIL), q1.sq_tail)
+
+    # STOPPED with no job left
+    s.poll(qreg(0, STATUS), 2, 0x703)
+    s.rd32(qreg(0, CONTROL), 0, 1)
+    s.rd32(qreg(0, CPL_ERROR), 0)
+    count = len(entries)
+    for accepted in range(count, -1, -1):
+        branch = len(s.cmds)
+        s.cmd(SKIP_UNLESS_REG)
+        s.rd32(qreg(0, SQ_HEAD), first_sq + accepted, 0xFFFF)
+        if accepted == 0:
+            s.rd32(qreg(0, IRQ_STATUS), 2)
+        elif flags & 1:
+            s.rd32(qreg(0, IRQ_STATUS), 3)
+        else:
+            # COMPLETION without the IRQ flag only for a descriptor that never arrived
+            slot = entries[0].slot
+            s.cmd(SKIP_UNLESS, slot, entries[0].tag & 0xFF)
+            s.rd32(qreg(0, IRQ_STATUS), 2)
+            s.cmd(SKIP_UNLESS, slot, 0)
+            s.rd32(qreg(0, IRQ_STATUS), 3)
+        s.cmd(IRQ_EXPECT, 1)
+        for entry in entries[:accepted]:
+            check_aborted_or_own(s, entry)
+        for entry, later in zip(entries[:accepted], entries[1:accepted]):
+            s.cmd(SKIP_UNLESS, entry.slot + 6, m.ABORTED)
+            s.cmd(BYTE_IN, later.slot + 6, m.ABORTED, m.ABORTED)
+        if accepted == count:
+            s.cmd(SWEEP, SWEEP_OUTCOME, entries[-1].slot, m.OK)
+        else:
+            s.cmd(SWEEP, SWEEP_FIXED, 0)
+        s.wr32(qreg(0, IRQ_STATUS), 7)
+        s.cmd(IRQ_EXPECT, 0)
+        s.wr32(qreg(0, CONTROL), 1)
+        if accepted < count:
+            s.poll(qreg(0, CQ_TAIL), (first_cq + count) | 1 << 16, 0x1FFFF)
+            for entry in entries[accepted:]:
+                s.check_bytes(entry.slot, entry.record())
+                entry.job.check_result()
+            s.rd32(qreg(0, IRQ_STATUS), flags & 1)
+            s.wr32(qreg(0, IRQ_STATUS), 7)
+        s.cmds[branch] = (SKIP_UNLESS_REG, qreg(0, CQ_TAIL), (first_cq + accepted) | 1 << 16, 0x1FFFF,
+                          len(s.cmds) - branch - 1, 0)
+
+    # Exactly one record per job, and the queue running again
+    s.rd32(qreg(0, CQ_TAIL), q0.cq_tail | 1 << 16)
+    s.rd32(qreg(0, SQ_HEAD), q0.sq_tail, 0xFFFF)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
+    s.check_bytes(q0.cq_base + 16 * q0.cq_tail, RECORD_FILL)
+
+    # The other queue's job
+    s.poll(qreg(1, CQ_TAIL), q1.cq_tail | 1 << 16, 0x1FFFF)
+    s.check_bytes(behind.slot, behind.record())
+    other.check_result()
+    s.check_bytes(q1.cq_base + 16 * q1.cq_tail, RECORD_FILL)
+    s.rd32(qreg(1, SQ_HEAD), q1.sq_tail, 0xFFFF)
+    s.rd32(qreg(1, STATUS), 1, 0x703)
+    s.rd32(qreg(1, IRQ_STATUS), 0)
+    s.wr32(qreg(0, CQ_HEAD), q0.cq_tail)
+    s.wr32(qreg(1, CQ_HEAD), q1.cq_tail)
+
+
+def abort_sweep_test(kinds, step):
+    def run(s, case):
+        sweep_settings(s)
+        s.setup_queue(0, sq_log=12, cq_log=12, irq_enable=7)
+        s.setup_queue(1, sq_log=12, cq_log=12)
+        label = 0
+        for kind in kinds:
+            jobs = sweep_jobs(s, kind)
+            other = SweepJob(s, s.product(8, 24, 0, full_size=False))
+            s.cmd(SWEEP, SWEEP_START, step)
+            for other_after, wait in sweep_delays(step, SWEEP_SPANS[kind]):
+                # With one job the IRQ flag alternates. Two jobs always ask for
+                # the interrupt, because either descriptor may miss the abort.
+                flags = label & 1 if len(jobs) == 1 else 1
+                abort_step(s, jobs, other, wait, other_after, flags, label, wait + 4000)
+                label += 1
+            s.cmd(SWEEP, SWEEP_TALLY)
+        s.cmd(STEP, NO_STEP, 200_000)
+    return run
+
+
+RESET_VALUES = [(ID, 0x4D4B4E54), (VERSION, 0x00010000), (ECC_COUNT, 0)]
+RESET_VALUES += [(qreg(q, offset), 0) for q in range(4) for offset in range(0, 0x40, 4)]
+
+
+def sweep_rings(s, q, irq_enable=0):
+    """Programs queue q's rings again after a reset, with an empty completion ring."""
+    queue = s.queues[q]
+    s.cmd(LOAD, queue.cq_base, queue.fill, 16 << queue.cq_log)
+    s.cmd(ALLOW, queue.cq_base, 16 << queue.cq_log)
+    for offset, value in [(SQ_BASE_LO, queue.sq_base & 0xFFFF_FFFF), (SQ_BASE_HI, queue.sq_base >> 32),
+                          (SQ_SIZE, queue.sq_log), (CQ_BASE_LO, queue.cq_base & 0xFFFF_FFFF),
+                          (CQ_BASE_HI, queue.cq_base >> 32), (CQ_SIZE, queue.cq_log),
+                          (IRQ_ENABLE, irq_enable), (CONTROL, 1)]:
+        s.wr32(qreg(q, offset), value)
+    queue.sq_tail = queue.cq_tail = 0
+    queue.phase = 1
+
+
+def fresh_job(s, job, label):
+    """A job on queue 0 that must run to the end with its own record, result and interrupt."""
+    q0 = s.queues[0]
+    entry = sweep_submit(s, 0, job, sweep_tag(label, 2), 1)
+    s.wr32(qreg(0, SQ_TAIL), q0.sq_tail)
+    s.poll(qreg(0, CQ_TAIL), q0.cq_tail | 1 << 16, 0x1FFFF)
+    s.check_bytes(entry.slot, entry.record())
+    job.check_result()
+    s.rd32(qreg(0, SQ_HEAD), q0.sq_tail, 0xFFFF)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
+    s.rd32(qreg(0, IRQ_STATUS), 1)
+    s.wr32(qreg(0, IRQ_STATUS), 7)
+    s.wr32(qreg(0, CQ_HEAD), q0.cq_tail)
+
+
+# One step of a reset sweep. Queue 0 holds a finished job at entry 0, so the
+# swept job is at entry 1, with queue 1's job at its entry 0. After the reset
+# every register must hold its reset value except the one that the first
+# write set, nothing may appear on the AXI4 port, and each record entry holds
+# its fill or the whole record, in which case the result must be in memory
+# too. The rings are then programmed again and a fresh job must complete.
+def reset_step(s, job, other, wait, other_after, label, deadline):
+    q0, q1 = s.queues[0], s.queues[1]
+    s.cmd(STEP, label, deadline)
+    for queue in (q0, q1):
+        s.cmd(LOAD, queue.cq_base + 16 * queue.cq_tail, queue.fill, 16)
+    job.refill()
+    other.refill()
+    swept = sweep_submit(s, 0, job, sweep_tag(label, 0), 1)
+    behind = sweep_submit(s, 1, other, sweep_tag(label, 3), 1)
+    s.wr32(qreg(0, SQ_TAIL), q0.sq_tail)
+    s.cmd(SWEEP, SWEEP_ORIGIN)
+    if not other_after:
+        s.wr32(qreg(1, SQ_TAIL), q1.sq_tail)
+    s.cmd(WAIT, wait)
+    first_write = qreg(3, IRQ_ENABLE)
+    s.cmd(RESET_ACCESS, 2, ID, 0x4D4B4E54, first_write, 5)
+    s.cmd(SWEEP, SWEEP_MARK, 1)
+    # Cleared only once the reset is in, because the memory model may take a
+    # beat of the edge at which the reset falls after this command has run.
+    # BUS_IDLE below covers the cycles in between.
+    s.cmd(ALLOW_CLEAR)
+
+    s.cmd(IRQ_EXPECT, 0)
+    s.rd32(first_write, 5)
+    for addr, value in RESET_VALUES:
+        if addr != first_write:
+            s.rd32(addr, value)
+    s.rd32(CAPABILITY, capability(s.build))
+    s.cmd(BUS_IDLE)
+    s.cmd(CHECK_EITHER, swept.slot, q0.fill, s.staged(swept.record()), 16)
+    s.cmd(SWEEP, SWEEP_OUTCOME, swept.slot, m.OK)
+    s.cmd(SKIP_UNLESS, swept.slot + 6, m.OK)
+    job.check_result()
+    if other_after:
+        s.check_bytes(behind.slot, RECORD_FILL)
+    else:
+        s.cmd(CHECK_EITHER, behind.slot, q1.fill, s.staged(behind.record()), 16)
+        s.cmd(SKIP_UNLESS, behind.slot + 6, m.OK)
+        other.check_result()
+    s.wr32(first_write, 0)
+
+    # A fresh job on the programmed rings
+    sweep_rings(s, 0, irq_enable=7)
+    sweep_rings(s, 1)
+    job.allow()
+    other.allow()
+    job.refill()
+    fresh_job(s, job, label)
+
+
+def reset_sweep_test(kinds, step):
+    def run(s, case):
+        sweep_settings(s)
+        label = 0
+        for kind in kinds:
+            s.cmd(ALLOW_CLEAR)
+            s.setup_queue(0, sq_log=2, cq_log=2, irq_enable=7)
+            s.setup_queue(1, sq_log=2, cq_log=2)
+            for queue in s.queues.values():
+                queue.fill = s.staged(b"\xee" * (16 << queue.cq_log))
+            job = sweep_jobs(s, kind)[0]
+            other = SweepJob(s, s.product(8, 24, 0, full_size=False))
+            fresh_job(s, job, label)
+            s.cmd(SWEEP, SWEEP_START, step)
+            for other_after, wait in sweep_delays(step, SWEEP_SPANS[kind]):
+                reset_step(s, job, other, wait, other_after, label, wait + 4000)
+                label += 1
+            s.cmd(SWEEP, SWEEP_TALLY)
+            s.cmd(RESET, 2)
+        s.cmd(STEP, NO_STEP, 200_000)
+    return run
+
+
 class StressMix(RandomMix):
     """The job mix under heavy stalls on every channel, long and jittered
     latencies, and more aborts, resets and record errors. The memory settings
@@ -2748,6 +3072,10 @@ TESTS = {
     "cpl_error_restart": test_cpl_error_restart,
     "reset_lite": test_reset_lite,
     "irq_race": test_irq_race,
+    "abort_sweep": abort_sweep_test(["poly", "int_mul", "ntt"], 47),
+    "reset_sweep": reset_sweep_test(["poly", "int_mul"], 47),
+    **{f"abort_sweep_{kind}": abort_sweep_test([kind], 1) for kind in ("poly", "int_mul", "ntt")},
+    **{f"reset_sweep_{kind}": reset_sweep_test([kind], 1) for kind in ("poly", "int_mul")},
     **{f"ones_{1 << log_n}": ones_test(log_n) for log_n in (10, 12, 14, 15, 16)},
     "mixed_512": mixed_test(9),
     "mixed_2048": mixed_test(11),

@@ -108,6 +108,9 @@ module mk_tb_axi_mem
   int unsigned b_jitter = 4;
   bit commit_at_b = 1'b0;
   bit interleave = 1'b0;
+  // The oldest due read or response goes first instead of a random one, so
+  // that a run repeats cycle for cycle
+  bit oldest_first = 1'b0;
 
   // Contents and ranges
   logic [7:0] mem[logic [63:0]];
@@ -240,6 +243,7 @@ module mk_tb_axi_mem
       end
     end
     if (candidates.size() == 0) return -1;
+    if (oldest_first) return candidates[0];
     return candidates[$urandom%candidates.size()];
   endfunction
 
@@ -254,6 +258,7 @@ module mk_tb_axi_mem
       end
     end
     if (candidates.size() == 0) return -1;
+    if (oldest_first) return candidates[0];
     return candidates[$urandom%candidates.size()];
   endfunction
 

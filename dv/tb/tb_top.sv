@@ -20,7 +20,7 @@ module tb_top
   localparam int unsigned AxiAddrWidth = 48;
   localparam int unsigned AxiIdWidth = 4;
   localparam int unsigned CmdWords = 6;
-  localparam int unsigned MaxCommands = 4096;
+  localparam int unsigned MaxCommands = 1 << 18;
   localparam int unsigned StageIndexWidth = 23;
   localparam int unsigned StageBytes = 1 << StageIndexWidth;
   localparam longint unsigned DefaultBudget = 2_000_000;
@@ -74,8 +74,22 @@ module tb_top
     CmdIrqWatch = 8'd40,
     CmdIrqSeen = 8'd41,
     CmdIrqTally = 8'd42,
-    CmdFetchSpan = 8'd43
+    CmdFetchSpan = 8'd43,
+    CmdSkipUnlessReg = 8'd44,
+    CmdSweep = 8'd45,
+    CmdStep = 8'd46,
+    CmdBusIdle = 8'd47
   } cmd_e;
+
+  // Operations of CmdSweep
+  typedef enum logic [7:0] {
+    SweepStart = 8'd0,
+    SweepOrigin = 8'd1,
+    SweepMark = 8'd2,
+    SweepOutcome = 8'd3,
+    SweepTally = 8'd4,
+    SweepOutcomeFixed = 8'd5
+  } sweep_e;
 
   // Measurements that CmdPerf prints
   typedef enum logic [7:0] {
@@ -368,15 +382,20 @@ module tb_top
   logic [7:0] stage[StageBytes];
   int passed = 0;
   int failed = 0;
-  bit skip_next = 1'b0;
+  int skip_count = 0;
   string test_name;
+  longint step_label = -1;
 
   function automatic void report(input bit ok, input string message);
     if (ok) begin
       passed++;
     end else begin
       failed++;
-      $display("ERROR: %s: %s (time %0t)", test_name, message, $time);
+      if (step_label >= 0) begin
+        $display("ERROR: %s: step %0d: %s (time %0t)", test_name, step_label, message, $time);
+      end else begin
+        $display("ERROR: %s: %s (time %0t)", test_name, message, $time);
+      end
     end
   endfunction
 
@@ -392,7 +411,12 @@ module tb_top
   always @(posedge clk) begin
     if (expired) begin
       failed++;
-      $display("ERROR: %s: watchdog expired after %0d cycles", test_name, budget);
+      if (step_label >= 0) begin
+        $display("ERROR: %s: step %0d: watchdog expired after %0d cycles", test_name, step_label,
+                 budget);
+      end else begin
+        $display("ERROR: %s: watchdog expired after %0d cycles", test_name, budget);
+      end
       $display("top: %0d passed, %0d failed", passed,
                failed + u_mem.errors + u_axil.errors + u_monitor.errors);
       $error("watchdog: test did not finish within its cycle budget");
@@ -496,6 +520,141 @@ module tb_top
       end
     end
   end
+
+  // Abort and reset sweeps. A step's offset counts clock edges from the
+  // doorbell's AW handshake to the AW handshake of the ABORT write, or to the
+  // edge after which the reset falls. Each step notes whether the job had
+  // completed by then, and the tally checks that the steps leave no gap, start
+  // inside the job's life, end past it, and find the job complete from one
+  // offset on.
+  localparam logic [7:0] RecordOk = 8'd0;
+  localparam logic [7:0] RecordAborted = 8'd13;
+  longint unsigned lite_aw_cycle = 0;
+  longint unsigned reset_cycle = 0;
+  int reset_reads_open = 0;
+  int reset_writes_open = 0;
+  bit reset_w_open = 1'b0;
+  longint unsigned bus_valids = 0;
+  longint unsigned sweep_origin = 0;
+  longint sweep_offset = -1;
+  longint sweep_gap = 1;
+  bit sweep_done[longint];
+  int sweep_repeats = 0;
+  int sweep_ok = 0;
+  int sweep_aborted = 0;
+  int sweep_untagged = 0;
+  int sweep_absent = 0;
+  int sweep_resets = 0;
+  int sweep_reads = 0;
+  int sweep_writes = 0;
+  int sweep_w_bursts = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && axil_awvalid && axil_awready) lite_aw_cycle = cycle;
+  end
+
+  // Requests and W beats that the engine presents after a reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bus_valids <= 0;
+    end else if (axi_arvalid || axi_awvalid || axi_wvalid) begin
+      bus_valids <= bus_valids + 1;
+    end
+  end
+
+  // A slot of zero stands for a step whose job left no record
+  function automatic void sweep_record(input bit done, input logic [63:0] slot);
+    logic [7:0] status;
+    if (sweep_offset < 0) begin
+      report(1'b0, "sweep outcome before the step's mark");
+      return;
+    end
+    status = slot == 0 ? 8'hFF : u_mem.read_byte(slot + 6);
+    if (status == RecordOk) sweep_ok++;
+    else if (status == RecordAborted && memory_word(slot) == 0) sweep_untagged++;
+    else if (status == RecordAborted) sweep_aborted++;
+    else sweep_absent++;
+    if (sweep_done.exists(sweep_offset)) sweep_repeats++;
+    else sweep_done[sweep_offset] = done;
+    sweep_offset = -1;
+  endfunction
+
+  function automatic void sweep_tally();
+    longint lo, hi, previous, first_done;
+    int gaps, unordered;
+    bit seen_done;
+    if (sweep_done.num() == 0) begin
+      report(1'b0, "sweep without steps");
+      return;
+    end
+    void'(sweep_done.first(lo));
+    void'(sweep_done.last(hi));
+    previous = lo;
+    first_done = -1;
+    gaps = 0;
+    unordered = 0;
+    seen_done = 1'b0;
+    foreach (sweep_done[offset]) begin
+      if (offset - previous > sweep_gap) gaps++;
+      previous = offset;
+      if (sweep_done[offset] && !seen_done) begin
+        seen_done  = 1'b1;
+        first_done = offset;
+      end else if (!sweep_done[offset] && seen_done) begin
+        unordered++;
+      end
+    end
+    $display("%s: %0d steps at offsets %0d to %0d (%0d repeated), job complete from offset %0d",
+             test_name, sweep_done.num(), lo, hi, sweep_repeats, first_done);
+    $display("%s: records OK %0d, ABORTED %0d, ABORTED with a zero tag %0d, none at the step %0d",
+             test_name, sweep_ok, sweep_aborted, sweep_untagged, sweep_absent);
+    if (sweep_resets > 0) begin
+      $display("%s: of %0d resets, %0d met reads open, %0d writes open, %0d a W burst under way",
+               test_name, sweep_resets, sweep_reads, sweep_writes, sweep_w_bursts);
+    end
+    report(gaps == 0, $sformatf("%0d gaps wider than %0d cycles between step offsets", gaps,
+                                sweep_gap));
+    report(!sweep_done[lo], $sformatf("job already complete at the first offset %0d", lo));
+    report(sweep_done[hi], $sformatf(
+           "job not complete at the last offset %0d, so the sweep ended inside its life", hi));
+    report(unordered == 0, $sformatf(
+           "%0d steps after offset %0d found the job incomplete", unordered, first_done));
+  endfunction
+
+  task automatic sweep(input logic [63:0] op, input logic [63:0] b, input logic [63:0] c);
+    case (sweep_e'(op[7:0]))
+      SweepStart: begin
+        sweep_done.delete();
+        sweep_gap = b == 0 ? 1 : longint'(b);
+        sweep_offset = -1;
+        sweep_repeats = 0;
+        sweep_ok = 0;
+        sweep_aborted = 0;
+        sweep_untagged = 0;
+        sweep_absent = 0;
+        sweep_resets = 0;
+        sweep_reads = 0;
+        sweep_writes = 0;
+        sweep_w_bursts = 0;
+      end
+      SweepOrigin: sweep_origin = lite_aw_cycle;
+      SweepMark: begin
+        if (b[0]) begin
+          sweep_offset = longint'(reset_cycle - sweep_origin);
+          sweep_resets++;
+          if (reset_reads_open != 0) sweep_reads++;
+          if (reset_writes_open != 0) sweep_writes++;
+          if (reset_w_open) sweep_w_bursts++;
+        end else begin
+          sweep_offset = longint'(lite_aw_cycle - sweep_origin);
+        end
+      end
+      SweepOutcome: sweep_record(u_mem.read_byte(b + 6) == c[7:0], b);
+      SweepOutcomeFixed: sweep_record(b[0], 0);
+      SweepTally: sweep_tally();
+      default: report(1'b0, $sformatf("unknown sweep operation %0d", op));
+    endcase
+  endtask
 
   // Descriptor fetches in AR order, for the ring order and arbitration checks
   logic [63:0] fetch_log[$];
@@ -933,6 +1092,7 @@ module tb_top
       10: u_axil.max_delay = int'(value);
       11: u_axil.write_strobe = value[3:0];
       12: u_mem.b_jitter = int'(value);
+      13: u_mem.oldest_first = value[0];
       default: report(1'b0, $sformatf("unknown setting %0d", key));
     endcase
   endtask
@@ -950,6 +1110,10 @@ module tb_top
 
   // Asserts reset at once and releases it after a clock edge
   task automatic reset(input logic [63:0] cycles);
+    reset_cycle = cycle;
+    reset_reads_open = u_monitor.reads_open;
+    reset_writes_open = u_monitor.writes_open;
+    reset_w_open = u_monitor.w_beats != 0;
     rst_n <= 1'b0;
     repeat (int'(cycles)) @(posedge clk);
     rst_n <= 1'b1;
@@ -990,8 +1154,8 @@ module tb_top
       d  = commands[pc+4];
       e  = commands[pc+5];
       pc += CmdWords;
-      if (skip_next && op != CmdEnd) begin
-        skip_next = 1'b0;
+      if (skip_count > 0 && op != CmdEnd) begin
+        skip_count--;
         continue;
       end
       case (op)
@@ -1042,7 +1206,7 @@ module tb_top
           reset(a);
           fork
             u_axil.read32(AxilAddrWidth'(b), data, read_resp);
-            u_axil.write32(AxilAddrWidth'(d), 32'd0, write_resp);
+            u_axil.write32(AxilAddrWidth'(d), e[31:0], write_resp);
           join
           u_axil.max_delay = saved_delay;
           report(data == c[31:0] && read_resp == AxiRespOkay, $sformatf(
@@ -1062,7 +1226,19 @@ module tb_top
           report(data >= b[31:0], $sformatf("memory %h holds %h, expected at least %h", a, data, b
                  ));
         end
-        CmdSkipUnless: skip_next = u_mem.read_byte(a) != b[7:0];
+        CmdSkipUnless: skip_count = u_mem.read_byte(a) != b[7:0] ? 1 : 0;
+        CmdSkipUnlessReg: begin
+          read_reg(a, data);
+          skip_count = (data & c[31:0]) != b[31:0] ? int'(d) : 0;
+        end
+        CmdSweep: sweep(a, b, c);
+        CmdStep: begin
+          step_label = longint'(a);
+          if (b != 0) budget = 64'(u_watchdog.cycles_q) + b;
+        end
+        CmdBusIdle:
+        report(bus_valids == 0, $sformatf(
+               "%0d cycles with an AXI4 request or W beat valid since the reset", bus_valids));
         CmdArm: arm();
         CmdWaitBeats: begin
           longint unsigned waited = 0;
