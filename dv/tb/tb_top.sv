@@ -622,8 +622,8 @@ module tb_top
       $display("%s: of %0d resets, %0d met reads open, %0d writes open, %0d a W burst under way",
                test_name, sweep_resets, sweep_reads, sweep_writes, sweep_w_bursts);
     end
-    report(gaps == 0, $sformatf("%0d gaps wider than %0d cycles between step offsets", gaps,
-                                sweep_gap));
+    report(gaps == 0, $sformatf(
+           "%0d gaps wider than %0d cycles between step offsets", gaps, sweep_gap));
     report(!sweep_done[lo], $sformatf("job already complete at the first offset %0d", lo));
     report(sweep_done[hi], $sformatf(
            "job not complete at the last offset %0d, so the sweep ended inside its life", hi));
