@@ -1497,7 +1497,8 @@ module tb_top
         CmdFetchSpan: fetch_span(a, b);
         CmdFetchQuiet: fetch_quiet(a, b[0]);
         CmdFetchRun: fetch_run(a, b, c, d);
-        CmdSkipUnlessFetched: skip_next = b[0] ? quiet_fetches >= int'(a) : quiet_fetches < int'(a);
+        CmdSkipUnlessFetched:
+        skip_count = (b[0] ? quiet_fetches >= int'(a) : quiet_fetches < int'(a)) ? 1 : 0;
         CmdSweepTally: begin
           report(event_first > 0 && write_first > 0 && sweep_unordered == 0, $sformatf(
                  "write before the event %0d times, after it %0d times, %0d out of order",
@@ -1522,7 +1523,7 @@ module tb_top
           order_marked = 1'b1;
         end
         CmdSweepOrder: sweep_order(a);
-        CmdSkipUnlessStep: skip_next = last_write_first != a[0];
+        CmdSkipUnlessStep: skip_count = last_write_first != a[0] ? 1 : 0;
         CmdAccessSame: access_same(a, b, c, d, e);
         CmdIrqTally: begin
           // The sweep must have met the setting from both sides
