@@ -457,9 +457,9 @@ the queue has room for every word charged. Both depths are chosen so that
 four cycles keep the store at full rate, and a longer path only slows it.
 ``make unit-dma`` runs point stores with up to six more cycles, and ``make
 unit-crr`` runs its cases again with 3 and 17 more cycles and random jitter.
-The sequencer's store read count is sized for the present latency, and its
-assertion ``StoreReadLatency`` checks the scratchpad part of it in every
-top-level test.
+The store read count in the sequencer's store phase (``mk_seq_store``) is
+sized for the present latency, and its assertion ``StoreReadLatency`` checks
+the scratchpad part of it in every top-level test.
 
 The address generator ends a store pass two cycles after its last read,
 while up to two of its words are still on their way. In normal operation the

@@ -271,10 +271,14 @@ What stands between main and release 1.0 is marked (release).
     command register of its issue stage are loaded at the start of a job
     and not reset; every use is qualified by a reset valid, so no output
     depends on them before the first job;
-  - `mk_seq.sv` holds about 615 lines of logic after the store route copy
-    and the pass registers' status checks, a little past the 600 at which a
-    file is split; the store phase (about 150 lines) is the part to move
-    into a module of its own, which was not done before the sign-off runs;
+  - the sequencer's store phase was moved into `mk_seq_store` after the
+    sign-off runs. `mk_seq.sv` now has 902 lines (1,041 before), of which
+    568 hold logic (644 before), not counting blank lines, comments, the
+    port list, assertions or lone `begin` and `end` lines, and
+    `mk_seq_store.sv` has 266 lines, 126 of them logic. eqy proves the new
+    sequencer equal to that of aa943bc (dv/equiv/README.rst). The
+    synthesis, layout and gate-level figures above are from the RTL of
+    aa943bc and were not run again;
   - a few bare widths remain on lines that the mutation table names (the
     descriptor read address in `mk_dma_rd`, the ring fetch address in
     `mk_jobq_queue`, two twiddle constants in `mk_agu_pkg`) and in the
