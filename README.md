@@ -281,10 +281,6 @@ What stands between main and release 1.0 is marked (release).
     the twiddle generator and its load stage, and the entry locations of
     the address generator's load stage; every use is qualified by its valid
     flag, so no output depends on them before their first load;
-  - `mk_seq.sv` holds about 615 lines of logic after the store route copy
-    and the pass registers' status checks, a little past the 600 at which a
-    file is split; the store phase (about 150 lines) is the part to move
-    into a module of its own, which was not done before the sign-off runs;
   - a few bare widths remain on lines that the mutation table names (the
     descriptor read address in `mk_dma_rd`, the ring fetch address in
     `mk_jobq_queue`, two twiddle constants in `mk_agu_pkg`) and in the
