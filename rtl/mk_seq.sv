@@ -872,7 +872,19 @@ module mk_seq
 
   `MK_ASSERT(TableNeverOverflows, alloc |-> !valid_q[tail_q], clk_i, rst_ni)
   `MK_ASSERT(UsedCountInRange, 32'(used_count) <= JobSlots, clk_i, rst_ni)
-  `MK_ASSERT_HANDSHAKE(DoneHandshake, done_valid_o, done_ready_i, done_o, clk_i, rst_ni)
+  // A waiting completion holds, except that an abort of its queue may turn its
+  // status to ABORTED before the queues take it
+`ifdef MK_ASSERT_ON
+  localparam int unsigned DoneFieldsWidth = $bits(job_done_t) - $bits(status_e);
+
+  logic [DoneFieldsWidth-1:0] done_fields;
+
+  assign done_fields = {done_o.queue, done_o.sq_index, done_o.tag, done_o.irq, done_o.ecc_count};
+`endif
+  `MK_ASSERT(DoneHeld, done_valid_o && !done_ready_i |=> done_valid_o, clk_i, rst_ni)
+  `MK_ASSERT(DoneStable, done_valid_o && !done_ready_i |=> $stable(done_fields), clk_i, rst_ni)
+  `MK_ASSERT(DoneStatusKept, done_valid_o && !done_ready_i |=> $stable(done_o.status)
+                             || done_o.status == StAborted, clk_i, rst_ni)
   `MK_ASSERT(RetireInOrder, retire |-> store_done_q[head_q], clk_i, rst_ni)
   `MK_ASSERT(LoadPassAloneA,
              !(load_pass_open[0] && (store_pass_open || (comp_issue && comp_use[0]))), clk_i,
