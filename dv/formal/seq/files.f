@@ -1,0 +1,3 @@
+-f dv/formal/seq/rtl.f
+dv/formal/seq/fv_mk_seq.sv
+dv/formal/seq/tb_fv_seq.sv

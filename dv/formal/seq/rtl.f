@@ -1,0 +1,7 @@
+// Sequencer sources, paths from the repository root
+-Irtl
+rtl/mk_pkg.sv
+rtl/mk_seq_check.sv
+rtl/mk_seq_pass.sv
+rtl/mk_seq_xform.sv
+rtl/mk_seq.sv
