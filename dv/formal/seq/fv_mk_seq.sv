@@ -12,10 +12,11 @@ module fv_mk_seq
   import mk_pkg::*;
 #(
     parameter int unsigned NumDatapaths = 2,
-    // Checks of the pass offers and of the jobs, each of which a proof can
-    // leave out
-    parameter bit OfferChecks = 1'b1,
+    // Groups of checks that a proof can leave out: the jobs, the pass
+    // register's offers, and the offers' timing against the generators
     parameter bit JobChecks = 1'b1,
+    parameter bit OfferChecks = 1'b1,
+    parameter bit TimingChecks = 1'b1,
     // One makes every unit of the environment answer at its first legal
     // cycle without errors, and every job a good forward NTT of queue 0,
     // leaving the job timing and the aborts free. Only the deep cover uses
@@ -629,11 +630,18 @@ module fv_mk_seq
       if (rst_ni) begin
         OfferHeld0 : assert (offer_held[0]);
         OfferHeld1 : assert (offer_held[1]);
+        PassLegal0 : assert (pass_legal[0]);
+        PassLegal1 : assert (pass_legal[1]);
+      end
+    end
+  end
+
+  if (TimingChecks) begin : g_timing_checks
+    always_comb begin
+      if (rst_ni) begin
         OfferTaken0 : assert (offer_taken[0]);
         OfferTaken1 : assert (offer_taken[1]);
         Lockstep : assert (lockstep);
-        PassLegal0 : assert (pass_legal[0]);
-        PassLegal1 : assert (pass_legal[1]);
       end
     end
   end

@@ -4,6 +4,7 @@
 mode cover
 depth 56
 timeout 3000
+vcd_sim on
 
 [engines]
 smtbmc bitwuzla

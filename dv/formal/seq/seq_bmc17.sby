@@ -1,7 +1,7 @@
-# Bounded proof of the mk_seq checks, 16 cycles, two datapaths
+# Bounded proof of the mk_seq checks, 17 cycles, two datapaths
 [options]
 mode bmc
-depth 16
+depth 17
 timeout 1800
 
 [engines]

@@ -1,7 +1,7 @@
-# Bounded proof of the mk_seq checks, 16 cycles, one datapath
+# Bounded proof of the mk_seq checks, 17 cycles, one datapath
 [options]
 mode bmc
-depth 16
+depth 17
 timeout 1800
 
 [engines]
