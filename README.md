@@ -176,6 +176,10 @@ no bank FIFO is written when full, which the backlog proofs show.
 | agu_n64_full | address generator, as above, with a read bitmap | N = 64 | abc pdr | unbounded | PASS, 1,370 s, before the write-back model was changed; not rerun |
 | agu_n64_bmc40, agu_n64_cover40 | as above, with the backlog bound of 4; reachability of a whole stage and store pass | N = 64 | smtbmc bitwuzla | 40 cycles | PASS on aa943bc, 424 s and 241 s; both passes reached, at cycles 29 and 9 |
 | jobq_bmc24 | job queues, as above | four queues, rings of up to 4 entries | smtbmc yices | 24 cycles | PASS on aa943bc, 934 s |
+| seq_offers_full, seq_dp1_offers_full | sequencer: a pass offer not taken stays the same, and every offer is a legal pass | `MaxLogN` = 8, two datapaths and one | abc pdr | unbounded | PASS on 0226e67, 124 s and 145 s |
+| seq_bmc17, seq_dp1_bmc17 | sequencer: completions in acceptance order across aborts and load, store and ECC errors, scratchpad owners, the offer checks, offers taken at once and lockstep stages together | `MaxLogN` = 8, two datapaths and one | abc bmc3 | 17 cycles | PASS on 0226e67, 488 s and 405 s; the first good completion needs 30 cycles, so only failed and aborted jobs complete |
+| seq_cover16 | reachability of an aborted job after its load, completions in consecutive cycles and a job failed by a read error | `MaxLogN` = 8, two datapaths | smtbmc yices | 16 cycles | PASS on 0226e67, 217 s: reached at cycles 12, 9 and 14 |
+| seq_cover56 | reachability of good completions in a directed environment: one, two in a row, one after an aborted job | `MaxLogN` = 8, two datapaths | smtbmc bitwuzla | 56 cycles | PASS on 0226e67, 825 s, run on its own: reached at cycles 31, 53 and 32 |
 
 ## Known issues
 
@@ -258,9 +262,19 @@ What stands between main and release 1.0 is marked (release).
     generator by a fixed priority, and the stage sequencer issues only when
     every generator of its pass has room; assertions in simulation check
     that an offer is taken in the next cycle and that both halves of a
-    lockstep stage go together, and no proof covers `mk_seq`; no directed
-    test aborts a job in the cycle that its pass is offered, which only the
-    random abort tests and the assertions reach;
+    lockstep stage go together; the proofs of `mk_seq` (Proofs) show the
+    offers held and legal in every state, but offers taken at once, the
+    lockstep and the completion checks only for 17 cycles from reset, too
+    few for any job to complete good, so the scratchpad owners are checked
+    in simulation only; no directed test aborts a job in the cycle that
+    its pass is offered, which only the random abort tests and the
+    assertions reach;
+  - `mk_seq`'s assertion `DoneHandshake_hold` fails in the sequencer
+    harness's simulation run (`make formal-sim-seq`): an abort of the job's
+    queue turns a completion that waits for `done_ready_i` from OK to
+    ABORTED, as the interface specification asks (Requests that meet), so
+    the assertion is too strict, and the run is listed in
+    dv/tests/known_failures.txt;
   - an abort may withdraw a twiddle request that the twiddle generator is
     holding off, which the assertions allow until the next flush; only the
     unit tests reach it, because the top-level traffic never fills the
