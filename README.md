@@ -275,12 +275,6 @@ What stands between main and release 1.0 is marked (release).
     in simulation only; no directed test aborts a job in the cycle that
     its pass is offered, which only the random abort tests and the
     assertions reach;
-  - `mk_seq`'s assertion `DoneHandshake_hold` fails in the sequencer
-    harness's simulation run (`make formal-sim-seq`): an abort of the job's
-    queue turns a completion that waits for `done_ready_i` from OK to
-    ABORTED, as the interface specification asks (Requests that meet), so
-    the assertion is too strict, and the run is listed in
-    dv/tests/known_failures.txt;
   - an abort may withdraw a twiddle request that the twiddle generator is
     holding off, which the assertions allow until the next flush; only the
     unit tests reach it, because the top-level traffic never fills the
