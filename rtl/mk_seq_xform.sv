@@ -107,14 +107,18 @@ module mk_seq_xform
       (!Solo || (route == route_i) || (pending_q == '0));
 
   // Passes handed out and not yet finished, per address generator
+  // Every use of quiet comes when no pass is issued, so it leaves out the
+  // issue term and with it the path from the pass registers' room.
   always_comb begin
+    quiet = 1'b1;
     for (int s = 0; s < 2; s++) begin
       done[s] = pass_done_i[s] && (pending_q[s] != '0);
       pending_d[s] = pending_q[s] + PendingWidth'(issue && use_pass[s]) - PendingWidth'(done[s]);
+      if (pending_q[s] != PendingWidth'(done[s])) begin
+        quiet = 1'b0;
+      end
     end
   end
-
-  assign quiet = pending_d == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
