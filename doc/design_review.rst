@@ -264,3 +264,35 @@ open. Rows from R20 on were found later by reading the RTL.
        ``make unit-twg`` (withdrawals followed by a flush), which fail the
        old checks. In the top-level tests the queue never filled (at most 46
        words in ``ones_4096``), so ``abort_compute`` does not reach the case.
+   * - R25
+     - A queue whose ENABLE was cleared drains its last job, and the host
+       sets ENABLE again in the cycle that the last record write's response
+       makes the queue quiet. The write saw RUNNING and set ENABLE, while the
+       drain moved the queue to IDLE in the same cycle, so the queue read
+       IDLE with ENABLE at one and never fetched again.
+     - major
+     - An ENABLE write in that cycle keeps the queue RUNNING, and an IDLE
+       queue must have ENABLE at zero (``IdleDisabled``).
+     - ``drain_enable_clear`` (ENABLE swept one cycle at a time over the
+       last response), which failed on the old queue logic
+   * - R26
+     - A reset of one or two cycles falls while the store reads the
+       scratchpad. The scratchpad drops the reads in flight, and the check
+       that every store read returns after the scratchpad's latency looked
+       back across the reset and failed.
+     - minor
+     - The check waits for the scratchpad's latency after a reset. The
+       design was right; the check was too strict.
+     - ``reset_sweep`` and ``reset_sweep_poly``, ``reset_sweep_int_mul``
+       (``make random-long``), which failed on the old check
+   * - R27
+     - An abort of a queue comes while the sequencer offers a finished job
+       of that queue to the queues and they are not ready. The job's status
+       turns from OK to ABORTED before the completion is taken, which the
+       interface allows, but the completion's handshake check required the
+       whole completion to stay unchanged.
+     - minor
+     - The check holds every field of a waiting completion but lets its
+       status turn to ABORTED.
+     - ``make formal-sim-seq`` (the sequencer's proof harness in
+       simulation), which failed on the old check
