@@ -10,7 +10,8 @@ serious finding and every finding that changed the design or the
 specification, with the case that fails, the fix, and the test or run that
 covers it. An empty last column means no test
 covers the case yet. The known-issues list in the README names what is still
-open. Rows from R20 on were found later by reading the RTL.
+open. Rows R20 to R24 were found later by reading the RTL, and R25 to R27
+by directed tests and the sequencer's proof harness.
 
 .. list-table::
    :header-rows: 1
@@ -270,7 +271,7 @@ open. Rows from R20 on were found later by reading the RTL.
        makes the queue quiet. The write saw RUNNING and set ENABLE, while the
        drain moved the queue to IDLE in the same cycle, so the queue read
        IDLE with ENABLE at one and never fetched again.
-     - major
+     - serious
      - An ENABLE write in that cycle keeps the queue RUNNING, and an IDLE
        queue must have ENABLE at zero (``IdleDisabled``).
      - ``drain_enable_clear`` (ENABLE swept one cycle at a time over the
