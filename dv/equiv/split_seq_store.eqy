@@ -14,6 +14,9 @@ opt_clean
 # The reader flattens the sequencer, so the store's registers and its own
 # nets keep their names under the instance on the gate side
 [match *]
+# The transform control's quiet flag now leaves out the issue term, which is
+# zero wherever it is used, so it is compared through the registers it feeds
+gold-nomatch u_xform.quiet
 gold-match /(store_[a-z_]+_q)/ u_store.\1
 gold-match /(store_(has_job|skip|is_int|reads_idle|pass_end))/ u_store.\1
 
