@@ -10,9 +10,10 @@ completion record. The arithmetic and memory scheme follow "Low-Complexity
 VLSI Design of Large Integer Multipliers for Fully Homomorphic Encryption"
 (Ye and Shieh), sections II to IV.
 
-This is not yet release 1.0. The section "Known issues" marks what stands
-between main and the release: the sign-off runs on the final RTL listed
-below.
+This is not yet release 1.0. Every feature is in and the sign-off runs were
+made on the final RTL (commit 1e056b7), but one deep proof is undecided. The
+section "Known issues" marks what stands between main and the release with
+(release).
 
 ```
    AXI4-Lite ──► mk_jobq ──jobs──► mk_seq ──passes──► mk_agu[0], mk_agu[1]
@@ -91,8 +92,9 @@ which tool runs each step are in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
-Only figures that a make target measured are listed. The figures of `make
-perf-event` are from commit aa943bc, the release RTL. Cycle counts are at the
+Only figures that a make target measured are listed. The final RTL is that
+of commit 1e056b7; later commits change tests and documents only. The
+figures of `make perf-event` are from commit aa943bc (see below). Cycle counts are at the
 400 MHz clock, with the memory model's read latency at 200 cycles where the
 figure says so. Synthesis and layout figures name the commit whose RTL they
 were run on; syn/README.rst has the details.
@@ -108,13 +110,13 @@ were run on; syn/README.rst has the details.
 | operand read bus use, two point operands, N = 65,536, 200-cycle reads | 90 % | 95.5 % | `make perf-event` (perf_ntt_65536), `make unit-dma` |
 | operand read bus use, two integer operands, b = 24, N = 65,536 | none given | 86.6 % | `make unit-dma` |
 | result write bus use, N = 65,536 points | 90 % | 100.0 % | `make perf-event` (perf_ntt_65536) |
-| worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +116.5 ps (layout estimate +8 ps), commit aa943bc | `make synth BUILD_SEL=default` |
-| worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +121.3 ps (layout estimate +57 ps), commit aa943bc | `make synth BUILD_SEL=layout` |
-| worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | one-datapath +42.7 ps (layout estimate +10 ps), no-carry +83.4 ps (layout estimate +26 ps), commit aa943bc | `make synth BUILD_SEL=dp1`, `nocarry` |
-| worst setup slack of each unit on its own | ≥ 0 ps | +43.0 ps (mk_seq) to +500.7 ps (mk_bu), every unit met, commit aa943bc | `make synth-units` |
-| units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | all 13 runs meet every check, nine units and the DMA's four sub-units, all on the release RTL (commits 11c4df5 and aa943bc, table below); the whole engine and the DMA's own top were not laid out | `make pnr-unit-<unit>` |
+| worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +102.0 ps (layout estimate +20 ps), commit 1e056b7 | `make synth BUILD_SEL=default` |
+| worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +38.5 ps (layout estimate +7 ps), commit 1e056b7 | `make synth BUILD_SEL=layout` |
+| worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | one-datapath +62.2 ps (layout estimate +9 ps), no-carry +143.6 ps (layout estimate +6 ps), commit 1e056b7 | `make synth BUILD_SEL=dp1`, `nocarry` |
+| worst setup slack of each unit on its own | ≥ 0 ps | +73.1 ps (mk_crr) to +500.7 ps (mk_bu), every unit met, commit 1e056b7 | `make synth-units` |
+| units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | all 13 runs meet every check, nine units and the DMA's four sub-units, each on a commit whose RTL of that unit is the final RTL (table below); the whole engine and the DMA's own top were not laid out | `make pnr-unit-<unit>` |
 | routed netlists equal to their RTL | every laid-out unit | all 13 proved equal; mk_twg by parts, because its flat proof had no answer: its synthesized netlist keeps four submodules, proved in six proofs of its modules with a cover check, and its routed netlist against that netlist (syn/README.rst, section Equivalence) | `make equiv-unit-<unit>` (`equiv-syn-unit-<unit>`, `equiv-route-unit-<unit>`) |
-| top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist of commit aa943bc (`gate-top`: 21 checks in 140 s on one simulator thread; `gate-reset` passes) | `make gate-top`, `make gate-reset` |
+| top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist of commit 1e056b7 (`gate-top`: 21 checks in 124 s on eight simulator threads; `gate-reset` passes) | `make gate-top`, `make gate-reset` |
 | line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % (1,546 of 1,555) / 99.0 % (871 of 880), every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt, on the data of `make test TOP_JOBS=4` on commit 12b31c5 | `make coverage` |
 | cover points of the test plan | all hit | 166 of 166 hit, on the same data | `make coverage` |
 | mutation table, 30 rows | every survivor killed, proved or waived (two waivers at most) | run whole in CI on commit f6e1618: 22 killed, 6 survivors proved equivalent (18, 22, 23, 24, 25, 32, each proof rerun on main's RTL), 2 waived (6, 17), none open; 810 s with eight rows at once | `make mutants` |
@@ -123,17 +125,16 @@ were run on; syn/README.rst has the details.
 Layout of each unit of the layout build (`make pnr-unit-<unit>`, then `make
 equiv-unit-<unit>`), at 2,500 ps at the WC and BC corners. Every row has
 every net routed and no DRC violation. The commit is the one each run used.
-The RTL of every unit at 11c4df5 is that of the release commit aa943bc,
-which changed only the sequencer after it, so every row was run on the
-release RTL. The DMA is laid out as its four sub-units, the read
+After 11c4df5 only the sequencer and the job queue changed, and both were
+laid out again, so every row was run on its unit's final RTL. The DMA is laid out as its four sub-units, the read
 path, the write path with the point packer, and one of its two alike load
 controls and unpackers (syn/README.rst, section The DMA).
 
 | unit | commit | cells (macros) | area (um²) | setup WC / BC (ps) | hold WC / BC (ps) | equivalence |
 |---|---|---|---|---|---|---|
 | mk_agu | 11c4df5 | 20,845 | 2,506 | +763.0 / +880.4 | +39.1 / +25.4 | proved |
-| mk_jobq | 11c4df5 | 15,133 | 2,050 | +491.2 / +873.1 | +38.2 / +34.1 | proved |
-| mk_seq | aa943bc | 21,317 | 2,864 | +300.5 / +826.1 | +33.1 / +37.4 | proved |
+| mk_jobq | 807357a | 15,230 | 2,038 | +541.4 / +891.5 | +47.8 / +34.0 | proved |
+| mk_seq | 1e056b7 | 21,339 | 2,889 | +354.3 / +806.2 | +43.0 / +33.3 | proved |
 | mk_mulmod | aa943bc | 18,586 | 2,423 | +774.8 / +1,287.5 | +53.3 / +23.9 | proved |
 | mk_crr | 11c4df5 | 53,534 (12) | 8,275 | +92.2 / +569.8 | +52.9 / +18.5 | proved |
 | mk_spm | aa943bc | 56,647 (36) | 19,401 | +559.8 / +1,275.6 | +77.9 / +19.6 | proved |
