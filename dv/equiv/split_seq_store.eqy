@@ -15,8 +15,11 @@ opt_clean
 # nets keep their names under the instance on the gate side
 [match *]
 # The transform control's quiet flag now leaves out the issue term, which is
-# zero wherever it is used, so it is compared through the registers it feeds
+# zero wherever it is used. None of these nets is a cut, so the proof sees that
+# issue is zero once every pass is issued.
 gold-nomatch u_xform.quiet
+gold-nomatch u_xform.issue
+gold-nomatch u_xform.pending_d
 gold-match /(store_[a-z_]+_q)/ u_store.\1
 gold-match /(store_(has_job|skip|is_int|reads_idle|pass_end))/ u_store.\1
 

@@ -174,13 +174,13 @@ no bank FIFO is written when full, which the backlog proofs show.
 | jobq_cover24 | reachability of a second completion of every queue, a second record of an aborted queue, a retired job, and completions after a descriptor and a record error | as above | smtbmc yices | 24 cycles | PASS, 123 s: reached at cycles 20 to 23 |
 | swr_counts_ind | switcher: word count conserved, no write-back to the bank being read | every mode | smtbmc yices | induction, k = 4 | PASS, 193 s |
 | swr_ind_fifo32 | switcher: every location written back exactly once | every mode, 32-entry bank FIFOs | smtbmc bitwuzla | induction, k = 2 | PASS, 292 s |
-| agu_n64_full | address generator, as above, with a read bitmap | N = 64 | abc pdr | unbounded | PASS, 1,370 s, before the write-back model was changed; not rerun |
-| agu_n64_bmc40, agu_n64_cover40 | as above, with the backlog bound of 4; reachability of a whole stage and store pass | N = 64 | smtbmc bitwuzla | 40 cycles | PASS on aa943bc, 424 s and 241 s; both passes reached, at cycles 29 and 9 |
-| jobq_bmc24 | job queues, as above | four queues, rings of up to 4 entries | smtbmc yices | 24 cycles | PASS on aa943bc, 934 s |
-| seq_offers_full, seq_dp1_offers_full | sequencer: a pass offer not taken stays the same, and every offer is a legal pass | `MaxLogN` = 8, two datapaths and one | abc pdr | unbounded | PASS on 0226e67, 124 s and 145 s |
-| seq_bmc17, seq_dp1_bmc17 | sequencer: completions in acceptance order across aborts and load, store and ECC errors, scratchpad owners, the offer checks, offers taken at once and lockstep stages together | `MaxLogN` = 8, two datapaths and one | abc bmc3 | 17 cycles | PASS on 0226e67, 488 s and 405 s; the first good completion needs 30 cycles, so only failed and aborted jobs complete |
-| seq_cover16 | reachability of an aborted job after its load, completions in consecutive cycles and a job failed by a read error | `MaxLogN` = 8, two datapaths | smtbmc yices | 16 cycles | PASS on 0226e67, 217 s: reached at cycles 12, 9 and 14 |
-| seq_cover56 | reachability of good completions in a directed environment: one, two in a row, one after an aborted job | `MaxLogN` = 8, two datapaths | smtbmc bitwuzla | 56 cycles | PASS on 0226e67, 825 s, run on its own: reached at cycles 31, 53 and 32 |
+| agu_n64_full | address generator, as above, with a read bitmap and the backlog bound of 4 | N = 64 | abc pdr | unbounded | undecided (release): timed out at 3,840 s in `make formal-deep` on 1e056b7, see known issues |
+| agu_n64_bmc40, agu_n64_cover40 | as above, with the backlog bound of 4; reachability of a whole stage and store pass | N = 64 | smtbmc bitwuzla | 40 cycles | PASS on 1e056b7, 663 s and 219 s; both passes reached |
+| jobq_bmc24 | job queues, as above | four queues, rings of up to 4 entries | smtbmc yices | 24 cycles | PASS on 1e056b7, 1,364 s |
+| seq_offers_full, seq_dp1_offers_full | sequencer: a pass offer not taken stays the same, and every offer is a legal pass | `MaxLogN` = 8, two datapaths and one | abc pdr | unbounded | PASS on 1e056b7, 77 s and 85 s |
+| seq_bmc17, seq_dp1_bmc17 | sequencer: completions in acceptance order across aborts and load, store and ECC errors, scratchpad owners, the offer checks, offers taken at once and lockstep stages together | `MaxLogN` = 8, two datapaths and one | abc bmc3 | 17 cycles | PASS on 1e056b7, 517 s and 549 s; the first good completion needs 30 cycles, so only failed and aborted jobs complete |
+| seq_cover16 | reachability of an aborted job after its load, completions in consecutive cycles and a job failed by a read error | `MaxLogN` = 8, two datapaths | smtbmc yices | 16 cycles | PASS on 1e056b7, 95 s (reached at cycles 12, 9 and 14 on 0226e67) |
+| seq_cover56 | reachability of good completions in a directed environment: one, two in a row, one after an aborted job | `MaxLogN` = 8, two datapaths | smtbmc bitwuzla | 56 cycles | PASS on 1e056b7, 1,408 s (reached at cycles 31, 53 and 32 on 0226e67) |
 
 ## Known issues
 
