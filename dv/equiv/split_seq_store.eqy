@@ -15,11 +15,12 @@ opt_clean
 # nets keep their names under the instance on the gate side
 [match *]
 # The transform control's quiet flag now leaves out the issue term, which is
-# zero wherever it is used. None of these nets is a cut, so the proof sees that
-# issue is zero once every pass is issued.
-gold-nomatch u_xform.quiet
-gold-nomatch u_xform.issue
-gold-nomatch u_xform.pending_d
+# zero wherever it is used. Its nets other than registers, and the nets that
+# carry its issue, are not cuts, so the proof sees that issue is zero once
+# every pass is issued.
+gold-nomatch /u_xform\.(?!.*_q$).*/
+gold-nomatch comp_issue
+gold-nomatch /u_pass\.(?!.*_q$).*/
 gold-match /(store_[a-z_]+_q)/ u_store.\1
 gold-match /(store_(has_job|skip|is_int|reads_idle|pass_end))/ u_store.\1
 

@@ -93,23 +93,26 @@ which tool runs each step are in [tools/README.rst](tools/README.rst).
 ## Measured results
 
 Only figures that a make target measured are listed. The final RTL is that
-of commit 1e056b7; later commits change tests and documents only. The
-figures of `make perf-event` are from commit aa943bc (see below). Cycle counts are at the
+of commit 1e056b7; later commits change tests and documents only. The cycle
+and bus figures are from the CI run of commit c0b0277, whose RTL is the
+final RTL: the performance tests up to N = 8,192 ran in the event simulator
+(`make perf-event`), and those at 16,384 to 65,536 under Verilator in `make
+test`. Cycle counts are at the
 400 MHz clock, with the memory model's read latency at 200 cycles where the
 figure says so. Synthesis and layout figures name the commit whose RTL they
 were run on; syn/README.rst has the details.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| NTT + INTT phases, N = 65,536 | 33,152 cycles | 33,087 | `make perf-event` (perf_ntt_65536) |
+| NTT + INTT phases, N = 65,536 | 33,152 cycles | 33,087 | `make test` (perf_ntt_65536) |
 | NTT + INTT phases, N = 256 / 4,096 | 256 / 1,824 | 224 / 1,777 | `make perf-event` |
 | NTT + INTT phases, N = 512 / 1,024 / 2,048 / 8,192 / 16,384 / 32,768, the last stage counted as one stage at its radix, 2·⌈m/4⌉·(N/16 + 48) | 480 / 672 / 1,056 / 4,480 / 8,576 / 16,768 | 402 / 601 / 993 / 4,387 / 8,487 / 16,687 | `make perf-event` |
 | the same against the formula read literally, 2·(m/4)·(N/16 + 48) | 360 / 560 / 968 / 3,640 / 7,504 / 15,720 | missed at every mixed-radix size, see known issues | `make perf-event` |
-| 786,432-bit INT_MUL, doorbell to completion record, 200-cycle reads | 43,225 cycles | 41,390 | `make perf-event` (perf_mul_65536) |
+| 786,432-bit INT_MUL, doorbell to completion record, 200-cycle reads | 43,225 cycles | 41,391 (41,390 in the event simulator on aa943bc) | `make test` (perf_mul_65536) |
 | operand read bus use, one point operand, N = 65,536, 200-cycle reads | 90 % | 97.6 % | `make unit-dma` |
-| operand read bus use, two point operands, N = 65,536, 200-cycle reads | 90 % | 95.5 % | `make perf-event` (perf_ntt_65536), `make unit-dma` |
+| operand read bus use, two point operands, N = 65,536, 200-cycle reads | 90 % | 95.5 % | `make test` (perf_ntt_65536), `make unit-dma` |
 | operand read bus use, two integer operands, b = 24, N = 65,536 | none given | 86.6 % | `make unit-dma` |
-| result write bus use, N = 65,536 points | 90 % | 100.0 % | `make perf-event` (perf_ntt_65536) |
+| result write bus use, N = 65,536 points | 90 % | 100.0 % | `make test` (perf_ntt_65536) |
 | worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +102.0 ps (layout estimate +20 ps), commit 1e056b7 | `make synth BUILD_SEL=default` |
 | worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +38.5 ps (layout estimate +7 ps), commit 1e056b7 | `make synth BUILD_SEL=layout` |
 | worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | one-datapath +62.2 ps (layout estimate +9 ps), no-carry +143.6 ps (layout estimate +6 ps), commit 1e056b7 | `make synth BUILD_SEL=dp1`, `nocarry` |
@@ -186,6 +189,18 @@ no bank FIFO is written when full, which the backlog proofs show.
 
 What stands between main and release 1.0 is marked (release).
 
+- (release) The deep proof `agu_n64_full` (the address generator at
+  N = 64 with a read bitmap and the backlog bound of 4, by PDR, unbounded)
+  has no answer. It timed out at 3,840 s in `make formal-deep` on the final
+  RTL, and at 1,500 s twice and 3,600 s once on aa943bc; a run with a limit
+  of 10,800 s had no answer after about two and a half hours when it was
+  stopped. It passed in 1,370 s before the write-back model was changed to
+  empty on an abort. The address generator's RTL has not changed since
+  aa943bc. The same checks with a probe in place of the bitmap are proved by
+  induction at N = 16 to 4,096 in CI, the backlog bound to 40 cycles by
+  `agu_n64_bmc40`, and the write-back bound under twiddle stalls by
+  induction in `backlog_n512` and `backlog_n4096`. An undecided proof is a
+  failed check, so the release is not named.
 - The whole engine (1.6 million cells) and its top-level wiring have not
   been laid out; `make pnr` lays out its units one at a time, and the DMA
   as its four sub-units, whose own top wiring is not laid out either.
@@ -204,43 +219,45 @@ What stands between main and release 1.0 is marked (release).
   than those of the small units. Hold at BC is met but below the flow's
   20 ps repair margin in `mk_crr` (+18.5 ps), `mk_bu` (+19.3 ps) and
   `mk_spm` (+19.6 ps).
-- The default build's margin in synthesis moves from run to run of the same
-  kind of change: +99.8 ps on 207ef25, +43.2 ps on 4944e38, +29.2 ps on
-  fc8bc5e and +116.5 ps on the release RTL (aa943bc), each time on a
-  different path of the sequencer (syn/README.rst, section Builds). The
-  layout estimates stay between +2 and +10 ps for the three larger builds,
-  so the whole engine has little margin once wires and clock tree are in.
+- The builds' margins in synthesis move from one small change to the next,
+  each time on another path: the default build had +99.8 ps on 207ef25,
+  +29.2 ps on fc8bc5e, +116.5 ps on aa943bc and +102.0 ps on the final RTL,
+  and the one-datapath build missed by 10.8 ps after the job queue's ENABLE
+  fix until the transform control's end of job was taken off the pass
+  registers' room (syn/README.rst, section Builds). The layout estimates of
+  the final RTL are +6 to +20 ps, so the whole engine has little margin
+  once wires and clock tree are in.
 - `mk_twg` is synthesized for layout with `mk_twg_base`, `mk_twg_shift`,
   `mk_twg_queue` and `mk_twg_load` kept as modules, so that its netlist can
   be proved module by module. Nothing is optimized across their borders, and
   its synthesis misses 2,500 ps by 63.2 ps with ideal clocks on the path from
   `flush_i` into the depth-64 queue's count, which the layout closes (setup
   +276.6 ps at WC). After any change of its RTL the unit has to be laid out
-  again whole (about an hour on the loaded machine); the six part proofs take
+  again whole (39 minutes in its last run); the six part proofs take
   about eight minutes.
 - The random job mix runs seeds 1 to 3 and the chained mix seeds 1 and 2 in
-  CI. The longer list (dv/tests/random_long.txt, 126 entries: seeds 4 to 83
+  CI. The longer list (dv/tests/random_long.txt, 133 entries: seeds 4 to 83
   of the mix, 3 to 32 of the chained mix, 1 to 12 of the stress mix,
-  `abort_compute` and the full register map, ring and round robin tests)
-  runs outside CI in the event simulator only, so it adds no coverage. On
-  the RTL of commit fc8bc5e, with `TOP_JOBS=3` on a loaded machine (load
-  average 11 to 42), `make random-long` passed 126 of 126 in about 1,520 s,
-  `make random-long-dp1` 126 of 126 in 1,498 s, and `make
-  random-long-nocarry` 126 of 126 in 1,293 s. About half of each run's time
-  goes to the reference model writing the vectors. No test ran slowly. The
-  longest took 37 s on the default build, 39 s on the one-datapath build
-  (`random_17` on both) and 33 s on the no-carry build (`random_28`), and
-  `random_47`, which once took 2,753 s of wall time on the one-datapath
-  build (cause not found, the test passed and its cycle watchdog did not
-  fire), took 20 s
-  there. The release RTL (aa943bc) differs from fc8bc5e only by the
-  sequencer's copy of the store's route, which the CI lists and `make
-  perf-event` ran on, and the longer lists were not run on it again.
+  `abort_compute`, the abort and reset sweeps and the full register map,
+  ring and round robin tests) runs outside CI in the event simulator only,
+  so it adds no coverage. It last ran whole on the RTL of commit fc8bc5e,
+  with its 126 entries of then: `make random-long`, `make random-long-dp1`
+  and `make random-long-nocarry` each passed 126 of 126 (about 1,520 s,
+  1,498 s and 1,293 s with `TOP_JOBS=3` at a load average of 11 to 42). No
+  test ran slowly there; `random_47`, which once took 2,753 s of wall time
+  on the one-datapath build (cause not found, the test passed and its cycle
+  watchdog did not fire), took 20 s. On the final RTL (commit 4b1e902) the
+  three runs were started and stopped so that the CI run had the machine to
+  itself. Before they stopped, every test that ended passed, 11 on the
+  default build, 13 on the one-datapath build and 26 on the no-carry build,
+  among them the five one-cycle abort and reset sweeps and `reset_sweep` on
+  each build. The rest of the list was not run on the final RTL.
 - The arithmetic edge tests at every N (`make edge-long`, outside CI) passed
-  on the default build, 19 of 19, on an earlier commit, and were not run on
-  it again. On the release RTL (commit 86ec3df, whose RTL is that of
+  on the default build, 19 of 19, before commit 740cf98, and were not run
+  again on later RTL. On the release RTL (commit 86ec3df, whose RTL is that of
   aa943bc) `make edge-long-dp1` and `make edge-long-nocarry` passed 19 of 19
-  each, in 507 s and 179 s with `TOP_JOBS=3`.
+  each, in 507 s and 179 s with `TOP_JOBS=3`; they were not run on the
+  final RTL.
 - The mixed-radix cycle figure read literally, 2·log16 N·(N/16 + 48) with
   log16 N = m/4, is missed at every mixed-radix size. At N = 8,192, 16,384
   and 32,768 it is below the time needed to stream N points through
