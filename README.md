@@ -290,9 +290,9 @@ What stands between main and release 1.0 is marked (release).
     offers held and legal in every state, but offers taken at once, the
     lockstep and the completion checks only for 17 cycles from reset, too
     few for any job to complete good, so the scratchpad owners are checked
-    in simulation only; no directed test aborts a job in the cycle that
-    its pass is offered, which only the random abort tests and the
-    assertions reach;
+    in simulation only; the abort sweeps of the longer list abort an
+    N = 256 job in every cycle of its life, pass offers included, but only
+    at N = 256 and outside CI;
   - an abort may withdraw a twiddle request that the twiddle generator is
     holding off, which the assertions allow until the next flush; only the
     unit tests reach it, because the top-level traffic never fills the
