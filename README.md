@@ -120,10 +120,10 @@ were run on; syn/README.rst has the details.
 | units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | all 13 runs meet every check, nine units and the DMA's four sub-units, each on a commit whose RTL of that unit is the final RTL (table below); the whole engine and the DMA's own top were not laid out | `make pnr-unit-<unit>` |
 | routed netlists equal to their RTL | every laid-out unit | all 13 proved equal; mk_twg by parts, because its flat proof had no answer: its synthesized netlist keeps four submodules, proved in six proofs of its modules with a cover check, and its routed netlist against that netlist (syn/README.rst, section Equivalence) | `make equiv-unit-<unit>` (`equiv-syn-unit-<unit>`, `equiv-route-unit-<unit>`) |
 | top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist of commit 1e056b7 (`gate-top`: 21 checks in 124 s on eight simulator threads; `gate-reset` passes) | `make gate-top`, `make gate-reset` |
-| line and branch coverage of rtl/ | 90 % / 90 % | 99.4 % (1,546 of 1,555) / 99.0 % (871 of 880), every unit at 90 % or more (lowest: the register FIFO's branches, 90.0 %), with the exclusions of dv/coverage/exclusions.txt, on the data of `make test TOP_JOBS=4` on commit 12b31c5 | `make coverage` |
+| line and branch coverage of rtl/ | 90 % / 90 % | 99.3 % (1,562 of 1,573) / 99.2 % (865 of 872), every unit at 90 % or more (lowest: the branches of the two FIFOs, 90.0 %), with the exclusions of dv/coverage/exclusions.txt, on the data of the CI run of commit c0b0277 (final RTL) | `make coverage` |
 | cover points of the test plan | all hit | 166 of 166 hit, on the same data | `make coverage` |
-| mutation table, 30 rows | every survivor killed, proved or waived (two waivers at most) | run whole in CI on commit f6e1618: 22 killed, 6 survivors proved equivalent (18, 22, 23, 24, 25, 32, each proof rerun on main's RTL), 2 waived (6, 17), none open; 810 s with eight rows at once | `make mutants` |
-| CI, `bash .ci/run` on a clean clone with an empty HOME | half an hour aimed at | 2,145 s (35.8 minutes) on commit dd26402 on an idle machine; 2,354 s (39.2 minutes) on commit f6e1618 beside a synthesis run and simulations: test 1,540 s, coverage 4 s, mutants 810 s, with lint (234 s), elab (4 s) and formal (1,537 s) beside the tests | `.ci/run` |
+| mutation table, 30 rows | every survivor killed, proved or waived (two waivers at most) | run whole in the CI run of commit c0b0277 (final RTL): 22 killed, 6 survivors proved equivalent (18, 22, 23, 24, 25, 32, each proof last run on a commit with the final RTL of the modules it reads), 2 waived (6, 17), none open; 839 s with eight rows at once | `make mutants` |
+| CI, `bash .ci/run` on a clean clone with an empty HOME | half an hour aimed at | 2,516 s (41.9 minutes) on commit c0b0277 (final RTL), beside one proof at the lowest priority: test 1,672 s, coverage 5 s, mutants 839 s, with lint (225 s), elab (5 s) and formal (1,342 s) beside the tests; past the half hour, see known issues | `.ci/run` |
 
 Layout of each unit of the layout build (`make pnr-unit-<unit>`, then `make
 equiv-unit-<unit>`), at 2,500 ps at the WC and BC corners. Every row has
@@ -157,8 +157,8 @@ first group below, `make formal-deep` the second. An induction proof holds
 for every reachable state; a bounded proof holds for the stated number of
 cycles from reset. The times in the table are wall-clock with two proofs at
 once on a loaded machine (load average 30 to 60). In the run of `.ci/run` on
-commit f6e1618, on a loaded machine, the fourteen proofs of the CI set passed
-in 1,537 s, three at a time beside the tests.
+commit c0b0277, the fourteen proofs of the CI set passed in 1,342 s, three
+at a time beside the tests.
 
 The harnesses of the address generator, the backlog and the switcher state
 their checks as clocked assertions, which the proof tool checks one cycle
@@ -189,6 +189,10 @@ no bank FIFO is written when full, which the backlog proofs show.
 
 What stands between main and release 1.0 is marked (release).
 
+- CI takes about 42 minutes (2,516 s on commit c0b0277), past the half hour
+  it aims at. The top-level tests (1,672 s, of which the Verilator builds
+  take a large part) and the proofs beside them (1,342 s) set its length,
+  and the mutation run adds 839 s after them.
 - (release) The deep proof `agu_n64_full` (the address generator at
   N = 64 with a read bitmap and the backlog bound of 4, by PDR, unbounded)
   has no answer. It timed out at 3,840 s in `make formal-deep` on the final
