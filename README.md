@@ -123,7 +123,7 @@ were run on; syn/README.rst has the details.
 | line and branch coverage of rtl/ | 90 % / 90 % | 99.3 % (1,562 of 1,573) / 99.2 % (865 of 872), every unit at 90 % or more (lowest: the branches of the two FIFOs, 90.0 %), with the exclusions of dv/coverage/exclusions.txt, on the data of the CI run of commit c0b0277 (final RTL) | `make coverage` |
 | cover points of the test plan | all hit | 166 of 166 hit, on the same data | `make coverage` |
 | mutation table, 30 rows | every survivor killed, proved or waived (two waivers at most) | run whole in the CI run of commit c0b0277 (final RTL): 22 killed, 6 survivors proved equivalent (18, 22, 23, 24, 25, 32, each proof last run on a commit with the final RTL of the modules it reads), 2 waived (6, 17), none open; 839 s with eight rows at once | `make mutants` |
-| CI, `bash .ci/run` on a clean clone with an empty HOME | half an hour aimed at | 2,516 s (41.9 minutes) on commit c0b0277 (final RTL), beside one proof at the lowest priority: test 1,672 s, coverage 5 s, mutants 839 s, with lint (225 s), elab (5 s) and formal (1,342 s) beside the tests; past the half hour, see known issues | `.ci/run` |
+| CI, `bash .ci/run` on a clean clone with an empty HOME | half an hour aimed at | 2,516 s (41.9 minutes) on commit c0b0277 (final RTL), beside two proofs at the lowest priority: test 1,672 s, coverage 5 s, mutants 839 s, with lint (225 s), elab (5 s) and formal (1,342 s) beside the tests; past the half hour, see known issues | `.ci/run` |
 
 Layout of each unit of the layout build (`make pnr-unit-<unit>`, then `make
 equiv-unit-<unit>`), at 2,500 ps at the WC and BC corners. Every row has
