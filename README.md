@@ -258,7 +258,7 @@ What stands between main and release 1.0 is marked (release).
   each build. The rest of the list was not run on the final RTL.
 - The arithmetic edge tests at every N (`make edge-long`, outside CI) passed
   on the default build, 19 of 19, before commit 740cf98, and were not run
-  again on later RTL. On the release RTL (commit 86ec3df, whose RTL is that of
+  again on later RTL. On commit 86ec3df (whose RTL is that of
   aa943bc) `make edge-long-dp1` and `make edge-long-nocarry` passed 19 of 19
   each, in 507 s and 179 s with `TOP_JOBS=3`; they were not run on the
   final RTL.
