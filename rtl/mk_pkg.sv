@@ -19,6 +19,11 @@ package mk_pkg;
   // Transform sizes
   localparam int unsigned MinLogN = 8;
   localparam int unsigned MaxLogNLimit = 16;
+  // Large jobs split into N2 = 2^SplitLog segments of 2^MaxLogN points
+  localparam int unsigned MaxSplitLog = 2;
+  localparam int unsigned SplitLogWidth = 2;
+  localparam int unsigned SegmentWidth = MaxSplitLog;
+  localparam int unsigned MaxJobLogNLimit = MaxLogNLimit + MaxSplitLog;
   localparam int unsigned LogNWidth = 5;
   localparam int unsigned LocWidth = MaxLogNLimit - LaneIdxWidth;
   localparam int unsigned SpmAddrWidth = LocWidth - 1;
@@ -217,7 +222,8 @@ package mk_pkg;
 
   // 64-byte descriptor, byte 0 in bits [7:0]
   typedef struct packed {
-    logic [191:0] reserved;
+    logic [127:0] reserved;
+    logic [HostAddrWidth-1:0] scratch_addr;
     logic [OperandLenWidth-1:0] b_len;
     logic [OperandLenWidth-1:0] a_len;
     logic [HostAddrWidth-1:0] r_addr;
@@ -259,6 +265,35 @@ package mk_pkg;
     status_e                  status;
     logic [EccCountWidth-1:0] ecc_count;
   } job_done_t;
+
+  // Steps of a large job, run by the sequencer as internal jobs
+  typedef enum logic [2:0] {
+    StepJob = 3'd0,
+    StepCrossForward = 3'd1,
+    StepCrossInverse = 3'd2,
+    StepInterleave = 3'd3,
+    StepDeinterleave = 3'd4,
+    StepCarry = 3'd5
+  } step_kind_e;
+
+  // An internal step writes no completion record. A sub-job (StepJob) runs at
+  // 2^MaxLogN points on segment k2 = segment and takes the large job's final
+  // factor in its last inverse stage.
+  typedef struct packed {
+    logic                     internal;
+    step_kind_e               kind;
+    log_n_t                   big_log_n;
+    logic [SegmentWidth-1:0]  segment;
+    logic                     negacyclic;
+    logic                     operand_b;
+    logic                     last;
+  } step_t;
+
+  // Job or step handed from the step expander to the sequencer
+  typedef struct packed {
+    step_t step;
+    job_t  job;
+  } step_job_t;
 
   // Transform kinds
   typedef enum logic [1:0] {
@@ -390,7 +425,8 @@ package mk_pkg;
       5'd10, 5'd11: max_digit_bits = 5'd27;
       5'd12, 5'd13: max_digit_bits = 5'd26;
       5'd14, 5'd15: max_digit_bits = 5'd25;
-      5'd16: max_digit_bits = 5'd24;
+      5'd16, 5'd17: max_digit_bits = 5'd24;
+      5'd18: max_digit_bits = 5'd23;
       default: max_digit_bits = 5'd0;
     endcase
   endfunction

@@ -152,6 +152,7 @@ module mk_seq_check
   assign bad_opcode = !(is_int || is_poly || is_ntt);
 
   assign bad_reserved = (desc.flags[DescFieldWidth-1:1] != '0) || (desc.reserved != '0) ||
+      (desc.scratch_addr != '0) ||
       (!is_int && (desc.digit_bits != '0)) ||
       (is_ntt && ((desc.b_addr != '0) || (desc.b_len != '0)));
 
