@@ -33,14 +33,16 @@ Build parameters
    * - ``CarrySupport``
      - 1, 0
      - 1
-     - With 0, the engine has no carry resolution. ``INT_MUL`` jobs complete
-       with status ``UNSUPPORTED`` and touch no memory besides the descriptor
-       and the completion record.
+     - With 0, the engine has no carry resolution. ``INT_MUL`` jobs of every
+       size, large jobs included, complete with status ``UNSUPPORTED`` and
+       touch no memory besides the descriptor and the completion record.
    * - ``MaxLogN``
      - 12 to 16
      - 16
-     - Largest transform is 2^MaxLogN points. A descriptor asking for more
-       completes with ``BAD_SIZE``. The layout build uses 12.
+     - Largest transform on chip is 2^MaxLogN points. Jobs of 2^(MaxLogN+1)
+       and 2^(MaxLogN+2) points run as large jobs through memory (Large
+       jobs), and a descriptor asking for more completes with ``BAD_SIZE``.
+       The layout build uses 12.
    * - ``AxiAddrWidth``
      - 32 to 64
      - 48
@@ -150,9 +152,9 @@ written. The engine has at most 32 reads and 16 writes outstanding.
      - Writes
    * - 0
      - descriptor fetches
-     - result data
+     - result data, scratch data of large jobs
    * - 1
-     - operand data
+     - operand data, scratch data of large jobs
      - completion records
 
 Responses of different IDs may interleave. Responses of one ID return in
@@ -169,8 +171,8 @@ While ``rst_ni`` is low, no AXI4-Lite ready or valid is high, no AXI4 valid is
 high, the AXI4 ready outputs are low, and ``irq_o`` is zero. Reset returns every
 register to the reset value given in the register tables, drops every job,
 queued or running, without a completion record, and leaves scratchpad
-contents undefined. No descriptor, operand or result access continues across
-a reset.
+contents undefined. No descriptor, operand, scratch or result access
+continues across a reset.
 
 The AXI4 and AXI4-Lite interconnect must be reset together with the engine,
 as AXI requires of an interface reset, so no transaction spans a reset. A
@@ -401,8 +403,9 @@ Jobs finish in acceptance order across all queues, and their records are
 issued in that order within each queue. Records of different queues can be
 written out of acceptance order, so that a slow response on one queue's ring
 does not hold up the others. A job's record is written only after every result
-write of the job has its B response. Record writes of one queue are serialized: each is
-issued only after the previous record's B response.
+write of the job, and every scratch write of a large job, has its B response.
+Record writes of one queue are serialized: each is issued only after the
+previous record's B response.
 
 The record goes to ``CQ_BASE + 16·CQ_TAIL``. When its write gets an OKAY
 response, ``CQ_TAIL`` advances (the phase toggles when it wraps to zero) and
@@ -465,7 +468,8 @@ Descriptor
    * - 0x02
      - 1
      - ``log_n``
-     - log2 of the transform size N, 8 to MaxLogN.
+     - log2 of the transform size N, 8 to MaxLogN + 2. Above MaxLogN the
+       job is a large job.
    * - 0x03
      - 1
      - ``digit_bits``
@@ -495,7 +499,12 @@ Descriptor
      - ``b_len``
      - Length of B in bytes. Reserved for NTT jobs.
    * - 0x28
-     - 24
+     - 8
+     - ``scratch_addr``
+     - Byte address of the scratch area of a large job (Large jobs).
+       Reserved for jobs with ``log_n`` up to MaxLogN.
+   * - 0x30
+     - 16
      - reserved
      - Must be zero.
 
@@ -522,7 +531,10 @@ Jobs
 Let N = 2^log_n, ω_N = 7^((p−1)/N) and ψ_N = 7^((p−1)/2N), so ψ_N^2 = ω_N.
 These are the customary roots of the Goldilocks field, the same that galois
 and the usual libraries use. Points are 64-bit little-endian words holding a
-field element below p.
+field element below p. A job of N up to 2^MaxLogN runs on chip and is called
+an ordinary job here. A job of 2^(MaxLogN+1) or 2^(MaxLogN+2) points is a
+large job. It gives the results defined below at its N and runs as given under
+Large jobs.
 
 ``INT_MUL``
   A and B are unsigned little-endian integers of ``a_len`` and ``b_len``
@@ -541,17 +553,21 @@ field element below p.
        - 1,024, 2,048
        - 4,096, 8,192
        - 16,384, 32,768
-       - 65,536
+       - 65,536, 131,072
+       - 262,144
      * - b_max
        - 28
        - 27
        - 26
        - 25
        - 24
+       - 23
 
   For example, N = 65,536 and b = 24 take operands of up to 32,768 digits,
   which is 98,304 bytes or 786,432 bits, and give a result of up to 196,608
-  bytes. Addresses and lengths need no alignment.
+  bytes. At N = 262,144 and b = 23 an operand can have 3,014,656 bits
+  (376,832 bytes), and operands of 1,179,648 bits fit for b of 9 or more.
+  Addresses and lengths need no alignment.
 
 ``POLY_CYCLIC``
   A and B hold ``a_len``/8 and ``b_len``/8 points (a_j and b_k), zero-padded
@@ -581,7 +597,7 @@ Checks and status codes
 
 Before any operand access the engine checks the descriptor. The first failing
 check, in the order of the table, gives the status, and the job then completes
-in its place with no operand or result access.
+in its place with no operand, scratch or result access.
 
 .. list-table::
    :header-rows: 1
@@ -597,15 +613,16 @@ in its place with no operand or result access.
      - ``opcode`` is not 1 to 5.
    * - 6
      - ``BAD_RESERVED``
-     - A reserved bit is set: ``flags[7:1]``, bytes 0x28 to 0x3F, and for
-       jobs other than ``INT_MUL`` the ``digit_bits`` byte, and for NTT jobs
-       ``b_addr`` and ``b_len``.
+     - A reserved bit is set: ``flags[7:1]``, bytes 0x30 to 0x3F,
+       ``scratch_addr`` when ``log_n`` is MaxLogN or below, for jobs other
+       than ``INT_MUL`` the ``digit_bits`` byte, and for NTT jobs ``b_addr``
+       and ``b_len``.
    * - 7
      - ``UNSUPPORTED``
      - ``INT_MUL`` in a build with CarrySupport = 0.
    * - 2
      - ``BAD_SIZE``
-     - ``log_n`` is below 8 or above MaxLogN.
+     - ``log_n`` is below 8 or above MaxLogN + 2.
    * - 3
      - ``BAD_DIGIT``
      - ``INT_MUL`` with b below 8 or above b_max(N).
@@ -613,12 +630,12 @@ in its place with no operand or result access.
      - ``BAD_LENGTH``
      - A length is zero; an integer operand has more than N/2 digits
        (⌈8·len/b⌉ > N/2); a point operand is not a multiple of 8 bytes or
-       exceeds 8·N bytes; or an operand or result range does not fit below
-       2^AxiAddrWidth.
+       exceeds 8·N bytes; or an operand or result range, or the scratch area
+       of a large job, does not fit below 2^AxiAddrWidth.
    * - 5
      - ``BAD_ALIGN``
      - A point job's ``a_addr``, ``b_addr`` or ``r_addr`` is not a multiple
-       of 8.
+       of 8, or a large job's ``scratch_addr`` is not a multiple of 64.
 
 Errors found later stop the job at its next safe point and complete it in its
 place. The first error found is the one reported: if several happen together,
@@ -638,11 +655,13 @@ undefined after any status but ``OK``.
        tag and the interrupt is raised regardless of flags.
    * - 9
      - ``NONCANONICAL``
-     - An operand point of a point job is p or above. The load stops issuing
-       reads, drains, and no result is written.
+     - An operand point of a point job is p or above, or a large job reads a
+       point of p or above back from its scratch area. The load stops issuing
+       reads and drains, and an ordinary job writes no result.
    * - 10
      - ``READ_ERROR``
-     - An operand read got SLVERR or DECERR. As ``NONCANONICAL``.
+     - An operand read, or a scratch read of a large job, got SLVERR or
+       DECERR. As ``NONCANONICAL``.
    * - 11
      - ``ECC_ERROR``
      - A scratchpad read found a double-bit error, or an ``INT_MUL`` result
@@ -650,8 +669,8 @@ undefined after any status but ``OK``.
        never does, so only an error that the ECC missed can cause it.
    * - 12
      - ``WRITE_ERROR``
-     - A result write got SLVERR or DECERR. The store stops issuing and
-       drains.
+     - A result write, or a scratch write of a large job, got SLVERR or
+       DECERR. The store stops issuing and drains.
    * - 13
      - ``ABORTED``
      - The queue was aborted before the job completed.
@@ -731,7 +750,202 @@ releases the wait when its status is set. Two further cases need no wait.
 A younger job's result writes never overtake an older job's operand reads,
 because loads, transforms and stores each run in job order. Where two result
 ranges overlap, the younger job's bytes are in memory at the end, because a
-store starts only after the previous store has all its B responses.
+store starts only after the previous store has all its B responses. A large
+job orders its traffic against other jobs more strictly (Large jobs).
+
+
+Large jobs
+----------
+
+A large job has two or four times as many points as the largest transform on
+chip, N1 = 2^MaxLogN. We run it by the four-step method through memory. Cross
+passes combine the N2 = N/N1 segments of the operands, N2 transforms or
+products of N1 points run on chip, and a last pass writes the result. The
+points in between are kept in a scratch area that the host names in the
+descriptor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - N1
+     - N of large jobs
+   * - default, one-datapath and no-carry (MaxLogN = 16)
+     - 65,536
+     - 131,072 and 262,144
+   * - layout (MaxLogN = 12)
+     - 4,096
+     - 8,192 and 16,384
+
+A large job is one accepted job. It takes one of the four places of the job
+table (Arbitration), reserves one completion entry at acceptance, counts as
+one job in ``STATUS[10:8]`` and completes with one record.
+
+Scratch area
+~~~~~~~~~~~~
+
+The scratch area starts at ``scratch_addr``, which must be a multiple of 64
+and may be zero. It holds 16·N bytes for the two-operand jobs and 8·N bytes
+for the NTT jobs, and it must end at or below 2^AxiAddrWidth (Checks and
+status codes).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Bytes
+     - N = 8,192
+     - N = 16,384
+     - N = 131,072
+     - N = 262,144
+   * - ``INT_MUL``, ``POLY_CYCLIC``, ``POLY_NEGACYCLIC``
+     - 16·N
+     - 128 KiB
+     - 256 KiB
+     - 2 MiB
+     - 4 MiB
+   * - ``NTT_FWD``, ``NTT_INV``
+     - 8·N
+     - 64 KiB
+     - 128 KiB
+     - 1 MiB
+     - 2 MiB
+
+The area must not overlap a ring, the job's own operands or result, or an
+operand, a result or the scratch area of another job that is accepted and not
+yet completed. The outcome of an overlap is given under Requests that meet.
+The area needs no initial contents, and its contents are undefined after the
+job, whatever its status. How the points are placed in the area is not
+specified.
+
+Steps and memory traffic
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine runs a large job as a series of steps, each an internal job of the
+job table that writes no record. A pass moves the whole array through the
+engine in chunks. A sub-product or sub-transform works on N1 points of the
+scratch area, in place for the NTT jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Steps, in order
+   * - ``INT_MUL``
+     - forward cross pass of A, forward cross pass of B, N2 sub-products,
+       inverse cross pass into the scratch area, carry pass into the result
+       bytes
+   * - ``POLY_CYCLIC``, ``POLY_NEGACYCLIC``
+     - forward cross pass of A, forward cross pass of B, N2 sub-products,
+       inverse cross pass into the result
+   * - ``NTT_FWD``
+     - forward cross pass of A, N2 sub-transforms, interleave pass into the
+       result
+   * - ``NTT_INV``
+     - de-interleave pass of A, N2 sub-transforms, inverse cross pass into
+       the result
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Reads
+     - Writes
+   * - forward cross pass, de-interleave pass
+     - an operand
+     - scratch area
+   * - sub-product, sub-transform
+     - scratch area
+     - scratch area
+   * - inverse cross pass of ``INT_MUL``
+     - scratch area
+     - scratch area
+   * - inverse cross pass of the other jobs, interleave pass, carry pass
+     - scratch area
+     - result
+
+The reads of a large job touch only beats that hold bytes of its operands or
+of its scratch area. Its writes go to its scratch area, or to its result with
+strobes on result bytes only. The steps overlap as consecutive ordinary jobs
+do, so one step can read while the step before it still writes. While no
+error has been found, only these orders are fixed:
+
+- A scratch byte is read only after the job has written it and that write has
+  its B response. No data from before the job is read from the area.
+- Every operand read ends before the first result write, so the result may
+  overlap the job's own operands, as for an ordinary job.
+- The result is written by the last step only, after every scratch write of
+  the earlier steps has its B response.
+
+The rest is free, for example the order of chunks and bursts in a pass, how
+the traffic of overlapping steps interleaves and how often a scratch byte is
+read and written.
+
+Order against other jobs
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A large job is a barrier across all queues. Its first access waits until every
+job accepted before it has finished, so every access of those jobs has its
+response, apart from their record writes. Jobs accepted after it, from any
+queue, are accepted and have their descriptors fetched as usual, but they make
+no operand, scratch or result access until every write of the large job has
+its B response, and they finish after it. While a large job runs, the bus
+therefore carries only its own traffic and the ring traffic of the queues. A
+job can take a large job's result as an operand, and a large job an earlier
+job's result, with no further rule. Note that the jobs of all queues accepted
+after a large job wait for the whole of its run.
+
+Record and ECC count
+~~~~~~~~~~~~~~~~~~~~
+
+The record of a large job carries the descriptor's tag, the job's SQ index and
+its status, and sets ``IRQ_STATUS.COMPLETION`` if the descriptor's IRQ flag is
+set. Steps raise no interrupt of their own. ``ecc_count`` is the sum of the
+corrections of all steps, each counted once, in the step that reads the point
+(Scratchpad ECC), and ``ECC_COUNT`` counts them as for any job. The scratch
+area in memory carries no code. A point read back from it is only checked
+against p, so a large ``INT_MUL`` can end with ``NONCANONICAL``.
+
+Errors, aborts and reset
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each step can end with ``READ_ERROR``, ``NONCANONICAL``, ``ECC_ERROR`` or
+``WRITE_ERROR``, found on its own reads, writes and scratchpad reads, except
+that the passes reading an ``INT_MUL`` operand find no ``NONCANONICAL``. The
+carry of an ``INT_MUL`` past its result is checked once, at the end of the
+carry pass. After the first error the running steps stop at their next safe
+point, as a failing ordinary job does, and the steps not yet started make no
+access. Until the running steps have stopped, their reads and writes go on
+within the job's operands, scratch area and result, and they can read scratch
+bytes that the job has not written. A pass writes its output chunk by chunk,
+so an error in the last step can follow result writes. The job then completes
+in its place. Its queue stays RUNNING, and the jobs waiting behind it run as
+usual.
+
+A single error with no abort is the status reported. Effects of that error on
+later steps, for example a non-canonical point read from scratch that was
+never written, never replace it. Errors in two steps, and an error that meets
+an abort, are given under Requests that meet.
+
+An abort of the large job's queue that comes before the job's first access
+completes it as ``ABORTED`` with no access. Later, the running steps stop at
+their next safe point, their issued transactions drain and their data are
+dropped, and the steps not yet started make no access. The status is
+``ABORTED`` if no error is found, and where an error meets the abort, which
+one is reported is free (Requests that meet).
+
+Jobs that wait behind a large job when their queue is aborted, whether it is
+the large job's queue or another, complete as ``ABORTED`` in their places
+after the large job, with no operand, scratch or result access. For such a job
+whose descriptor failed to arrive or fails a check, whether the record carries
+``ABORTED`` or that status is free. When the aborted queue is another one,
+the large job runs on, and the queue enters STOPPED only after every write of
+the large job has its B response. Jobs of queues that are not aborted run as
+usual after the large job.
+
+A reset drops a large job and the jobs waiting behind it without records, as
+it drops any job, and leaves the scratch area and the result undefined
+(Reset).
 
 
 Requests that meet
@@ -856,3 +1070,19 @@ Requests that meet
        complete and write their records at ``CQ_TAIL``, over records the host
        may not have read, and the queue resumes once a later ``CQ_HEAD``
        write or its own records free an entry. Other queues are unaffected.
+   * - ABORT of a queue whose jobs wait behind a large job of another queue
+     - The large job runs on. The waiting jobs complete as ``ABORTED`` after
+       it, and the queue enters STOPPED only then (Large jobs).
+   * - ABORT of a large job's queue while jobs of other queues wait behind it
+     - The large job stops at its next safe point and completes as
+       ``ABORTED``, and the other queues' jobs then run as usual (Large
+       jobs).
+   * - Errors found in two steps of a large job, or an error and an abort of
+       its queue
+     - The record carries one of them, and which one is free. With no abort
+       it carries one of the errors (Large jobs).
+   * - A scratch area that overlaps a ring, the job's own operands or result,
+       or an operand, a result or the scratch area of another job in flight
+     - The engine still completes each accepted job with one record and does
+       not hang. The contents of the overlapped memory, and the results and
+       statuses of the jobs in flight, are undefined.
