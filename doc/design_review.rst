@@ -297,3 +297,69 @@ by directed tests and the sequencer's proof harness.
        status turn to ABORTED.
      - ``make formal-sim-seq`` (the sequencer's proof harness in
        simulation), which failed on the old check
+
+
+Review of the four-step plan
+----------------------------
+
+The plan for large jobs, which runs 2^(MaxLogN+1) and 2^(MaxLogN+2) points by
+the four-step method through memory, got the same review from one reviewer
+who had no part in it, with the requirements and the whole plan. The reviewer
+checked the four-step identities, the negacyclic split and the digit bounds
+numerically and found them right. The four faults below were fixed in the plan
+before the units were changed. The last column names the test or run that
+checks each case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R28
+     - ``INT_MUL`` at N = 262,144. The carry pass loaded the convolution
+       from the scratch area with the lane placement of an ordinary load, so
+       word 0 held points 0, 4,096, 8,192 and so on, and ``mk_crr`` would
+       have carried between digits 4,096 apart.
+     - serious
+     - Carry chunks are loaded linearly, two consecutive beats to a word, so
+       each word holds sixteen consecutive digits.
+     - ``large_int_mul_ones`` (layout build, N = 8,192 and 16,384, all-ones
+       operands at b_max) and ``perf_large_mul`` (default build,
+       N = 262,144, all-ones operands at b = 23 and 1,179,648-bit operands)
+   * - R29
+     - Forward cross pass in the default build. A chunk computed on
+       datapath 1 would have taken datapath 0's factor stream, because
+       datapath 1 has none of its own, and so used the twiddles of the
+       neighbouring chunk.
+     - serious
+     - Chunk work runs on datapath 0 in every build and reaches scratchpad 1
+       through the one-datapath route.
+     - ``large_jobs`` (every job type at both large sizes, layout build) and
+       the large-job tests of the performance list on the default build
+   * - R30
+     - ``POLY_NEGACYCLIC`` at N = 4·N1. The sub-products' final factor
+       N^−1·ψ_N^(−n1·(2k2+1)) changes from lane to lane by a root of order
+       128, which is not a power of two, so a base times a shift per lane
+       gave wrong factors in lanes 1 to 15.
+     - serious
+     - Factors whose lane ratio is not a power of two are formed per lane
+       from their own exponents, as the stage twiddles' lane powers are.
+     - ``large_negacyclic`` (layout build, N = 16,384) and
+       ``perf_large_negacyclic`` (default build, N = 262,144)
+   * - R31
+     - A chunk held its scratchpad for its load, compute and store, about
+       20,500 cycles for 8,192 cycles of bus traffic, so the passes ran at 57
+       to 72 % of the bus. The estimate of 330,000 cycles for an ``INT_MUL``
+       of two 1,179,648-bit operands at N = 262,144 was low (about 366,000).
+     - serious
+     - The cross work and the reordering happen as the chunk loads, through
+       the datapath, so a chunk holds a scratchpad for its load and its store
+       only. Chunks are N1/4 points and consecutive passes follow on. The
+       estimate is restated at about 345,000 cycles.
+     - ``perf_large_mul`` (cycles and the passes' bus use, reported beside
+       the estimate of about 345,000 cycles) and the schedule model's figure
+       (``make fstep-model``)
