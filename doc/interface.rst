@@ -614,9 +614,9 @@ in its place with no operand, scratch or result access.
    * - 6
      - ``BAD_RESERVED``
      - A reserved bit is set: ``flags[7:1]``, bytes 0x30 to 0x3F,
-       ``scratch_addr`` unless ``log_n`` is MaxLogN + 1 or MaxLogN + 2, for jobs other
-       than ``INT_MUL`` the ``digit_bits`` byte, and for NTT jobs ``b_addr``
-       and ``b_len``.
+       ``scratch_addr`` unless ``log_n`` is MaxLogN + 1 or MaxLogN + 2, for
+       jobs other than ``INT_MUL`` the ``digit_bits`` byte, and for NTT jobs
+       ``b_addr`` and ``b_len``.
    * - 7
      - ``UNSUPPORTED``
      - ``INT_MUL`` in a build with CarrySupport = 0.
