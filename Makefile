@@ -23,7 +23,7 @@ VERILATOR_SIM := $(VERILATOR) --binary --assert --timing -Wno-fatal -Wno-lint -W
   --coverage-line --coverage-user $(VERILATOR_SIM_EXTRA)
 COVERAGE_DIR := $(BUILD)/coverage
 
-.PHONY: all lint test event-tests elab model unit top-verilator coverage formal formal-deep mutants clean
+.PHONY: all lint test event-tests elab model fstep-model unit top-verilator coverage formal formal-deep mutants clean
 all: lint test elab
 
 include tools/flow.mk
@@ -77,6 +77,11 @@ $(BUILD)/venv/.done:
 
 model: $(BUILD)/venv/.done
 	$(BUILD)/venv/bin/python dv/model/mk_model.py --self-check
+
+# Four-step chunk schedule: every large job type at N1 = 256 and 4,096 against
+# direct results, and the cycle model of the chunk passes (not part of test yet)
+fstep-model:
+	$(PYTHON) dv/unit/agu/fstep_schedule.py
 
 # The unit testbenches build and run four at a time, sharing the compile jobs
 UNIT_PARALLEL ?= 4
