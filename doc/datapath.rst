@@ -476,3 +476,408 @@ load can start on address generator 0 while the store still waits for its B
 responses. A store that drains after an error therefore aborts its pass only
 while that pass is running.
 
+
+Four-step transforms
+--------------------
+
+A job of N = N1·N2 points, with N1 = 2^MaxLogN and N2 = 2 or 4, runs as
+chunk passes through external memory and N2 ordinary sub-jobs of N1 points.
+Point n = n1 + N1·n2 sits in segment n2, and output k = N2·k1 + k2. The
+scratch area holds R0 and, for two-operand jobs, R1, each of N points. Every
+pass works in chunks of C = N1/4 points (at least 256), and chunk c takes
+the Q = C/N2 consecutive points c·Q … c·Q + Q − 1 of every segment. A chunk
+is loaded through datapath 0 into one scratchpad and then stored, and
+chunks alternate between the two scratchpads, so one chunk's store runs
+beside the next chunk's load.
+
+.. list-table:: Steps of a large job
+   :header-rows: 1
+
+   * - Job
+     - Steps, in order
+   * - INT_MUL
+     - forward cross A → R0, forward cross B → R1, for each k2 a POLY_CYCLIC
+       sub-job at N1 on segment k2 of R0 and R1 into segment k2 of R0,
+       inverse cross R0 → R1, carry R1 → result bytes
+   * - POLY_CYCLIC, POLY_NEGACYCLIC
+     - forward cross A → R0, forward cross B → R1, N2 sub-products as above,
+       inverse cross R0 → result
+   * - NTT_FWD
+     - forward cross x → R0, NTT_FWD sub-jobs in place, interleave R0 → result
+   * - NTT_INV
+     - de-interleave x → R0, NTT_INV sub-jobs in place, inverse cross R0 → result
+
+The schedule model (``dv/unit/agu/fstep_schedule.py``, ``make fstep-model``)
+runs every step of every job type word by word at N1 = 256 and 4,096 and
+N2 = 2 and 4, with full and short operands, and compares the results with
+Python's integer product and with a radix-2 transform and direct sums at a
+few points. The sub-jobs in it are ideal N1-point transforms, except that
+their final factor is formed word by word from the requests below. The same
+requests are also run through the last pass of ``schedule.py`` at both sizes.
+
+Lane plans
+~~~~~~~~~~
+
+The DMA fills each lane of a load word from a byte run of its own, as it does
+for an ordinary load. A lane of a cross or interleave pass reads R points per
+chunk (R = C/16, or R' = C/8 for the negacyclic forward cross) and the chunk
+has that many load words. In the table, g is the lane's group within the
+chunk. Lane base addresses follow from two strides, 8·N1 bytes between
+segments and 8·R bytes between groups, and advance by 8·Q bytes per chunk.
+
+.. list-table:: Load words of a chunk
+   :header-rows: 1
+
+   * - Pass
+     - Lane l
+     - Lane reads
+     - Zero lanes
+   * - forward cross, cyclic, and inverse cross
+     - l = N2·g + n2, g < 16/N2
+     - segment n2, n1 = c·Q + g·R + j in word j
+     - integer operands: every lane with n2 ≥ N2/2
+   * - forward cross, negacyclic
+     - l = 2·N2·g + i, g < 8/N2
+     - segment i, n1 = c·Q + g·R' + j, for i < N2
+     - i ≥ N2
+   * - interleave
+     - l = (16/N2)·k2 + g
+     - segment k2, k1 = c·Q + g·R + j
+     - none
+   * - de-interleave, carry
+     - linear
+     - word w holds points c·C + 16·w … c·C + 16·w + 15 (two consecutive beats)
+     - none
+
+An integer lane whose first digit is n starts at bit b·n of the operand,
+which is a whole byte because every lane starts at a multiple of 8 digits.
+Every lane is cut at the operand's end and zero-filled past it, as ordinary
+lanes are, and a lane that starts past the end is a zero lane.
+
+Lanes could also start a sixteenth of N apart (n1 = g·N/16 + c·R + j), which
+the model runs as well. The results are the same, but a chunk then stores 16
+runs of R points instead of N2 runs of Q, and the cross twiddle still needs
+per-lane exponents, so we keep the groups inside the chunk.
+
+Datapath and switcher
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Modes of a chunk load word
+   :header-rows: 1
+
+   * - Pass
+     - Butterfly
+     - Lane multiplier
+     - Switcher, groups of consecutive load words
+   * - forward cross, cyclic
+     - forward radix N2, groups of N2 neighbouring lanes
+     - cross twiddle
+     - transpose, f = 0
+   * - forward cross, negacyclic
+     - forward radix 2·N2 on the half-filled word
+     - cross twiddle on odd lanes
+     - transpose, f = 0, even output words dropped
+   * - inverse cross
+     - inverse radix N2
+     - one, or the segment shift of a negacyclic job
+     - transpose, f = 0
+   * - interleave
+     - bypass
+     - one
+     - exchange inverse, radix 16/N2, f = 0
+   * - de-interleave
+     - bypass
+     - one
+     - exchange inverse, radix N2, f = 0
+   * - carry
+     - not used, words go straight to the scratchpad at loc = w
+     -
+     -
+
+Each load word goes to the switcher tagged with its row j in the chunk as its
+loc. The radix 2 and 4 butterflies put output k2 of the group starting at
+lane N2·g on lane N2·g + k2, so word j leaves the multipliers with point n1 =
+c·Q + g·R + j of output segment k2 in lane N2·g + k2, and the transposition of
+16 words gives words of 16 consecutive n1 of one (g, k2).
+
+A negacyclic job has to multiply segment n2 by ψ_N^(N1·n2) before the cross
+butterfly. No unit sits there, and the trees of ``mk_bu`` cannot take that
+shift (tree 0 has no rotation at all), so we use
+Σ ψ_N^(N1·n2·(2k2+1))·x_n2, which is output 2k2 + 1 of a radix-2·N2 transform
+of x_0 … x_(N2−1) followed by N2 zeros. The DMA leaves lanes 2·N2·g + N2 …
+2·N2·g + 2·N2 − 1 zero, and the forward radix-4 (N2 = 2) or radix-8 (N2 = 4)
+butterfly, whose outputs are in natural order, puts A'_k2 on the odd lane
+2·N2·g + 2·k2 + 1. A word then carries 8 points, which is exactly one beat,
+so this pass needs datapath 0 at one word per cycle to keep up with the bus.
+After the transposition only the odd output words q hold points, and they
+are written at loc = 8·(j >> 4) + (q >> 1).
+
+The exchange inverse of radix r builds lane a·(16/r) + e of output word d
+from lane e·r + d of row a. For the interleave, r = 16/N2, and lane e·r + d
+of row a of the group starting at row j0 holds segment e at
+k1 = c·Q + d·R + j0 + a, so output word d holds the 16 consecutive result
+points from N2·(c·Q + d·R + j0). For the de-interleave, r = N2 and output
+word d holds 16 consecutive points of segment d.
+
+Factors
+~~~~~~~
+
+Every factor is ρ^x·2^s, where ρ = 7^((p−1)/2^19) is the root of order
+2^(MaxLogNLimit + 3) in every build. With u = 2^19/N we have ω_N = ρ^u and
+ψ_N = ρ^(u/2). In the table, k = l mod N2 and g = l div N2 for a cyclic cross
+word, and l = 2·N2·g + 2·k + 1 for a negacyclic one.
+
+.. list-table:: Lane factors
+   :header-rows: 1
+
+   * - Factor
+     - Lane exponent x, shift s
+     - Form
+   * - forward cross, cyclic, word j of chunk c
+     - x = k·(E + g·D), E = u·(c·Q + j), D = u·R, s = 0
+     - per-lane exponents (new request TwCross)
+   * - forward cross, negacyclic
+     - x = (2k + 1)·(E + g·D), E = (u/2)·(c·Q + j), D = (u/2)·R', s = 0, on
+       odd lanes only
+     - per-lane exponents (TwCross, odd lanes)
+   * - inverse cross, negacyclic
+     - x = −(l mod N2)·2^(18 − log2 N2), which is 2^(−48·n2) for N2 = 2 and
+       2^(−120·n2) for N2 = 4
+     - a shift per lane, but not shift + step·l (TwCross with D = 0)
+   * - final factor, cyclic and NTT_INV
+     - x = −u·k2·base, s = 192 − log2 N + σ·l, 2^σ = ω_N^(−k2·N1/16), that is
+       σ = −78·k2 (N2 = 2) or −39·k2 (N2 = 4) mod 192
+     - base times lane shift (TwShift)
+   * - final factor, negacyclic, N2 = 2
+     - x = −(u/2)·(2k2 + 1)·base, s = 192 − log2 N + σ·l, σ = −39·(2k2 + 1)
+       mod 192
+     - base times lane shift (TwShift)
+   * - final factor, negacyclic, N2 = 4
+     - x = −(u/2)·(2k2 + 1)·(base + l·N1/16), s = 192 − log2 N
+     - per-lane exponents (new request TwLinear, x = E + F·l)
+
+The cross twiddle is never a base times lane shifts, because k changes from
+lane to lane inside a group. D is a power of two, so each lane forms its
+exponent from E with a shift and an add, much as TwPower forms E·l.
+
+The final factor replaces N1^−1 in the sub-job's last pass, where lane l of
+the word read at loc holds n1 = base + l·N1/16. After a product, base = loc.
+After NTT_INV, whose last pass is forward-structured, base is loc with its
+radix-16 digits in reverse order. The model checks both rules at
+N1 = 256, 4,096 and 65,536. For the negacyclic factor at N2 = 4 the lane
+ratio ψ_N^(−(2k2+1)·N1/16) has order 128, so it is not a power of two. Its
+square is, so the factor can also be formed from two bases, E on even lanes
+and E + F on odd lanes, with the shift 192 − log2 N + σ'·(l >> 1) and
+σ' = −39·(2k2 + 1) mod 192. The model runs both forms.
+
+Store runs
+~~~~~~~~~~
+
+A chunk's store reads its words from the scratchpad in the order below and
+writes them as runs of consecutive points. The store counter w runs from the
+first run to the last, and inside a run over the groups and then the words
+of a group.
+
+.. list-table:: Store of a chunk
+   :header-rows: 1
+
+   * - Pass
+     - Runs
+     - Run address
+     - loc of the next word
+   * - forward cross, cyclic, and inverse cross
+     - N2 runs of Q points
+     - destination + 8·(N1·k2 + c·Q)
+     - 16·i + N2·g + k2, g outer, i < R/16 inner
+   * - forward cross, negacyclic
+     - N2 runs of Q points
+     - as above
+     - 8·i + N2·g + k2, g < 8/N2 outer, i < R'/16 inner
+   * - interleave
+     - one run of C points
+     - destination + 8·c·C
+     - w rotated left by log2(16/N2) bits
+   * - de-interleave
+     - N2 runs of Q points
+     - destination + 8·(N1·d + c·Q)
+     - w rotated left by log2 N2 bits
+   * - carry
+     - words in order into ``mk_crr``
+     -
+     - w
+
+For example, at N1 = 65,536 and N2 = 4 a chunk holds 16,384 points, Q is
+4,096 and R is 1,024. Lane 5 of a forward cross (g = 1, n2 = 1) reads
+points 65,536 + 4,096·c + 1,024 … 65,536 + 4,096·c + 2,047, and its store
+writes four runs of 32 KiB.
+
+Cycle model
+~~~~~~~~~~~
+
+The cycle model replays the steps at the bus level. Reads return one beat per
+cycle 200 cycles after issue, in issue order, and the 32 reads in flight
+cover that latency. Writes take one beat per cycle, and the write response
+comes with the last beat, as in the testbench's memory model
+(``--b-latency`` changes it). A chunk load issues its reads when its
+scratchpad is free and the step's read-after-write wait is over. Its store
+starts 38 cycles after the last load beat, and its first W beat follows 25
+cycles later. The scratchpad is free again when the store ends. A step waits
+for the write responses of every earlier step that wrote what it reads, and
+a pass starts while the previous one drains. Sub-jobs take the measured
+33,087 cycles for NTT + INTT at N1 = 65,536 and 1,777 at 4,096 (a single
+transform half of that), with loads and stores at the bus rate and the
+ordinary rules, so a sub-product's B load runs under the previous
+sub-product's inverse phase. ``make fstep-model`` gives these figures.
+
+.. list-table:: INT_MUL of two 1,179,648-bit operands at N = 2^18, b = 9, default build
+   :header-rows: 1
+
+   * - Step
+     - Cycles added
+     - Estimate before the model
+     - Bus use
+   * - forward cross A and B
+     - 33,175 + 32,768
+     - 67,600
+     - writes 98.8 % and 94.1 %
+   * - sub-product 0
+     - 55,872
+     - 57,700
+     -
+   * - sub-products 1 to 3
+     - 49,728 each
+     - 49,500 each
+     -
+   * - inverse cross
+     - 36,920
+     - 34,800
+     - reads and writes 88.8 %
+   * - carry
+     - 34,055
+     - 36,900
+     - reads 96.2 %
+   * - whole job, first read to last write response
+     - 341,974
+     - about 345,000
+     -
+
+The descriptor fetch and the completion record are not in these figures. A
+point pass settles at (2·2,048 + 200 + 38 + 25)/2 ≈ 2,180 cycles per chunk,
+94 % of the bus, because a chunk cannot load before the store two chunks back
+has emptied its scratchpad. Issuing a chunk's reads 200 cycles before its
+scratchpad is free, with the beats held in the DMA's gather buffer, would
+save 1,400 cycles (340,574), all in the inverse cross pass, so we leave it
+out.
+
+.. list-table:: The same job with other chunk sizes
+   :header-rows: 1
+
+   * - Chunk
+     - Cycles
+   * - N1/64 (1,024 points)
+     - 434,432
+   * - N1/16
+     - 347,627
+   * - N1/8
+     - 343,494
+   * - N1/4
+     - 341,974
+   * - N1/2
+     - 342,090
+   * - N1
+     - 343,900
+
+We take N1/4. Smaller chunks pay the latency and store start once more per
+chunk, and larger ones leave more of the last store and the first load
+exposed at the three points where a step must wait for the previous one's
+writes (sub-product 0 after B's pass, the inverse cross after the last
+sub-product, and the carry after the inverse cross). In the layout build a
+chunk of N1/4 is 1,024 points, so a lane reads 64 points, half of a DMA
+round of 16 beats.
+
+.. list-table:: Other jobs (INT_MUL with N/2 digits of b_max bits)
+   :header-rows: 1
+
+   * - Job
+     - 2^17
+     - 2^18
+     - 2^13 (layout)
+     - 2^14 (layout)
+   * - INT_MUL
+     - 176,170
+     - 342,198
+     - 14,116
+     - 27,448
+   * - POLY_CYCLIC, POLY_NEGACYCLIC
+     - 162,004
+     - 313,768
+     - 12,984
+     - 25,328
+   * - NTT_FWD, NTT_INV
+     - 105,304
+     - 206,512
+     - 8,714
+     - 17,172
+
+The NTT jobs run their sub-jobs one after another on scratchpad 0, each
+loading only after the previous store has emptied it, as ordinary NTT jobs
+do.
+
+New modes per unit
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - New for large jobs
+   * - ``mk_dma``
+     - Chunk loads with per-lane bases from a segment stride (8·N1) and a
+       group stride (8·R or 8·R'), advancing by 8·Q per chunk, in the lane
+       orders of the lane plan table, with zero lanes set by the plan.
+       Integer chunk loads use the lanes of segments below N2/2. Linear
+       loads, two consecutive beats to a word, for the de-interleave and
+       the carry. Chunk loads hand one word per cycle to datapath 0 instead
+       of two to the scratchpad. Stores of N2 runs (or one) with a base per
+       run. Scratch addresses as load source and store destination.
+   * - ``mk_agu``
+     - Chunk loads tag word j with loc = j. Four store maps of the store
+       table. The TwCross request of each chunk load word. In a sub-job's
+       last pass, the final factor request: TwShift with the exponent from
+       base(loc) and k2, or TwLinear, with base the digit-reversed loc after
+       NTT_INV.
+   * - ``mk_bu``
+     - Forward radix 2, 4 and 8 and inverse radix 2 and 4 on load words
+       (today a load word must bypass). The trees and lane order are
+       unchanged.
+   * - ``mk_twg``
+     - Root of order 2^19, 19-bit exponents. TwCross, x = m_l·(E + g_l·D)
+       with m_l = l mod N2 (or 2k + 1 on odd lanes) and D a power of two.
+       TwLinear, x = E + F·l, for the negacyclic final factor at N2 = 4.
+       Chunk factors come from the per-lane path into the stage FIFO of
+       datapath 0, because the load channels form only a base times lane
+       shifts.
+   * - ``mk_swr``
+     - Transpose and exchange inverse (radix 2, 4 and 8) on load words, which
+       already arrive in group order. New: drop the even output words of a
+       transpose and write output word q at loc = (group base >> 1) | (q >> 1).
+   * - ``mk_crr``
+     - Carry, gearbox bits and byte count kept from chunk to chunk of one
+       step, with the overflow check after the last chunk only.
+   * - ``mk_seq``
+     - Chunk passes: each chunk a load through datapath 0 (to scratchpad 0 or
+       1 by the route) and a store, alternating scratchpads, the next pass
+       following on. Stores from either scratchpad. Read-after-write waits
+       between steps by region. Sub-jobs as ordinary jobs with the final
+       factor in the last pass.
+
+What the model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The data check does not split lanes into AXI bursts, 4 KiB pages or DMA
+rounds, and it starts every operand on a 64-byte boundary. It does not model
+the scratchpad banks or the write-back FIFOs of chunk passes, ECC, errors or
+aborts, and it has no notion of the one-datapath and no-carry builds. The cycle model has no datapath or twiddle stalls, takes
+the sub-jobs' times from the measurements above, treats the two operand
+loads of a sub-product as one stream, and does not model the gather buffer
+beyond its size or the descriptor and completion traffic.

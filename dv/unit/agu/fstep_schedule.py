@@ -953,6 +953,12 @@ def main():
                 "butterfly and table roots")
     fails.check(root_pow(4) == sch.PSI, "new root squared twice is the old one")
 
+    # Last-pass placement at the default build's N1, where no data check runs
+    for kind in ("mul", "ntti"):
+        fails.check(all(base_rule(16, kind, loc) == base
+                        for loc, base in placement(16, kind).items()),
+                    "N1=2^16 %s last-stage base rule" % kind)
+
     # Data check of every job type
     for m in (8,) if args.quick else (8, 12):
         for split_log in (1, 2):

@@ -74,6 +74,7 @@ map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 | `make top-event-dp1`, `make top-event-nocarry` | the top-level tests on a reduced build in the event simulator, or those named in `TOP_TESTS` |
 | `make unit-spm-macros`, `make unit-dma-macros`, `make top-event-macros` | the scratchpad's and the DMA's unit tests, and the top-level tests of the layout build, on the simulation models of the RAM macros |
 | `make random-long` | the longer list (dv/tests/random_long.txt): seeds of the random, chained and stress job mixes, the compute-phase abort sweep and the full register, ring and round robin tests |
+| `make fstep-model` | the four-step chunk schedule model of later work: every large job type at N1 = 256 and 4,096 against direct results, and the cycle model of its passes (doc/datapath.rst, section "Four-step transforms"); not part of `make test` yet |
 | `make edge-long` | the arithmetic edge tests at every N from 256 to 65,536 (dv/tests/edge_long.txt) |
 | `make random-long-dp1`, `make random-long-nocarry`, `make edge-long-dp1`, `make edge-long-nocarry` | the same two lists on a reduced build |
 | `make formal-deep`, `make formal-sim` | the proofs of dv/formal/deep.txt; the proof harnesses' properties as concurrent assertions in the event simulator |
