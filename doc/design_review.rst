@@ -306,9 +306,12 @@ The plan for large jobs, which runs 2^(MaxLogN+1) and 2^(MaxLogN+2) points by
 the four-step method through memory, got the same review from one reviewer
 who had no part in it, with the requirements and the whole plan. The reviewer
 checked the four-step identities, the negacyclic split and the digit bounds
-numerically and found them right. The four faults below were fixed in the plan
-before the units were changed. The last column names the test or run that
-checks each case.
+numerically and found them right. R28 to R31 were fixed in the plan before
+the units were changed. A second reviewer, also new to the plan, then went
+through the revised lane plans, factor forms, store runs and cycle model
+against the RTL of the existing units and found R32 to R38. They are still
+open, and their Fix column gives the change that the plan needs. The last
+column names the test or run that checks each case, or that must check it.
 
 .. list-table::
    :header-rows: 1
@@ -363,3 +366,146 @@ checks each case.
      - ``perf_large_mul`` (cycles and the passes' bus use, reported beside
        the estimate of about 345,000 cycles) and the schedule model's figure
        (``make fstep-model``)
+   * - R32
+     - Forward cross pass of A in an ``INT_MUL`` at N = 262,144, chunks 0
+       and 1, in any build where chunks reach scratchpad 1 through
+       ``mk_dp_route`` (R29). Both scratchpads are free when the pass
+       starts, so both chunk loads issue together, and chunk 1's first beat
+       arrives in the cycle after chunk 0's last. The cycle model has 24 such
+       changes without a gap among the job's 63 chunk changes. Chunk 0's last
+       words are then still in datapath 0, about 36 cycles deep, when chunk 1
+       needs the route turned to address generator 1. The route is a single
+       setting for tags, modes, twiddle claims and pops and the written
+       scratchpad, and it may only change between passes. Turning it for
+       chunk 1 drops chunk 0's words that have not reached the switcher,
+       because their tags now come from address generator 1, writes those
+       already in the switcher to scratchpad 1, leaves chunk 0's last
+       factors in the stage FIFO for chunk 1's first words to pop, and fails
+       ``TagsOfRouted`` and ``TwiddlesOfRouted``.
+     - serious
+     - The sequencer hands a chunk load to the other address generator, and
+       so turns the route, only after every write of the previous chunk has
+       been counted. The next chunk's beats wait in the gather buffer
+       meanwhile. By the cycle model this costs 608 cycles on that job
+       (342,582) and less than 0.9 % on each job of the table of other jobs.
+     - ``large_jobs`` in the one-datapath and default builds, with a check
+       that each chunk's words are written to its own scratchpad only
+   * - R33
+     - Chunk 1 of any pass in the default build. The table of new modes
+       names no change to ``mk_engine``, but there datapath d is wired to
+       scratchpad d (``g_direct``), ``mk_dp_route`` exists only in the
+       one-datapath build, and ``RouteFixed`` requires ``RouteSpm0``, so
+       datapath 0 cannot write scratchpad 1. Stores are tied to scratchpad 0
+       in every build. Only address generator 0 gets a store ready
+       (``st_ready[1]`` is zero), and the point packer and ``mk_crr`` both
+       take ``spm_st_data[0]``. The odd chunks of every pass therefore have
+       no way into scratchpad 1 in the default build and no way out of it in
+       any build, and the carry pass needs its chunks from both
+       scratchpads in order.
+     - serious
+     - ``mk_engine`` and ``mk_dp_route`` join the table. The default build
+       gets a route for datapath 0 that keeps datapath 1 on scratchpad 1 for
+       sub-products. The packer and ``mk_crr`` take the store word of the
+       scratchpad being stored, and the sequencer's store phase counts the
+       store reads of either address generator for
+       ``StoreWordInItsStore``.
+     - ``large_jobs`` on the default build (every job type, so every pass
+       has odd chunks), with the scratchpad's ``OneAccessPerBank``
+   * - R34
+     - ``INT_MUL`` at N = 262,144 with b = 23 and A of 376,832 bytes. The lane
+       plan and the ``mk_dma`` row derive lane bases from strides of 8·N1
+       bytes between segments, 8·R between groups and 8·Q per chunk, which
+       hold for points only. Lane 1 (g = 0, n2 = 1) of chunk 0 must start at
+       digit 65,536, which is byte 188,416. The segment stride puts it at
+       byte 524,288, past A's end, so it becomes a zero lane and the upper
+       half of A is lost. Lane 4 (g = 1) must start at byte 2,944, not 8,192.
+       The lane positions of ``mk_dma_issue`` are also relative and
+       MaxLogN + 4 bits wide, while a point lane of segment 3 at N2 = 4
+       starts 24·N1 bytes into its source.
+     - serious
+     - An integer operand uses strides of b·N1/8, b·R/8 and b·Q/8 bytes,
+       whole bytes because N1, R and Q are multiples of 8. The relative lane
+       positions grow by two bits, and ``LoadSizeRange`` admits the large
+       log_n of chunk loads. The schedule model already places lanes by
+       digit, so only the text and the DMA change.
+     - ``large_int_mul_ones`` and ``perf_large_mul`` (b = 23 and b = 9), and
+       a ``make unit-dma`` case of an integer chunk load at b = 23 with an
+       odd length
+   * - R35
+     - A forward cross factor at N = 262,144 whose lane exponent is 4096.
+       ``mk_twg`` looks up x[11:0] in two 64-entry tables and turns the top
+       bits into the rotation 78·x[16:12], which works because
+       ψ^4096 = 2^78. With the root ρ of order 2^19 the bits above the
+       tables are x[18:12], and ρ^4096 has order 128. No power of two has
+       that order (2 has order 192), so x[12] cannot go to the shift unit.
+       Only x[18:13] can, as a rotation of 39·x[18:13]. The ``mk_twg`` row
+       asks only for wider exponents.
+     - minor
+     - The lane tables cover x[12:0], for example 128 entries for x[6:0]
+       and 64 for x[12:7], and the rotation is 39·x[18:13] plus the TwShift
+       amount. That is 64 more constants per lane, 1,024 in all and half as
+       many again as now, in ``mk_twg_rom`` and its generator. The existing
+       requests scale their ψ exponents by 4. The layout build's area and
+       the lookup stage's timing are to be checked again.
+     - ``make unit-twg`` with requests whose lane exponents set x[12], and
+       the synthesis and layout runs of the layout build
+   * - R36
+     - Inverse cross pass of the ``INT_MUL`` of the cycle table. The cycle
+       model gives the unpacker 2 of the 38 cycles from a chunk's last beat
+       to its last word in the scratchpad. ``mk_dma_unpack`` refills one
+       lane beat per cycle into two-beat lane windows and starts a round
+       only when the round's last lane has its first beat, 240 beats into a
+       round of 256. A chunk's last word therefore leaves the unpacker about
+       230 cycles after the last beat, 133 for an integer chunk and about 220
+       for a sub-job's load. Negacyclic cross chunks fill 8 lanes of the
+       16-beat rounds of point loads, so the three round slots hold only 384
+       beats and the tail grows to about 350 cycles. Charging these tails in
+       the cycle model gives about 2,300 cycles per chunk for a point pass
+       (84.6 % of the bus instead of 88.8 %) and 344,809 cycles for the job
+       instead of 341,974.
+       The other default-build jobs take 0.8 to 2.6 % more and the layout
+       build's large jobs 8 to 14 % more than the figures of the datapath
+       document.
+     - minor
+     - The cycle model charges the round tail to chunk loads and sub-job
+       loads, and the figures are restated from it. Negacyclic cross loads
+       use rounds of 32 beats for their eight lanes, as integer loads do,
+       which brings their tail back to about 230 cycles.
+     - ``make fstep-model``, ``perf_large_mul`` and ``perf_large_negacyclic``
+       against the restated figures, and a ``make unit-dma`` case of a
+       negacyclic chunk load at 200 cycles of read latency
+   * - R37
+     - ``POLY_CYCLIC`` at N = 16,384 in the layout build. A chunk of N1/4 is
+       1,024 points there, 128 beats each way, so every chunk pays the read
+       latency and the store start for little traffic. The schedule model's
+       own figures favour the largest chunk in this build, with 25,328 cycles
+       at N1/4, 22,300 at N1/2 and 20,978 at N1. ``INT_MUL`` at 2^14 takes
+       27,448 against 22,351 and ``NTT_FWD`` 17,172 against 14,784. The
+       chunk size was chosen from the default build's table alone. A chunk of
+       N1 at N1 = 4,096 passes the model's data check (every job type, full
+       and short operands).
+     - minor
+     - Chunks of 16,384 points, or N1 where that is smaller, which is N1/4
+       in the default build and N1 in the layout build. The lane plans and
+       store maps are written in C, R and Q and stay as they are.
+     - ``make fstep-model`` with the layout build's chunk size, and
+       ``large_jobs`` in the layout build
+   * - R38
+     - ``POLY_CYCLIC`` at N = 2·N1. Sub-product 1 finds a double-bit error in
+       its inverse phase, before its store, while the inverse cross pass
+       waits in the sequencer for segment 1 of R0. Under the ordinary rule
+       of R16 a job that fails before its store releases the wait when its
+       status is set, so the inverse cross starts reading R0 while
+       sub-product 1 drains, before its done record has reached
+       ``mk_fstep`` and so before ``seq_abort_o`` rises. The interface says
+       that after the first error the steps not yet started make no access.
+       The inverse cross's first result write is held behind the abort only
+       by its first chunk's load, about 2,500 cycles, or about 500 in the
+       layout build.
+     - minor
+     - A failed step of a large job keeps the later steps waiting until its
+       done record has reached ``mk_fstep``, so ``seq_abort_o`` is raised
+       before they can read. The job has failed, so no time is lost.
+     - No test yet. A large-job test with a double-bit flip in a
+       sub-product's inverse phase must check that no later step issues a
+       read after the error
