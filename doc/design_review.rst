@@ -309,7 +309,7 @@ checked the four-step identities, the negacyclic split and the digit bounds
 numerically and found them right. R28 to R31 were fixed in the plan before
 the units were changed. A second reviewer, also new to the plan, then went
 through the revised lane plans, factor forms, store runs and cycle model
-against the RTL of the existing units and found R32 to R38. They are still
+against the RTL of the existing units and found R32 to R39. They are still
 open, and their Fix column gives the change that the plan needs. The last
 column names the test or run that checks each case, or that must check it.
 
@@ -509,3 +509,26 @@ column names the test or run that checks each case, or that must check it.
      - No test yet. A large-job test with a double-bit flip in a
        sub-product's inverse phase must check that no later step issues a
        read after the error
+   * - R39
+     - Inverse cross pass of a ``POLY_CYCLIC`` at N = 131,072, default build.
+       The pass starts with both scratchpads free, so chunk 0 (load channel
+       0) and chunk 1 (load channel 1) request round slots together, each
+       needing 8 rounds of 256 beats. ``mk_dma_rd`` alternates the grants
+       between two active loads, so the three slots go to chunk 0, chunk 1
+       and chunk 0. Datapath 0 serves one chunk at a time, so chunk 1's
+       rounds cannot be unpacked before chunk 0 ends. Each slot that chunk 0
+       releases goes alternately to chunk 1 and chunk 0, and after chunk 0's
+       round 2 all three slots hold rounds of chunk 1. Chunk 0's round 3
+       then never gets a slot and the job hangs. The same happens at the
+       start of every pass whose chunks take more than three rounds, which in
+       the default build is every cross pass of points and the interleave.
+       The cycle model's beats, which arrive chunk by chunk, do not match the
+       alternating grants either.
+     - serious
+     - Chunk loads take round slots in chunk order. A chunk's load gets its
+       first slot only after the previous chunk's last round has been
+       granted, which is the order that the cycle model assumes. Ordinary A
+       and B loads keep the alternating grants.
+     - ``large_jobs`` on the default build with a cycle limit on every job,
+       and a ``make unit-dma`` case of two chunk loads started together whose
+       words are taken one chunk after the other
