@@ -43,7 +43,8 @@ parser.add_argument("--param", action="append", default=[], metavar="NAME=VALUE"
 parser.add_argument("--jobs", type=int, default=1, help="tests run at once")
 parser.add_argument("--coverage", help="folder for the coverage file of each test (Verilator only)")
 parser.add_argument("--known", default="dv/tests/known_failures.txt",
-                    help="tests that fail as known issues: reported, not counted as failures")
+                    help="tests that fail as known issues: reported, not counted as failures; "
+                         "TEST@LIST names a test on one build list only (TEST@build_layout)")
 parser.add_argument("tests", nargs="*")
 args = parser.parse_args()
 
@@ -109,6 +110,9 @@ if os.path.exists(os.path.join(ROOT, args.known)):
         if line.strip() and not line.startswith("#"):
             name, _, reason = line.strip().partition(" ")
             known[name] = reason.strip()
+
+# A known failure on one build list only
+known.update({name.split("@")[0]: reason for name, reason in known.items() if name.endswith(f"@{variant}")})
 
 failed = []
 known_failed = []

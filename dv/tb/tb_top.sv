@@ -106,7 +106,8 @@ module tb_top
     PerfDoorbellToRecord = 8'd0,
     PerfComputePhases = 8'd1,
     PerfReadEfficiency = 8'd2,
-    PerfStoreEfficiency = 8'd3
+    PerfStoreEfficiency = 8'd3,
+    PerfLargeJob = 8'd4
   } perf_e;
 
   // Clock and reset
@@ -1184,6 +1185,24 @@ module tb_top
                  span);
         report(result_first != 0 && fraction * 1000.0 >= real'(target), $sformatf(
                "%s store efficiency %0.3f", name, fraction));
+      end
+      // A large job has no cycle target. The plan's estimate, where given,
+      // is printed beside the figures, and only the measurement is checked.
+      PerfLargeJob: begin
+        span = record_cycle - doorbell_cycle;
+        fraction = span == 0 ? 0.0 : real'(read_beats) / real'(span);
+        if (target != 0) begin
+          $display(
+              "perf: %s cycles=%0d estimate=%0d read_beats=%0d write_beats=%0d r_busy=%0.3f w_busy=%0.3f",
+              name, span, target, read_beats, write_beats, fraction,
+              span == 0 ? 0.0 : real'(write_beats) / real'(span));
+        end else begin
+          $display("perf: %s cycles=%0d read_beats=%0d write_beats=%0d r_busy=%0.3f w_busy=%0.3f",
+                   name, span, read_beats, write_beats, fraction,
+                   span == 0 ? 0.0 : real'(write_beats) / real'(span));
+        end
+        report(record_cycle > doorbell_cycle && doorbell_cycle != 0, $sformatf(
+               "%s: no doorbell and record to time", name));
       end
       default: report(1'b0, $sformatf("unknown measurement %0d", kind));
     endcase
