@@ -444,13 +444,13 @@ def bad_descriptors(s):
     poly = dict(base, opcode=m.POLY_CYCLIC, digit_bits=0, a_addr=FORBIDDEN_BASE + 0x1000,
                 b_addr=FORBIDDEN_BASE + 0x2000, r_addr=FORBIDDEN_BASE + 0x3000, a_len=64, b_len=64)
     ntt = dict(poly, opcode=m.NTT_FWD, b_addr=0, b_len=0)
-    reserved = bytes(23) + b"\x80"
+    reserved = bytes(15) + b"\x80"
     return [
         dict(base, opcode=0), dict(base, opcode=6), dict(base, opcode=0xFF, flags=2),
-        dict(base, flags=2), dict(base, flags=0x81), dict(base, reserved=b"\x01" + bytes(23)),
+        dict(base, flags=2), dict(base, flags=0x81), dict(base, scratch_addr=1),
         dict(base, reserved=reserved), dict(poly, digit_bits=16), dict(ntt, b_addr=FORBIDDEN_BASE),
         dict(ntt, opcode=m.NTT_INV, b_len=8), dict(base, flags=4, log_n=7),
-        dict(base, log_n=7), dict(base, log_n=17), dict(poly, log_n=0), dict(base, log_n=17, digit_bits=0),
+        dict(base, log_n=7), dict(base, log_n=19), dict(poly, log_n=0), dict(base, log_n=19, digit_bits=0),
         dict(base, digit_bits=7), dict(base, digit_bits=29), dict(base, log_n=10, digit_bits=28),
         dict(base, digit_bits=0, a_len=0),
         dict(base, a_len=0), dict(base, b_len=0), dict(base, digit_bits=28, a_len=449),
@@ -1442,11 +1442,12 @@ class RandomMix:
             elif fault == 1:
                 fields["flags"] |= 2 << rng.randrange(7)
             elif fault == 2:
-                reserved = bytearray(24)
-                reserved[rng.randrange(24)] = 1 << rng.randrange(8)
-                fields["reserved"] = bytes(reserved)
+                tail = bytearray(24)
+                tail[rng.randrange(24)] = 1 << rng.randrange(8)
+                fields["scratch_addr"] = int.from_bytes(tail[:8], "little")
+                fields["reserved"] = bytes(tail[8:])
             elif fault == 3:
-                fields["log_n"] = rng.choice([0, 7, self.s.build.max_log_n + 1, 0xFF])
+                fields["log_n"] = rng.choice([0, 7, self.s.build.max_log_n + 3, 0xFF])
             elif fault == 4:
                 fields["digit_bits"] = rng.choice([1, 7, m.b_max(log_n) + 1, 0xFF])
             elif fault == 5:
@@ -3559,6 +3560,9 @@ def test_desc_limits(s, case):
     s.error_range(FORBIDDEN_BASE, 1 << 22, RD_FORBIDDEN)
     s.setup_queue(0, sq_log=6, cq_log=6, irq_enable=1)
     for log_n in range(8, 17):
+        # The large sizes of the build have their own checks, in large_checks
+        if s.build.max_log_n < log_n <= s.build.max_log_n + 2:
+            continue
         descs = []
         for index, fields in enumerate(limit_refusals(s, log_n)):
             desc = m.Desc(**dict(fields, tag=0xD0000 | log_n << 8 | index, flags=index & 1))

@@ -44,17 +44,23 @@ class Desc:
     r_addr: int = 0
     a_len: int = 0
     b_len: int = 0
-    reserved: bytes = bytes(24)
+    scratch_addr: int = 0
+    reserved: bytes = bytes(16)
 
     def pack(self):
-        return struct.pack("<BBBBIQQQII", self.opcode, self.flags, self.log_n,
+        assert len(self.reserved) == 16, "bytes 48 to 63 of a descriptor"
+        return struct.pack("<BBBBIQQQIIQ", self.opcode, self.flags, self.log_n,
                            self.digit_bits, self.tag, self.a_addr, self.b_addr,
-                           self.r_addr, self.a_len, self.b_len) + self.reserved
+                           self.r_addr, self.a_len, self.b_len, self.scratch_addr) + self.reserved
 
     @classmethod
     def unpack(cls, raw):
-        fields = struct.unpack("<BBBBIQQQII", raw[:40])
-        return cls(*fields, reserved=bytes(raw[40:64]))
+        fields = struct.unpack("<BBBBIQQQIIQ", raw[:48])
+        return cls(*fields, reserved=bytes(raw[48:64]))
+
+    def with_tail(self, tail):
+        """The same descriptor with bytes 40 to 63 replaced."""
+        return Desc.unpack(self.pack()[:40] + bytes(tail))
 
 
 def pack_record(tag, sq_index, status, phase, ecc_count=0):
@@ -62,20 +68,48 @@ def pack_record(tag, sq_index, status, phase, ecc_count=0):
 
 
 def b_max(log_n):
-    return {8: 28, 9: 28, 10: 27, 11: 27, 12: 26, 13: 26, 14: 25, 15: 25, 16: 24}[log_n]
+    return {8: 28, 9: 28, 10: 27, 11: 27, 12: 26, 13: 26, 14: 25, 15: 25, 16: 24, 17: 24, 18: 23}[log_n]
 
 
-# Sparse byte memory, unwritten bytes read zero
+# Large jobs: one or two sizes past max_log_n, run in four steps through a
+# scratch area of the host's memory
+
+def is_large(d, build):
+    return build.max_log_n < d.log_n <= build.max_log_n + 2
+
+
+def scratch_size(d):
+    return (8 if d.opcode in NTT_JOBS else 16) << d.log_n
+
+
+# Sparse byte memory in 4 KiB pages, unwritten bytes read zero
 class Memory:
+    PAGE = 1 << 12
+
     def __init__(self):
-        self.bytes = {}
+        self.pages = {}
+
+    def spans(self, addr, length):
+        offset = 0
+        while offset < length:
+            page, start = divmod(addr + offset, self.PAGE)
+            count = min(self.PAGE - start, length - offset)
+            yield page, start, offset, count
+            offset += count
 
     def write(self, addr, data):
-        for i, value in enumerate(data):
-            self.bytes[addr + i] = value
+        data = bytes(data)
+        for page, start, offset, count in self.spans(addr, len(data)):
+            if page not in self.pages:
+                self.pages[page] = bytearray(self.PAGE)
+            self.pages[page][start:start + count] = data[offset:offset + count]
 
     def read(self, addr, length):
-        return bytes(self.bytes.get(addr + i, 0) for i in range(length))
+        out = bytearray(length)
+        for page, start, offset, count in self.spans(addr, length):
+            if page in self.pages:
+                out[offset:offset + count] = self.pages[page][start:start + count]
+        return bytes(out)
 
 
 # Field arithmetic and transforms
@@ -134,6 +168,16 @@ def negacyclic_convolution(a, b):
     return [x * t % P for x, t in zip(product, untwist)]
 
 
+def kronecker_product(a, b):
+    """Plain product of two polynomials over the integers, coefficients below p,
+    by packing each into one integer at 18 bytes a coefficient."""
+    width = 18
+    packed = [int.from_bytes(b"".join(v.to_bytes(width, "little") for v in values), "little")
+              for values in (a, b)]
+    raw = (packed[0] * packed[1]).to_bytes(width * (len(a) + len(b)), "little")
+    return [int.from_bytes(raw[i:i + width], "little") for i in range(0, len(raw) - width, width)]
+
+
 # Schönhage–Strassen integer product
 
 def split_digits(value, bits, count):
@@ -159,7 +203,8 @@ def check(desc, build=Build()):
     d = desc
     if not 1 <= d.opcode <= 5:
         return BAD_OPCODE
-    if (d.flags >> 1) or any(d.reserved):
+    large = is_large(d, build)
+    if (d.flags >> 1) or any(d.reserved) or (d.scratch_addr and not large):
         return BAD_RESERVED
     if d.opcode != INT_MUL and d.digit_bits:
         return BAD_RESERVED
@@ -167,7 +212,7 @@ def check(desc, build=Build()):
         return BAD_RESERVED
     if d.opcode == INT_MUL and not build.carry_support:
         return UNSUPPORTED
-    if not MIN_LOG_N <= d.log_n <= build.max_log_n:
+    if not MIN_LOG_N <= d.log_n <= build.max_log_n + 2:
         return BAD_SIZE
     if d.opcode == INT_MUL and not 8 <= d.digit_bits <= b_max(d.log_n):
         return BAD_DIGIT
@@ -181,12 +226,15 @@ def check(desc, build=Build()):
     elif any(length % 8 or length > 8 * n for length in lengths):
         return BAD_LENGTH
     top = 1 << build.axi_addr_width
-    if any(addr + length > top for addr, length in operand_ranges(d) + [result_range(d)]):
+    ranges = operand_ranges(d) + [result_range(d)] + ([(d.scratch_addr, scratch_size(d))] if large else [])
+    if any(addr + length > top for addr, length in ranges):
         return BAD_LENGTH
     if d.opcode in POINT_JOBS:
         addrs = [d.a_addr, d.r_addr] if d.opcode in NTT_JOBS else [d.a_addr, d.b_addr, d.r_addr]
         if any(addr % 8 for addr in addrs):
             return BAD_ALIGN
+    if large and d.scratch_addr % BEAT:
+        return BAD_ALIGN
     return OK
 
 
@@ -211,9 +259,18 @@ def points_of(raw, n):
     return values + [0] * (n - len(values))
 
 
-def compute(d, operands):
-    """Result bytes of a checked job, or a status for a noncanonical operand."""
+def compute(d, operands, large=False):
+    """Result bytes of a checked job, or a status for a noncanonical operand.
+
+    A large job's product comes straight from Python's integer multiply, and
+    its point results from transforms of all N points, never from a split into
+    the engine's steps.
+    """
     n = 1 << d.log_n
+    if d.opcode == INT_MUL and large:
+        length = len(operands[0]) + len(operands[1])
+        product = int.from_bytes(operands[0], "little") * int.from_bytes(operands[1], "little")
+        return product.to_bytes(length, "little")
     if d.opcode == INT_MUL:
         return int_mul(operands[0], operands[1], d.log_n, d.digit_bits)
     points = [points_of(raw, n) for raw in operands]
@@ -230,6 +287,57 @@ def compute(d, operands):
     return b"".join(v.to_bytes(8, "little") for v in out)
 
 
+@dataclass
+class Step:
+    kind: str
+    reads: list
+    writes: list
+    operand: int = -1  # operand whose input points this step reads, or -1
+
+
+def large_steps(d, build=Build()):
+    """Memory ranges of a large job's steps, in the order the engine runs them."""
+    n = 1 << d.log_n
+    n1 = 1 << build.max_log_n
+    r0, r1 = d.scratch_addr, d.scratch_addr + 8 * n
+    whole0, whole1 = (r0, 8 * n), (r1, 8 * n)
+    result = result_range(d)
+    segments = range(n // n1)
+    if d.opcode in NTT_JOBS:
+        first = "cross_forward" if d.opcode == NTT_FWD else "deinterleave"
+        steps = [Step(first, [(d.a_addr, d.a_len)], [whole0], 0)]
+        steps += [Step("sub_job", [(r0 + 8 * n1 * k2, 8 * n1)], [(r0 + 8 * n1 * k2, 8 * n1)]) for k2 in segments]
+        last = "interleave" if d.opcode == NTT_FWD else "cross_inverse"
+        return steps + [Step(last, [whole0], [result])]
+    points = -1 if d.opcode == INT_MUL else 0
+    steps = [Step("cross_forward", [(d.a_addr, d.a_len)], [whole0], points),
+             Step("cross_forward", [(d.b_addr, d.b_len)], [whole1], points + (points >= 0))]
+    steps += [Step("sub_job", [(r0 + 8 * n1 * k2, 8 * n1), (r1 + 8 * n1 * k2, 8 * n1)],
+                   [(r0 + 8 * n1 * k2, 8 * n1)]) for k2 in segments]
+    if d.opcode == INT_MUL:
+        return steps + [Step("cross_inverse", [whole0], [whole1]), Step("carry", [whole1], [result])]
+    return steps + [Step("cross_inverse", [whole0], [result])]
+
+
+def large_outcome(d, memory, build=Build(), read_error=None, write_error=None):
+    """Status of a checked large job and the index of its failing step (None if OK).
+
+    Steps run one after the other and the first error ends the job. Within a
+    step a read error is taken ahead of a write error; tests never put both
+    in one step, because the engine may meet them in either order.
+    """
+    operands = [memory.read(a, n) for a, n in operand_ranges(d)]
+    n = 1 << d.log_n
+    for index, step in enumerate(large_steps(d, build)):
+        if read_error and any(read_error(*lines_of(a, length)) for a, length in step.reads):
+            return READ_ERROR, index
+        if step.operand >= 0 and any(v >= P for v in points_of(operands[step.operand], n)):
+            return NONCANONICAL, index
+        if write_error and any(write_error(*lines_of(a, length)) for a, length in step.writes):
+            return WRITE_ERROR, index
+    return OK, None
+
+
 def run_job(desc_bytes, memory, build=Build(), read_error=None, write_error=None):
     """Returns (desc, status, writes) where writes maps an address to result bytes.
 
@@ -243,6 +351,11 @@ def run_job(desc_bytes, memory, build=Build(), read_error=None, write_error=None
     status = check(d, build)
     if status != OK:
         return d, status, {}
+    if is_large(d, build):
+        status, _ = large_outcome(d, memory, build, read_error, write_error)
+        if status != OK:
+            return d, status, {}
+        return d, OK, {d.r_addr: compute(d, [memory.read(a, n) for a, n in operand_ranges(d)], large=True)}
     if read_error and any(read_error(*lines_of(a, n)) for a, n in operand_ranges(d)):
         return d, READ_ERROR, {}
     operands = [memory.read(a, n) for a, n in operand_ranges(d)]
@@ -282,7 +395,7 @@ def self_check():
     expect("psi^4096", pow(PSI, 4096, P) == pow(2, 78, P))
     for order, exponent in [(2, 96), (4, 48), (8, 120), (16, 156), (32, 78), (64, 39)]:
         expect(f"omega_{order}", root_of_unity(order) == pow(2, exponent, P))
-    for log_n in range(8, 17):
+    for log_n in range(8, 19):
         n = 1 << log_n
         psi_n = pow(GENERATOR, (P - 1) // (2 * n), P)
         expect(f"psi_{n}^(N/16)", pow(psi_n, n // 16, P) == pow(2, 78, P))
@@ -301,6 +414,20 @@ def self_check():
             w = root_of_unity(n)
             plain = [sum(x[j] * pow(w, j * k, P) for j in range(n)) % P for k in range(n)]
             expect(f"ntt {n} sum", ours == plain)
+
+    # A large size against galois, and the products there against Kronecker
+    # substitution through Python integers
+    n = 1 << 13
+    x = [rng.randrange(P) for _ in range(n)]
+    expect(f"ntt {n} galois", ntt(x) == [int(v) for v in galois.ntt(x, modulus=P)])
+    expect(f"intt {n} galois", intt(x) == [int(v) for v in galois.intt(x, modulus=P)])
+    a = [rng.randrange(P) for _ in range(n)]
+    b = [rng.randrange(P) for _ in range(n - 5)] + [P - 1] * 5
+    full = kronecker_product(a, b)
+    full += [0] * (2 * n - len(full))
+    expect(f"cyclic {n} kronecker", cyclic_convolution(a, b) == [(full[k] + full[k + n]) % P for k in range(n)])
+    expect(f"negacyclic {n} kronecker",
+           negacyclic_convolution(a, b) == [(full[k] - full[k + n]) % P for k in range(n)])
 
     # Polynomial products against schoolbook
     for n in (16, 256):
@@ -323,6 +450,8 @@ def self_check():
             cases.append((log_n, bits, full, full, True))
             for _ in range(3):
                 cases.append((log_n, bits, rng.randint(1, full), rng.randint(1, full), False))
+    full = (1 << 12) * b_max(13) // 8
+    cases.append((13, b_max(13), full, full, True))
     for log_n, bits, a_len, b_len, ones in cases:
         a = b"\xff" * a_len if ones else rng.randbytes(a_len)
         b = b"\xff" * b_len if ones else rng.randbytes(b_len)
@@ -339,7 +468,7 @@ def self_check():
         (dict(base, opcode=0), Build(), BAD_OPCODE),
         (dict(base, opcode=6, flags=2), Build(), BAD_OPCODE),
         (dict(base, flags=0x80), Build(), BAD_RESERVED),
-        (dict(base, reserved=bytes(23) + b"\x01"), Build(), BAD_RESERVED),
+        (dict(base, reserved=bytes(15) + b"\x01"), Build(), BAD_RESERVED),
         (dict(point, digit_bits=8), Build(), BAD_RESERVED),
         (dict(point, opcode=NTT_FWD, b_len=8, b_addr=0), Build(), BAD_RESERVED),
         (dict(point, opcode=NTT_INV, b_len=0), Build(), BAD_RESERVED),
@@ -347,8 +476,8 @@ def self_check():
         (base, Build(carry_support=0), UNSUPPORTED),
         (dict(base, log_n=7), Build(carry_support=0), UNSUPPORTED),
         (dict(point, log_n=7), Build(carry_support=0), BAD_SIZE),
-        (dict(base, log_n=17), Build(), BAD_SIZE),
-        (dict(base, log_n=13), Build(max_log_n=12), BAD_SIZE),
+        (dict(base, log_n=19), Build(), BAD_SIZE),
+        (dict(base, log_n=15), Build(max_log_n=12), BAD_SIZE),
         (dict(base, log_n=12, digit_bits=26), Build(max_log_n=12), OK),
         (dict(base, digit_bits=7), Build(), BAD_DIGIT),
         (dict(base, digit_bits=29), Build(), BAD_DIGIT),
@@ -375,6 +504,48 @@ def self_check():
         (dict(point, r_addr=0x3002), Build(), BAD_ALIGN),
         (dict(point, a_len=12, a_addr=0x1004), Build(), BAD_LENGTH),
         (dict(base, a_addr=0x1001, r_addr=0x3003), Build(), OK),
+    ]
+    # Large jobs: sizes, digit bounds, the scratch address and the reserved bytes
+    layout = Build(max_log_n=12)
+    big = dict(base, log_n=17, digit_bits=24, scratch_addr=0x100_0000)
+    big_point = dict(point, log_n=18, scratch_addr=0x100_0000)
+    big_ntt = dict(big_point, opcode=NTT_INV, b_addr=0, b_len=0)
+    table += [
+        (big, Build(), OK),
+        (dict(big, scratch_addr=0), Build(), OK),
+        (dict(big, log_n=18, digit_bits=23), Build(), OK),
+        (dict(big, log_n=18, digit_bits=24), Build(), BAD_DIGIT),
+        (dict(big, digit_bits=25), Build(), BAD_DIGIT),
+        (dict(big, log_n=19, scratch_addr=0), Build(), BAD_SIZE),
+        (dict(big, log_n=13, digit_bits=26), layout, OK),
+        (dict(big, log_n=13, digit_bits=27), layout, BAD_DIGIT),
+        (dict(big, log_n=14, digit_bits=25), layout, OK),
+        (dict(big, log_n=14, digit_bits=26), layout, BAD_DIGIT),
+        (dict(big, log_n=15, digit_bits=25, scratch_addr=0), layout, BAD_SIZE),
+        (dict(big, log_n=13, digit_bits=26), Build(max_log_n=12, carry_support=0), UNSUPPORTED),
+        (dict(big, log_n=19, scratch_addr=0), Build(carry_support=0), UNSUPPORTED),
+        (dict(big, scratch_addr=0x100_0020), Build(), BAD_ALIGN),
+        (dict(big, scratch_addr=0x100_0001), Build(), BAD_ALIGN),
+        (dict(big_point, scratch_addr=0x100_0008), Build(), BAD_ALIGN),
+        (dict(big, scratch_addr=top - (16 << 17)), Build(), OK),
+        (dict(big, scratch_addr=top - (16 << 17) + 64), Build(), BAD_LENGTH),
+        (dict(big, scratch_addr=top - (16 << 17) + 1), Build(), BAD_LENGTH),
+        (dict(big, scratch_addr=(1 << 64) - 64), Build(), BAD_LENGTH),
+        (dict(big_ntt, scratch_addr=top - (8 << 18)), Build(), OK),
+        (dict(big_ntt, scratch_addr=top - (8 << 18) + 64), Build(), BAD_LENGTH),
+        (dict(big_point, scratch_addr=top - (8 << 18)), Build(), BAD_LENGTH),
+        (dict(big_point, scratch_addr=top - (16 << 18)), Build(), OK),
+        (dict(big_point, b_len=8 << 18), Build(), OK),
+        (dict(big_point, b_len=(8 << 18) + 8), Build(), BAD_LENGTH),
+        (dict(big, a_len=(1 << 16) * 24 // 8), Build(), OK),
+        (dict(big, a_len=(1 << 16) * 24 // 8 + 1), Build(), BAD_LENGTH),
+        (dict(big_point, a_addr=0x1004), Build(), BAD_ALIGN),
+        (dict(big, reserved=bytes(15) + b"\x01"), Build(), BAD_RESERVED),
+        (dict(big, reserved=b"\x80" + bytes(15), digit_bits=30), Build(), BAD_RESERVED),
+        (dict(base, scratch_addr=0x40), Build(), BAD_RESERVED),
+        (dict(base, scratch_addr=1 << 63, digit_bits=40), Build(), BAD_RESERVED),
+        (dict(point, log_n=12, scratch_addr=0x100_0000), layout, BAD_RESERVED),
+        (dict(point, log_n=13, scratch_addr=0x100_0000), layout, OK),
     ]
     for index, (fields, build, status) in enumerate(table):
         got = check(Desc(**fields), build)
@@ -406,6 +577,50 @@ def self_check():
     memory.write(0x7000, fwd[0x7000])
     _, _, inv = run_job(Desc(NTT_INV, 0, 8, 0, 3, 0x7000, 0, 0x8000, 2048, 0).pack(), memory)
     expect("run ntt round trip", points_of(inv[0x8000], 256) == x)
+    # Large jobs through run_job: the result, and the first error of the steps
+    layout = Build(max_log_n=12)
+    n = 1 << 13
+    scratch = 0x40_0000
+    a, b = rng.randbytes(9000), rng.randbytes(13312)
+    memory.write(0x10_0001, a)
+    memory.write(0x20_0003, b)
+    large = Desc(INT_MUL, 0, 13, 26, 9, 0x10_0001, 0x20_0003, 0x30_0005, len(a), len(b), scratch)
+    expected = (int.from_bytes(a, "little") * int.from_bytes(b, "little")).to_bytes(len(a) + len(b), "little")
+    _, status, writes = run_job(large.pack(), memory, layout)
+    expect("run large int_mul", status == OK and writes == {0x30_0005: expected})
+    _, status, writes = run_job(large.with_tail(bytes(24)).pack(), memory, Build())
+    expect("run int_mul 8192 ordinary", status == OK and writes == {0x30_0005: expected})
+    kinds = [step.kind for step in large_steps(large, layout)]
+    expect("large int_mul steps", kinds == ["cross_forward"] * 2 + ["sub_job"] * 2 + ["cross_inverse", "carry"])
+
+    def hits(lo_hit):
+        return lambda lo, hi: lo <= lo_hit < hi
+
+    r1 = scratch + 8 * n
+    for where, read, write, status in [
+            ("operand b", hits(0x20_0040), None, READ_ERROR),
+            ("scratch r1 in a sub-job", hits(r1 + 8 * 4096), None, READ_ERROR),
+            ("scratch r0 by the first pass", None, hits(scratch + 64), WRITE_ERROR),
+            ("result", None, hits(0x30_0040), WRITE_ERROR),
+            ("operand b before the result", hits(0x20_0000), hits(0x30_0000), READ_ERROR),
+            ("scratch write before the operand b", hits(0x20_0000), hits(scratch), WRITE_ERROR)]:
+        _, got, writes = run_job(large.pack(), memory, layout, read_error=read, write_error=write)
+        expect(f"large {where}", got == status and not writes)
+
+    x = [rng.randrange(P) for _ in range(n)]
+    memory.write(0x50_0000, b"".join(v.to_bytes(8, "little") for v in x))
+    fwd = Desc(NTT_FWD, 0, 13, 0, 10, 0x50_0000, 0, 0x60_0000, 8 * n, 0, scratch)
+    _, status, writes = run_job(fwd.pack(), memory, layout)
+    expect("run large ntt", status == OK and points_of(writes[0x60_0000], n) == ntt(x))
+    kinds = [step.kind for step in large_steps(fwd, layout)]
+    expect("large ntt steps", kinds == ["cross_forward", "sub_job", "sub_job", "interleave"])
+    memory.write(0x50_0000 + 8 * 77, (P + 3).to_bytes(8, "little"))
+    expect("large noncanonical", run_job(fwd.pack(), memory, layout)[1] == NONCANONICAL)
+    expect("large read error before noncanonical",
+           run_job(fwd.pack(), memory, layout, read_error=hits(0x50_0000))[1] == READ_ERROR)
+    expect("large noncanonical before a result error",
+           run_job(fwd.pack(), memory, layout, write_error=hits(0x60_0000))[1] == NONCANONICAL)
+
     record = completion(desc, 0x1234, BAD_DIGIT, 1)
     expect("record layout", record == bytes.fromhex("55000000341203010000000000000000"))
     expect("record desc_error", completion(None, 7, DESC_ERROR, 0)[:8] == bytes.fromhex("0000000007000800"))
