@@ -35,7 +35,7 @@ SKIP_UNLESS_REG, SWEEP, STEP, BUS_IDLE = range(54, 58)
 SWEEP_START, SWEEP_ORIGIN, SWEEP_MARK, SWEEP_OUTCOME, SWEEP_COUNT, SWEEP_FIXED = range(6)
 
 # Measurements
-PERF_DOORBELL, PERF_PHASES, PERF_READ, PERF_STORE = range(4)
+PERF_DOORBELL, PERF_PHASES, PERF_READ, PERF_STORE, PERF_LARGE = range(5)
 
 # Error range kinds
 RD_SLVERR, RD_DECERR, WR_SLVERR, WR_DECERR, RD_FORBIDDEN = 1, 2, 3, 4, 5
@@ -54,6 +54,9 @@ CONTROL, STATUS, IRQ_STATUS, IRQ_ENABLE, CPL_ERROR, ABORT = 0x28, 0x2C, 0x30, 0x
 def capability(build):
     return build.num_datapaths | build.carry_support << 4 | build.max_log_n << 8 | 4 << 16
 
+
+# Statuses of a large job that ran some of its steps
+LARGE_RUN_STATUSES = (m.OK, m.READ_ERROR, m.NONCANONICAL, m.WRITE_ERROR)
 
 FORBIDDEN_BASE = 0x7000_0000
 STAGE_BYTES = 1 << 23
@@ -100,22 +103,32 @@ class Scenario:
         self.next_buffer = 0x10_0000
         self.undefined = []
         self.log = []
+        self.shared = {}
 
     # Raw commands
     def cmd(self, op, *args):
         self.cmds.append((op,) + tuple(args) + (0,) * (5 - len(args)))
 
-    def staged(self, data):
+    def staged(self, data, share=False):
+        if share and bytes(data) in self.shared:
+            return self.shared[bytes(data)]
         offset = len(self.stage)
         self.stage += data
+        if share:
+            self.shared[bytes(data)] = offset
         return offset
 
-    def load(self, addr, data):
+    def load(self, addr, data, share=False):
         self.mem.write(addr, data)
-        self.cmd(LOAD, addr, self.staged(data), len(data))
+        self.cmd(LOAD, addr, self.staged(data, share), len(data))
 
-    def check_bytes(self, addr, data):
-        self.cmd(CHECK, addr, self.staged(data), len(data))
+    def fill(self, addr, length, block):
+        """Loads length bytes of a repeated block, staged once."""
+        for start in range(0, length, len(block)):
+            self.load(addr + start, block[:length - start], share=True)
+
+    def check_bytes(self, addr, data, share=False):
+        self.cmd(CHECK, addr, self.staged(data, share), len(data))
 
     def check(self, addr, length):
         self.check_bytes(addr, self.mem.read(addr, length))
@@ -186,12 +199,15 @@ class Scenario:
                                           write_error=self.write_error)
             for addr, data in writes.items():
                 self.mem.write(addr, data)
-            if status in (m.OK, m.WRITE_ERROR):
+            result_kind = "result"
+            if d is not None and m.is_large(d, self.build) and status in LARGE_RUN_STATUSES:
+                result_kind = self.large_submitted(queue, d, status)
+            if status in (m.OK, m.WRITE_ERROR) and result_kind:
                 r_addr, length = m.result_range(d)
                 self.cmd(ALLOW, r_addr, length)
                 if status == m.WRITE_ERROR:
                     self.undefined.append((r_addr, r_addr + length))
-                queue.unchecked.append(("result", r_addr, length))
+                queue.unchecked.append((result_kind, r_addr, length))
             self.log.append(f"queue {q} sq {queue.sq_tail} cq {queue.cq_tail} phase {queue.phase} "
                             f"tag {0 if d is None else d.tag:#x} status {status}\n")
             cq_slot = queue.cq_base + 16 * queue.cq_tail
@@ -204,6 +220,31 @@ class Scenario:
             queue.sq_tail = (queue.sq_tail + 1) % (1 << queue.sq_log)
         if doorbell:
             self.wr32(qreg(q, SQ_TAIL), queue.sq_tail)
+
+    def large_submitted(self, queue, d, status):
+        """Scratch and guards of a large job that passed its checks, and how its result is checked.
+
+        Returns the kind of check of a result that the job writes, or None
+        where an earlier step failed, so that the result range is never
+        written and must keep its contents.
+        """
+        size = m.scratch_size(d)
+        self.cmd(ALLOW, d.scratch_addr, size)
+        self.undefined.append((d.scratch_addr, d.scratch_addr + size))
+        if d.scratch_addr >= 64:
+            queue.unchecked.append(("bytes", d.scratch_addr - 64, 64))
+        if d.scratch_addr + size + 64 <= TOP:
+            queue.unchecked.append(("bytes", d.scratch_addr + size, 64))
+        kind = "shared_result" if m.result_range(d)[1] >= 1 << 20 else "result"
+        if status == m.OK:
+            return kind
+        steps = m.large_steps(d, self.build)
+        _, failed = m.large_outcome(d, self.mem, self.build, self.read_error, self.write_error)
+        if status == m.WRITE_ERROR and failed == len(steps) - 1:
+            return kind
+        r_addr, length = m.result_range(d)
+        queue.unchecked.append(("result", r_addr, length))
+        return None
 
     def cq_tail_value(self, q):
         queue = self.queues[q]
@@ -221,9 +262,15 @@ class Scenario:
     def check_queue(self, q):
         queue = self.queues[q]
         for kind, addr, length in queue.unchecked:
-            if kind == "record":
+            if kind in ("record", "bytes"):
                 self.check(addr, length)
-            elif not self.overlaps(self.undefined, addr, addr + length):
+            elif self.overlaps(self.undefined, addr, addr + length):
+                pass
+            elif kind == "shared_result":
+                self.check(addr - 64, 64)
+                self.check_bytes(addr, self.mem.read(addr, length), share=True)
+                self.check(addr + length, 64)
+            else:
                 self.check(addr - 64, length + 128)
         queue.unchecked = []
 
@@ -820,10 +867,15 @@ def mixed_test(log_n):
         full = (n // 2) * bits // 8
         s.cfg(rd_latency=60, r_gap=5, w_stall=5, interleave=1)
         s.setup_queue(0)
-        s.submit(0, [s.int_mul(log_n, bits, b"\xff" * full, b"\xff" * full, 0x8000 + log_n),
-                     s.point_job(m.NTT_FWD, log_n, s.points(n), b"", 0x8100 + log_n),
-                     s.point_job(m.NTT_INV, log_n, s.points(n), b"", 0x8200 + log_n),
-                     s.point_job(m.POLY_NEGACYCLIC, log_n, s.points(n), s.points(n), 0x8300 + log_n)])
+        jobs = [s.int_mul(log_n, bits, b"\xff" * full, b"\xff" * full, 0x8000 + log_n),
+                s.point_job(m.NTT_FWD, log_n, s.points(n), b"", 0x8100 + log_n),
+                s.point_job(m.NTT_INV, log_n, s.points(n), b"", 0x8200 + log_n),
+                s.point_job(m.POLY_NEGACYCLIC, log_n, s.points(n), s.points(n), 0x8300 + log_n)]
+        if log_n > s.build.max_log_n:
+            s.cmd(BUDGET, 6_000_000)
+            for desc in jobs:
+                desc.scratch_addr = scratch_area(s, desc.opcode, log_n)
+        s.submit(0, jobs)
         s.wait_done(0)
     return run
 
@@ -3596,6 +3648,586 @@ def test_desc_limits(s, case):
     s.rd32(qreg(0, STATUS), 1, 0x703)
 
 
+# Large jobs: one and two sizes past MaxLogN, which the engine runs in four
+# steps through a scratch area of the host's memory. Each scratch area has a
+# random guard line on both sides that must keep its bytes, and only the area
+# itself is open to writes. The area starts filled with 0xFF bytes, which are
+# not canonical points, so a step that read scratch before writing it would
+# end the job NONCANONICAL.
+SCRATCH_FILL = b"\xff" * 4096
+
+# The plan's estimate for an INT_MUL at 2^18 points, printed beside the
+# measured cycles; the mission sets no cycle figure for large jobs
+PLAN_LARGE_MUL_CYCLES = 345_000
+
+
+def large_sizes(s):
+    return (s.build.max_log_n + 1, s.build.max_log_n + 2)
+
+
+def lines(addr, length):
+    lo, hi = m.lines_of(addr, length)
+    return (hi - lo) // m.BEAT
+
+
+def scratch_area(s, opcode, log_n, addr=None):
+    size = (8 if opcode in m.NTT_JOBS else 16) << log_n
+    if addr is None:
+        addr = s.buffer(size + 64, 64)
+    if addr >= 64:
+        s.load(addr - 64, s.rng.randbytes(64))
+    for start in range(0, size, len(SCRATCH_FILL)):
+        s.cmd(LOAD, addr + start, s.staged(SCRATCH_FILL, share=True), len(SCRATCH_FILL))
+    if addr + size < TOP:
+        s.load(addr + size, s.rng.randbytes(64))
+    return addr
+
+
+def large_result_buffer(s, length, offset=0):
+    """A result range with random guard lines, its body from one staged block when it is long."""
+    if length < 1 << 20:
+        return s.result_buffer(length, offset)
+    addr = s.buffer(length + 64, offset + 64)
+    s.load(addr - 64, s.rng.randbytes(64))
+    s.fill(addr, length, s.rng.randbytes(1 << 16))
+    s.load(addr + length, s.rng.randbytes(64))
+    return addr
+
+
+def large_int_mul(s, log_n, bits, a, b, tag, flags=0, offsets=(0, 0, 0)):
+    desc = s.int_mul(log_n, bits, a, b, tag, flags, offsets)
+    desc.scratch_addr = scratch_area(s, m.INT_MUL, log_n)
+    return desc
+
+
+def large_point_job(s, opcode, log_n, a, b, tag, flags=0):
+    rng = s.rng
+    a_addr = s.operand(a, 8 * rng.randrange(8))
+    b_addr = s.operand(b, 8 * rng.randrange(8)) if b else 0
+    r_addr = large_result_buffer(s, 8 << log_n, 8 * rng.randrange(8))
+    return m.Desc(opcode, flags, log_n, 0, tag, a_addr, b_addr, r_addr, len(a), len(b) if b else 0,
+                  scratch_area(s, opcode, log_n))
+
+
+def large_product(s, log_n, tag, flags=0):
+    """Full random INT_MUL at b_max, or a full cyclic product in a build without carry resolution."""
+    n = 1 << log_n
+    if s.build.carry_support:
+        bits = m.b_max(log_n)
+        full = (n // 2) * bits // 8
+        return large_int_mul(s, log_n, bits, s.rng.randbytes(full), s.rng.randbytes(full), tag, flags, (3, 5, 7))
+    return large_point_job(s, m.POLY_CYCLIC, log_n, s.points(n), s.points(n), tag, flags)
+
+
+def next_record_clean(s, q):
+    """The ring entry after the newest record must still hold its fill, so no record came twice."""
+    queue = s.queues[q]
+    s.check(queue.cq_base + 16 * queue.cq_tail, 16)
+
+
+# Every job type at both large sizes, with short operands, odd widths and
+# byte offsets among them
+def test_large_jobs(s, case):
+    rng = s.rng
+    s.cfg(rd_latency=60, rd_jitter=8, r_gap=5, w_stall=5, b_latency=20, interleave=1)
+    s.cmd(BUDGET, 8_000_000)
+    s.setup_queue(0, sq_log=4, cq_log=4)
+    jobs = []
+    for log_n in large_sizes(s):
+        n = 1 << log_n
+        tag = 0xF000 | log_n << 4
+        bits = rng.randint(9, m.b_max(log_n) - 1)
+        full = (n // 2) * bits // 8
+        if s.build.carry_support:
+            jobs.append(large_int_mul(s, log_n, bits, rng.randbytes(full), rng.randbytes(full - rng.randrange(1, 500)),
+                                      tag, offsets=(1, 33, 63)))
+        jobs += [large_point_job(s, m.POLY_CYCLIC, log_n, s.points(n), s.points(n), tag + 1),
+                 large_point_job(s, m.POLY_NEGACYCLIC, log_n, s.points(n), s.points(n - 9), tag + 2),
+                 large_point_job(s, m.NTT_FWD, log_n, s.points(n), b"", tag + 3, flags=1),
+                 large_point_job(s, m.NTT_INV, log_n, s.points(n // 2 + 5), b"", tag + 4)]
+    s.submit(0, jobs)
+    s.wait_done(0)
+    next_record_clean(s, 0)
+
+
+# All-ones INT_MUL operands of N/2 digits each at b_max, the largest product
+# that the digit bound allows, at both large sizes
+def test_large_int_mul_ones(s, case):
+    s.cfg(rd_latency=80, r_gap=5, w_stall=5, interleave=1)
+    s.cmd(BUDGET, 6_000_000)
+    s.setup_queue(0, irq_enable=1)
+    jobs = []
+    for log_n in large_sizes(s):
+        bits = m.b_max(log_n)
+        full = (1 << (log_n - 1)) * bits // 8
+        jobs.append(large_int_mul(s, log_n, bits, b"\xff" * full, b"\xff" * full, 0x1E00 + log_n, flags=1))
+    s.submit(0, jobs)
+    s.wait_done(0)
+    s.rd32(qreg(0, IRQ_STATUS), 1)
+
+
+# Negacyclic products at 4·N1 and 2·N1, full and zero-padded
+def test_large_negacyclic(s, case):
+    s.cfg(rd_latency=100, r_gap=10, w_stall=10, interleave=1)
+    s.cmd(BUDGET, 8_000_000)
+    s.setup_queue(0)
+    jobs = []
+    for log_n in reversed(large_sizes(s)):
+        n = 1 << log_n
+        tag = 0x4E00 | log_n << 4
+        jobs += [large_point_job(s, m.POLY_NEGACYCLIC, log_n, s.points(n), s.points(n), tag),
+                 large_point_job(s, m.POLY_NEGACYCLIC, log_n, s.points(n // 2 + 3), s.points(17), tag + 1),
+                 large_point_job(s, m.POLY_NEGACYCLIC, log_n, s.points(1), s.points(n - 1), tag + 2),
+                 large_point_job(s, m.POLY_NEGACYCLIC, log_n, s.points(n // 4), s.points(n), tag + 3)]
+    s.submit(0, jobs)
+    s.wait_done(0)
+
+
+# Aborts of queue 0 while its large job runs a given kind of step, with a job
+# of queue 1 accepted behind the barrier. The abort is written once the
+# operand read beats since the doorbell reach the count of the steps before
+# it plus half of the step's own reads: A and B of the forward passes, N1
+# points of each scratch segment that a sub-job loads, and N points for an
+# inverse pass, a reorder or the carry pass. Reads of a step before its last
+# are still under way then, so the job must end ABORTED. In a last step the
+# record may already have been issued, and then the job keeps OK and its
+# result.
+def test_large_abort(s, case):
+    s.cfg(rd_latency=40, lite_delay=0)
+    s.cmd(BUDGET, 8_000_000)
+    s.setup_queue(0, irq_enable=2)
+    s.setup_queue(1, irq_enable=1)
+    low, high = large_sizes(s)
+    segment = (8 << s.build.max_log_n) // m.BEAT
+
+    def operand_lines(desc):
+        return sum(lines(a, n) for a, n in m.operand_ranges(desc))
+
+    rounds = []
+    n = 1 << high
+    desc = large_point_job(s, m.POLY_CYCLIC, high, s.points(n), s.points(n), 0xAB10)
+    rounds.append(("forward cross pass", desc, lines(desc.a_addr, desc.a_len) // 2, [m.ABORTED]))
+    desc = large_product(s, high, 0xAB20)
+    rounds.append(("sub-product", desc, operand_lines(desc) + 2 * segment, [m.ABORTED]))
+    n = 1 << low
+    desc = large_point_job(s, m.POLY_NEGACYCLIC, low, s.points(n), s.points(n), 0xAB30)
+    rounds.append(("inverse cross pass", desc, operand_lines(desc) + 2 * 2 * segment + n // 16, [m.OK, m.ABORTED]))
+    n = 1 << high
+    desc = large_point_job(s, m.NTT_FWD, high, s.points(n), b"", 0xAB40)
+    rounds.append(("reorder", desc, operand_lines(desc) + 4 * segment + n // 16, [m.OK, m.ABORTED]))
+    if s.build.carry_support:
+        n = 1 << low
+        desc = large_product(s, low, 0xAB50)
+        rounds.append(("carry pass", desc, operand_lines(desc) + 2 * 2 * segment + n // 8 + n // 16,
+                       [m.OK, m.ABORTED]))
+
+    for label, desc, beats, statuses in rounds:
+        s.log.append(f"abort in the {label} after {beats} operand beats\n")
+        s.cmd(ARM)
+        s.submit(0, [desc])
+        s.submit(1, [s.product(8, 16, desc.tag + 1, flags=1, full_size=False)])
+        s.expect_status(0, statuses)
+        s.cmd(WAIT_BEATS, beats, 400_000, 10)
+        s.wr32(qreg(0, ABORT), 1)
+        s.poll(qreg(0, STATUS), 2, 0x703)
+        s.rd32(qreg(0, IRQ_STATUS), 2, 2)
+        s.rd32(qreg(0, CQ_TAIL), s.cq_tail_value(0))
+        s.check_deferred(0)
+        s.check_queue(0)
+        s.wait_done(1)
+        s.wr32(qreg(0, CQ_HEAD), s.queues[0].cq_tail)
+        s.wr32(qreg(0, IRQ_STATUS), 7)
+        s.wr32(qreg(1, IRQ_STATUS), 7)
+        s.cmd(IRQ_EXPECT, 0)
+        s.wr32(qreg(0, CONTROL), 1)
+        s.rd32(qreg(0, STATUS), 1, 0x703)
+
+    # Queue 0 runs again
+    s.submit(0, [s.product(8, 20, 0xAB60, full_size=False)])
+    s.wait_done(0)
+
+
+# Bus errors on each kind of traffic of a large job, each followed by a good
+# job: an operand read, a scratch read in a sub-product, a scratch write of
+# the first pass and a result write. Two jobs have two errors, and the one
+# of the earlier step must win. No step runs after the failing one, so a job
+# that fails before its last step must leave its result range untouched.
+def test_large_bus_errors(s, case):
+    rng = s.rng
+    s.cfg(rd_latency=40, r_gap=5, b_latency=30, b_gap=5)
+    s.cmd(BUDGET, 8_000_000)
+    s.setup_queue(0, sq_log=5, cq_log=5)
+    s.setup_queue(1)
+    low, high = large_sizes(s)
+    n1 = 1 << s.build.max_log_n
+
+    def line_in(addr, length, fraction):
+        return (addr + int(length * fraction)) // m.BEAT * m.BEAT
+
+    def good(tag):
+        return s.product(8, 16, tag, full_size=False)
+
+    jobs = []
+    desc = large_product(s, low, 0xBE10)
+    s.error_range(line_in(desc.a_addr, desc.a_len, 0.6), 64, RD_SLVERR)
+    jobs += [desc, good(0xBE11)]
+
+    n = 1 << high
+    desc = large_point_job(s, m.POLY_CYCLIC, high, s.points(n), s.points(n), 0xBE20)
+    r1 = desc.scratch_addr + 8 * n
+    s.error_range(r1 + 8 * n1 + 64 * 5, 64, RD_DECERR)
+    jobs += [desc, good(0xBE21)]
+
+    n = 1 << low
+    desc = large_point_job(s, m.NTT_INV, low, s.points(n), b"", 0xBE30)
+    s.error_range(desc.scratch_addr + 8 * n1 + 64 * 3, 64, WR_SLVERR)
+    jobs += [desc, good(0xBE31)]
+
+    desc = large_product(s, high, 0xBE40)
+    s.error_range(line_in(desc.r_addr, m.result_range(desc)[1], 0.5), 64, WR_DECERR)
+    jobs += [desc, good(0xBE41)]
+
+    # Operand B of the second pass fails before the result write of the last step
+    n = 1 << low
+    desc = large_point_job(s, m.POLY_NEGACYCLIC, low, s.points(n), s.points(n), 0xBE50)
+    s.error_range(line_in(desc.b_addr, desc.b_len, 0.25), 64, RD_SLVERR)
+    s.error_range(line_in(desc.r_addr, 8 * n, 0.75), 64, WR_SLVERR)
+    jobs += [desc, good(0xBE51)]
+
+    # A scratch write of the first pass fails before a sub-job reads that line
+    n = 1 << high
+    desc = large_point_job(s, m.NTT_FWD, high, s.points(n), b"", 0xBE60)
+    line = desc.scratch_addr + 8 * n1 * 3 + 64 * rng.randrange(n1 // 8)
+    s.error_range(line, 64, WR_DECERR)
+    s.error_range(line, 64, RD_DECERR)
+    jobs += [desc, good(0xBE61)]
+
+    expected = [m.READ_ERROR, m.OK, m.READ_ERROR, m.OK, m.WRITE_ERROR, m.OK, m.WRITE_ERROR, m.OK,
+                m.READ_ERROR, m.OK, m.WRITE_ERROR, m.OK]
+    before = len(s.log)
+    s.submit(0, jobs)
+    got = [int(line.split("status ")[1]) for line in s.log[before:]]
+    assert got == expected, got
+    s.submit(1, [good(0xBE70), s.point_job(m.NTT_FWD, s.build.max_log_n, s.points(n1), b"", 0xBE71)])
+    s.wait_done(0)
+    s.wait_done(1)
+    next_record_clean(s, 0)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
+
+
+# A double-bit error in every scratchpad word once the first sub-product has
+# loaded its two segments: the sub-product's transform meets it, and the job
+# must end ECC_ERROR. The operands are whole lines, so the read beats up to
+# that point are A, B and two segments of N1 points. Clean jobs follow and
+# must correct nothing.
+def test_large_ecc_double(s, case):
+    s.cfg(rd_latency=40)
+    s.cmd(BUDGET, 6_000_000)
+    s.setup_queue(0)
+    s.setup_queue(1)
+    s.rd32(ECC_COUNT, 0)
+    log_n = s.build.max_log_n + 1
+    n = 1 << log_n
+    a_addr = s.operand(s.points(n))
+    b_addr = s.operand(s.points(n))
+    r_addr = s.result_buffer(8 * n)
+    desc = m.Desc(m.POLY_CYCLIC, 0, log_n, 0, 0xECD0, a_addr, b_addr, r_addr, 8 * n, 8 * n,
+                  scratch_area(s, m.POLY_CYCLIC, log_n))
+    s.cmd(ARM)
+    s.submit(0, [desc])
+    s.submit(1, [s.product(8, 16, 0xECD1, full_size=False)])
+    s.expect_status(0, [m.ECC_ERROR])
+    segment = (8 << s.build.max_log_n) // m.BEAT
+    s.cmd(WAIT_BEATS, 2 * n // 8 + 2 * segment, 400_000, 20)
+    s.cmd(FLIP_ALL, 3, 40)
+    s.wait_done(0)
+    s.check_deferred(0)
+    s.wait_done(1)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
+    s.wr32(ECC_COUNT, 0)
+    s.rd32(ECC_COUNT, 0)
+    s.submit(0, [large_point_job(s, m.NTT_FWD, log_n, s.points(n), b"", 0xECD2),
+                 s.product(10, 20, 0xECD3, full_size=False)])
+    s.wait_done(0)
+    s.rd32(ECC_COUNT, 0)
+
+
+def large_check_refusals(s):
+    """Descriptors of large sizes that fail one of the checks, or two in a known order."""
+    top = 1 << s.build.axi_addr_width
+    base = FORBIDDEN_BASE + 0x1000 * s.rng.randrange(16)
+    scratch = FORBIDDEN_BASE + 0x80_0000
+    descs = []
+    for log_n in large_sizes(s):
+        n = 1 << log_n
+        bits = m.b_max(log_n)
+        full = (n // 2) * bits // 8
+        mul = dict(opcode=m.INT_MUL, log_n=log_n, digit_bits=bits, a_addr=base + 1, b_addr=base + 0x4_0003,
+                   r_addr=base + 0x8_0005, a_len=full, b_len=full, scratch_addr=scratch)
+        point = dict(mul, opcode=m.POLY_CYCLIC, digit_bits=0, a_addr=base, b_addr=base + 0x4_0000,
+                     r_addr=base + 0x8_0000, a_len=8 * n, b_len=8 * n)
+        ntt = dict(point, opcode=m.NTT_FWD, b_addr=0, b_len=0)
+        descs += [
+            dict(mul, digit_bits=bits + 1), dict(mul, digit_bits=7),
+            dict(mul, digit_bits=bits + 1, scratch_addr=scratch + 8),
+            dict(mul, a_len=full + 1), dict(point, b_len=8 * n + 8), dict(ntt, a_len=8 * n + 8),
+            dict(mul, scratch_addr=scratch + 32), dict(point, scratch_addr=scratch + 8),
+            dict(ntt, scratch_addr=scratch + 1),
+            dict(point, opcode=m.POLY_NEGACYCLIC, scratch_addr=scratch + 0x40_0020),
+            dict(point, a_addr=base + 4), dict(point, a_addr=base + 4, scratch_addr=scratch + 16),
+            dict(mul, scratch_addr=top - (16 << log_n) + 64), dict(point, scratch_addr=top - (16 << log_n) + 8),
+            dict(ntt, scratch_addr=top - (8 << log_n) + 64), dict(point, scratch_addr=top - (8 << log_n)),
+            dict(ntt, scratch_addr=top), dict(mul, scratch_addr=(1 << 64) - 64), dict(point, scratch_addr=1 << 63),
+            dict(point, reserved=b"\x01" + bytes(15)), dict(ntt, reserved=bytes(15) + b"\x80"),
+            dict(mul, reserved=bytes(7) + b"\x10" + bytes(8), digit_bits=bits + 1),
+            dict(point, digit_bits=8), dict(ntt, b_len=8), dict(mul, opcode=6),
+        ]
+    m3 = s.build.max_log_n + 3
+    descs += [dict(mul, log_n=m3, scratch_addr=0), dict(point, log_n=m3, scratch_addr=0),
+              dict(ntt, opcode=m.NTT_INV, log_n=m3, scratch_addr=0), dict(point, log_n=0x80 | (m3 - 2), scratch_addr=0),
+              dict(mul, log_n=s.build.max_log_n, digit_bits=m.b_max(s.build.max_log_n), a_len=64, b_len=64),
+              dict(point, log_n=s.build.max_log_n, scratch_addr=64), dict(ntt, log_n=8, a_len=64, scratch_addr=1 << 40)]
+    return descs
+
+
+# The descriptor checks that large jobs add, each alone and with another
+# check in priority order, with every buffer and scratch area in a range whose
+# reads fail the test. Then accepted large jobs at the limits: a scratch area
+# at address zero and one that ends exactly at the top of the address space.
+def test_large_checks(s, case):
+    s.cfg(rd_latency=20, r_gap=2, lite_delay=0)
+    s.cmd(BUDGET, 6_000_000)
+    s.error_range(FORBIDDEN_BASE, 1 << 24, RD_FORBIDDEN)
+    top = 1 << s.build.axi_addr_width
+    near_top = (16 << large_sizes(s)[1]) + 4096
+    s.error_range(top - near_top, near_top, RD_FORBIDDEN)
+    s.setup_queue(0, sq_log=7, cq_log=7, irq_enable=1)
+    descs = []
+    for index, fields in enumerate(large_check_refusals(s)):
+        desc = m.Desc(**dict(fields, tag=0xC4000 + index, flags=index & 1))
+        assert m.check(desc, s.build) != m.OK, (index, fields)
+        descs.append(desc)
+    s.submit(0, descs)
+    s.wait_done(0)
+    s.cmd(ERR_CLEAR)
+
+    low, high = large_sizes(s)
+    n = 1 << high
+    at_zero = large_point_job(s, m.NTT_FWD, high, s.points(n), b"", 0xC4100)
+    at_zero.scratch_addr = scratch_area(s, m.NTT_FWD, high, 0)
+    n = 1 << low
+    at_top = large_point_job(s, m.POLY_CYCLIC, low, s.points(n), s.points(n - 1), 0xC4101, flags=1)
+    at_top.scratch_addr = scratch_area(s, m.POLY_CYCLIC, low, top - (16 << low))
+    for desc in (at_zero, at_top):
+        assert m.check(desc, s.build) == m.OK
+    s.submit(0, [at_zero, at_top])
+    s.wait_done(0)
+    s.rd32(qreg(0, IRQ_STATUS), 1)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
+
+
+def refusals_at_large_sizes(s):
+    """Refusals of large descriptors that come from checks ahead of the size check,
+    and sizes past the largest large job, with a zero scratch address."""
+    base = FORBIDDEN_BASE + 0x1000 * s.rng.randrange(16)
+    descs = []
+    m3 = s.build.max_log_n + 3
+    for log_n in large_sizes(s) + (m3, m3 + 1, 0xFF):
+        n = 1 << min(log_n, 20)
+        mul = dict(opcode=m.INT_MUL, log_n=log_n, digit_bits=16, a_addr=base + 1, b_addr=base + 0x4_0003,
+                   r_addr=base + 0x8_0005, a_len=64, b_len=64)
+        point = dict(mul, opcode=m.POLY_NEGACYCLIC, digit_bits=0, a_addr=base, b_addr=base + 0x4_0000,
+                     r_addr=base + 0x8_0000, a_len=8 * n, b_len=8 * n)
+        ntt = dict(point, opcode=m.NTT_INV, b_addr=0, b_len=0)
+        descs += [dict(mul), dict(point), dict(ntt), dict(mul, opcode=0), dict(point, opcode=7),
+                  dict(point, reserved=bytes(15) + b"\x01"), dict(ntt, reserved=b"\x20" + bytes(15)),
+                  dict(mul, reserved=bytes(8) + b"\x04" + bytes(7)), dict(point, digit_bits=9), dict(ntt, b_len=8),
+                  dict(ntt, flags=2)]
+    for log_n in (8, 12, s.build.max_log_n):
+        n = 1 << log_n
+        mul = dict(opcode=m.INT_MUL, log_n=log_n, digit_bits=16, a_addr=base + 1, b_addr=base + 0x4_0003,
+                   r_addr=base + 0x8_0005, a_len=64, b_len=64)
+        point = dict(mul, opcode=m.POLY_CYCLIC, digit_bits=0, a_addr=base, b_addr=base + 0x4_0000,
+                     r_addr=base + 0x8_0000, a_len=8 * n, b_len=8 * n)
+        ntt = dict(point, opcode=m.NTT_FWD, b_addr=0, b_len=0)
+        for byte in range(8):
+            descs.append(dict((mul, point, ntt)[byte % 3], scratch_addr=0x40 << (8 * byte)))
+        descs += [dict(point, scratch_addr=FORBIDDEN_BASE + 0x80_0000), dict(mul, scratch_addr=1),
+                  dict(ntt, reserved=bytes(3) + b"\x02" + bytes(12))]
+    return [fields for fields in descs if m.check(m.Desc(**fields), s.build) != m.OK]
+
+
+# Descriptors at the large sizes, and ordinary ones with a scratch address,
+# that fail checks which come before the size check or lie past the large
+# sizes: BAD_OPCODE, BAD_RESERVED for bytes 48 to 63 and for a non-zero
+# scratch address on an ordinary job, UNSUPPORTED for INT_MUL without carry
+# resolution and BAD_SIZE from MaxLogN + 3 on. Good jobs are interleaved, and
+# no refused descriptor may touch memory.
+def test_large_refusals(s, case):
+    s.cfg(rd_latency=30, r_gap=10)
+    s.error_range(FORBIDDEN_BASE, 1 << 24, RD_FORBIDDEN)
+    s.setup_queue(0, sq_log=7, cq_log=7, irq_enable=1)
+    descs = []
+    for index, fields in enumerate(refusals_at_large_sizes(s)):
+        descs.append(m.Desc(**dict(fields, tag=0x5C000 + index)))
+        if index % 4 == 3:
+            descs.append(s.product(8, 16, 0x5C800 + index, full_size=False))
+    descs.append(s.product(8, 16, 0x5CFFF, flags=1, full_size=False))
+    s.submit(0, descs)
+    s.wait_done(0)
+    s.rd32(qreg(0, IRQ_STATUS), 1)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
+
+
+# A large product between two chained ordinary jobs: its operand A is the
+# result of the job before it, and the job after it reads its result. Writes
+# are committed at their B response with slow responses, so a job that read
+# before the writes it depends on had landed would see the old bytes. Once
+# for point jobs and once for INT_MUL.
+def test_large_chained(s, case):
+    rng = s.rng
+    s.cfg(rd_latency=150, b_latency=200, b_gap=20, commit_at_b=1)
+    s.cmd(BUDGET, 8_000_000)
+    s.setup_queue(0)
+    top = s.build.max_log_n
+    n1 = 1 << top
+    first = s.point_job(m.NTT_FWD, top, s.points(n1), b"", 0xC600)
+    n = 2 * n1
+    big = m.Desc(m.POLY_CYCLIC, 0, top + 1, 0, 0xC601, first.r_addr, s.operand(s.points(n)),
+                 s.result_buffer(8 * n, 24), 8 * n1, 8 * n, scratch_area(s, m.POLY_CYCLIC, top + 1))
+    last = m.Desc(m.NTT_INV, 0, top, 0, 0xC602, big.r_addr + 8 * n1, 0, s.result_buffer(8 * n1), 8 * n1, 0)
+    jobs = [first, big, last]
+    if s.build.carry_support:
+        bits = 16
+        small = s.int_mul(top, bits, rng.randbytes(n1 * bits // 16), rng.randbytes(n1 * bits // 16 - 3), 0xC610,
+                          offsets=(1, 2, 3))
+        small_len = small.a_len + small.b_len
+        n = 4 * n1
+        other = rng.randbytes((n // 2) * bits // 8)
+        big = m.Desc(m.INT_MUL, 0, top + 2, bits, 0xC611, small.r_addr, s.operand(other, 9),
+                     s.result_buffer(small_len + len(other), 11), small_len, len(other),
+                     scratch_area(s, m.INT_MUL, top + 2))
+        tail = rng.randbytes(40)
+        part = (n1 // 2) * bits // 8
+        after = m.Desc(m.INT_MUL, 0, top, bits, 0xC612, s.operand(tail, 5), big.r_addr + 7,
+                       s.result_buffer(len(tail) + part, 13), len(tail), part)
+        jobs += [small, big, after]
+    s.submit(0, jobs)
+    s.wait_done(0)
+
+
+# N = 256 jobs right behind large jobs, with short operands, so stale
+# scratchpad contents from a sub-product would show in the zero padding
+def test_large_then_256(s, case):
+    s.cfg(rd_latency=60)
+    s.cmd(BUDGET, 6_000_000)
+    s.setup_queue(0)
+    low, high = large_sizes(s)
+
+    def short_jobs(tag):
+        jobs = [s.point_job(m.NTT_FWD, 8, s.points(3), b"", tag),
+                s.point_job(m.POLY_NEGACYCLIC, 8, s.points(5), s.points(7), tag + 1)]
+        return jobs + [s.product(8, 16, tag + 2, full_size=False)]
+
+    s.submit(0, [large_point_job(s, m.NTT_FWD, high, s.points(1 << high), b"", 0x2500)] + short_jobs(0x2510))
+    s.submit(0, [large_product(s, low, 0x2520)] + short_jobs(0x2530))
+    s.submit(0, [large_point_job(s, m.NTT_INV, low, s.points(1 << low), b"", 0x2540),
+                 s.point_job(m.NTT_INV, 8, s.points(2), b"", 0x2541)])
+    s.wait_done(0)
+
+
+# Records in order around a large job on two queues. Queue 1's job and queue
+# 0's first two jobs come before the large job, whose first operand beats
+# must therefore follow their records. Queue 1's later jobs, submitted once
+# the large job reads its operands, must wait for its record, and so must
+# queue 0's job behind it.
+def test_large_barrier(s, case):
+    s.cfg(rd_latency=40, lite_delay=0)
+    s.cmd(BUDGET, 6_000_000)
+    s.setup_queue(0)
+    s.setup_queue(1)
+    _, high = large_sizes(s)
+    before = s.product(8, 16, 0xBA10, full_size=False)
+    early = [s.product(8, 20, 0xBA00, full_size=False), s.point_job(m.NTT_FWD, 9, s.points(300), b"", 0xBA01)]
+    big = large_product(s, high, 0xBA02)
+    s.cmd(ARM)
+    s.submit(1, [before])
+    s.submit(0, early + [big])
+    beats = sum(s.operand_beats(desc) for desc in early + [before])
+    s.cmd(WAIT_BEATS, beats + 4, 200_000, 0)
+    s.rd32(qreg(1, CQ_TAIL), s.cq_tail_value(1))
+    s.rd32(qreg(0, CQ_TAIL), 2 | 1 << 16)
+    s.check_queue(1)
+    s.submit(1, [s.product(8, 24, 0xBA11, full_size=False), s.point_job(m.POLY_CYCLIC, 8, s.points(9),
+                                                                         s.points(4), 0xBA12)])
+    s.submit(0, [s.product(8, 12, 0xBA03, full_size=False)])
+    s.cmd(WAIT, 2000)
+    s.rd32(qreg(1, CQ_TAIL), 1 | 1 << 16)
+    s.rd32(qreg(0, CQ_TAIL), 2 | 1 << 16)
+    s.wait_done(0)
+    s.wait_done(1)
+
+
+def perf_large(s, name, estimate=0):
+    s.perf(PERF_LARGE, name, estimate)
+
+
+# INT_MUL at 2^(MaxLogN + 2) points: random operands of N/2 digits at b = 9,
+# then all-ones operands at b_max, each timed from its doorbell to its record
+def test_perf_large_mul(s, case):
+    rng = s.rng
+    log_n = s.build.max_log_n + 2
+    s.cfg(rd_latency=200, lite_delay=0)
+    s.cmd(BUDGET, 30_000_000)
+    s.setup_queue(0)
+    for bits, ones in ((9, False), (m.b_max(log_n), True)):
+        full = (1 << (log_n - 1)) * bits // 8
+        a, b = (b"\xff" * full, b"\xff" * full) if ones else (rng.randbytes(full), rng.randbytes(full))
+        desc = large_int_mul(s, log_n, bits, a, b, 0x7700 + bits)
+        s.cmd(ARM)
+        s.submit(0, [desc])
+        s.wait_done(0)
+        perf_large(s, f"large_mul_{'ones' if ones else 'b'}{bits}", PLAN_LARGE_MUL_CYCLES)
+
+
+def test_perf_large_negacyclic(s, case):
+    log_n = s.build.max_log_n + 2
+    n = 1 << log_n
+    s.cfg(rd_latency=200, lite_delay=0)
+    s.cmd(BUDGET, 30_000_000)
+    s.setup_queue(0)
+    desc = large_point_job(s, m.POLY_NEGACYCLIC, log_n, s.points(n), s.points(n), 0x7800)
+    s.cmd(ARM)
+    s.submit(0, [desc])
+    s.wait_done(0)
+    perf_large(s, "large_negacyclic")
+
+
+# NTT_FWD of random points, then NTT_INV of its result, which must give the
+# points back. Both operands are staged once, so the test fits the testbench.
+def test_perf_large_ntt(s, case):
+    log_n = s.build.max_log_n + 2
+    n = 1 << log_n
+    s.cfg(rd_latency=200, lite_delay=0)
+    s.cmd(BUDGET, 30_000_000)
+    s.setup_queue(0)
+    x = s.points(n)
+    a_addr = s.buffer(8 * n)
+    s.load(a_addr, x, share=True)
+    forward = m.Desc(m.NTT_FWD, 0, log_n, 0, 0x7900, a_addr, 0, large_result_buffer(s, 8 * n), 8 * n, 0,
+                     scratch_area(s, m.NTT_FWD, log_n))
+    s.cmd(ARM)
+    s.submit(0, [forward])
+    s.wait_done(0)
+    perf_large(s, "large_ntt_fwd")
+    inverse = m.Desc(m.NTT_INV, 0, log_n, 0, 0x7901, forward.r_addr, 0, large_result_buffer(s, 8 * n), 8 * n, 0,
+                     scratch_area(s, m.NTT_INV, log_n))
+    s.cmd(ARM)
+    s.submit(0, [inverse])
+    s.wait_done(0)
+    perf_large(s, "large_ntt_inv")
+
+
 TESTS = {
     "regs": lambda s, case: test_regs(s),
     "int_mul_256_ones": test_int_mul_256_ones,
@@ -3675,6 +4307,20 @@ TESTS = {
     "point_edges": point_edges(9, compact=True),
     "desc_limits": test_desc_limits,
     "int_mul_widths": test_int_mul_widths,
+    "large_jobs": test_large_jobs,
+    "large_int_mul_ones": test_large_int_mul_ones,
+    "large_negacyclic": test_large_negacyclic,
+    "large_abort": test_large_abort,
+    "large_bus_errors": test_large_bus_errors,
+    "large_ecc_double": test_large_ecc_double,
+    "large_checks": test_large_checks,
+    "large_refusals": test_large_refusals,
+    "large_chained": test_large_chained,
+    "large_then_256": test_large_then_256,
+    "large_barrier": test_large_barrier,
+    "perf_large_mul": test_perf_large_mul,
+    "perf_large_negacyclic": test_perf_large_negacyclic,
+    "perf_large_ntt": test_perf_large_ntt,
 }
 
 
