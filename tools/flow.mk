@@ -4,7 +4,8 @@
 GATESYN ?= gatesyn
 POPPY ?= poppy
 
-.PHONY: elab test-poppy top-event top-event-macros perf-event random-long edge-long formal-sim
+.PHONY: elab test-poppy top-event top-event-macros perf-event random-long edge-long formal-sim \
+  top-event-fstep perf-large
 
 # Elaboration check: the synthesis tool reads each build whole and refuses
 # latches, combinational loops, undriven and multiply driven nets.
@@ -39,6 +40,16 @@ PERF_EVENT_TESTS ?=
 perf-event: $(BUILD)/venv/.done
 	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --sim '$(EVENT_SIM)' --seed $(SEED) \
 	  --jobs $(TOP_JOBS) --list dv/tests/perf_tests.txt $(PERF_EVENT_TESTS)
+
+# Large jobs, one and two sizes past MaxLogN, on the layout build (N = 8,192
+# and 16,384), and their performance tests at 2^18 points on the default build
+top-event-fstep: $(BUILD)/venv/.done
+	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --sim '$(EVENT_SIM)' --seed $(SEED) \
+	  --jobs $(TOP_JOBS) --files rtl/build_layout.f --list dv/tests/fstep_tests.txt
+
+perf-large: $(BUILD)/venv/.done
+	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --sim '$(EVENT_SIM)' --seed $(SEED) \
+	  --jobs $(TOP_JOBS) --list dv/tests/perf_large_tests.txt
 
 # Random job mix on the seeds of dv/tests/random_long.txt, outside CI
 random-long: $(BUILD)/venv/.done
