@@ -225,8 +225,9 @@ class Scenario:
         """Scratch and guards of a large job that passed its checks, and how its result is checked.
 
         Returns the kind of check of a result that the job writes, or None
-        where an earlier step failed, so that the result range is never
-        written and must keep its contents.
+        where a step failed. A failure before the last step leaves the result
+        range unwritten, so it must keep its contents, and a failure in the
+        last step leaves it undefined.
         """
         size = m.scratch_size(d)
         self.cmd(ALLOW, d.scratch_addr, size)
@@ -240,10 +241,12 @@ class Scenario:
             return kind
         steps = m.large_steps(d, self.build)
         _, failed = m.large_outcome(d, self.mem, self.build, self.read_error, self.write_error)
-        if status == m.WRITE_ERROR and failed == len(steps) - 1:
-            return kind
         r_addr, length = m.result_range(d)
-        queue.unchecked.append(("result", r_addr, length))
+        if failed == len(steps) - 1:
+            self.cmd(ALLOW, r_addr, length)
+            self.undefined.append((r_addr, r_addr + length))
+        else:
+            queue.unchecked.append(("result", r_addr, length))
         return None
 
     def cq_tail_value(self, q):
