@@ -875,7 +875,7 @@ def mixed_test(log_n):
                 s.point_job(m.NTT_INV, log_n, s.points(n), b"", 0x8200 + log_n),
                 s.point_job(m.POLY_NEGACYCLIC, log_n, s.points(n), s.points(n), 0x8300 + log_n)]
         if log_n > s.build.max_log_n:
-            s.cmd(BUDGET, 6_000_000)
+            s.cmd(BUDGET, 4_000_000)
             for desc in jobs:
                 desc.scratch_addr = scratch_area(s, desc.opcode, log_n)
         s.submit(0, jobs)
@@ -3733,7 +3733,7 @@ def next_record_clean(s, q):
 def test_large_jobs(s, case):
     rng = s.rng
     s.cfg(rd_latency=60, rd_jitter=8, r_gap=5, w_stall=5, b_latency=20, interleave=1)
-    s.cmd(BUDGET, 8_000_000)
+    s.cmd(BUDGET, 4_000_000)
     s.setup_queue(0, sq_log=4, cq_log=4)
     jobs = []
     for log_n in large_sizes(s):
@@ -3757,7 +3757,7 @@ def test_large_jobs(s, case):
 # that the digit bound allows, at both large sizes
 def test_large_int_mul_ones(s, case):
     s.cfg(rd_latency=80, r_gap=5, w_stall=5, interleave=1)
-    s.cmd(BUDGET, 6_000_000)
+    s.cmd(BUDGET, 4_000_000)
     s.setup_queue(0, irq_enable=1)
     jobs = []
     for log_n in large_sizes(s):
@@ -3772,7 +3772,7 @@ def test_large_int_mul_ones(s, case):
 # Negacyclic products at 4·N1 and 2·N1, full and zero-padded
 def test_large_negacyclic(s, case):
     s.cfg(rd_latency=100, r_gap=10, w_stall=10, interleave=1)
-    s.cmd(BUDGET, 8_000_000)
+    s.cmd(BUDGET, 4_000_000)
     s.setup_queue(0)
     jobs = []
     for log_n in reversed(large_sizes(s)):
@@ -3797,7 +3797,7 @@ def test_large_negacyclic(s, case):
 # result.
 def test_large_abort(s, case):
     s.cfg(rd_latency=40, lite_delay=0)
-    s.cmd(BUDGET, 8_000_000)
+    s.cmd(BUDGET, 4_000_000)
     s.setup_queue(0, irq_enable=2)
     s.setup_queue(1, irq_enable=1)
     low, high = large_sizes(s)
@@ -3858,7 +3858,7 @@ def test_large_abort(s, case):
 def test_large_bus_errors(s, case):
     rng = s.rng
     s.cfg(rd_latency=40, r_gap=5, b_latency=30, b_gap=5)
-    s.cmd(BUDGET, 8_000_000)
+    s.cmd(BUDGET, 4_000_000)
     s.setup_queue(0, sq_log=5, cq_log=5)
     s.setup_queue(1)
     low, high = large_sizes(s)
@@ -3925,7 +3925,7 @@ def test_large_bus_errors(s, case):
 # must correct nothing.
 def test_large_ecc_double(s, case):
     s.cfg(rd_latency=40)
-    s.cmd(BUDGET, 6_000_000)
+    s.cmd(BUDGET, 4_000_000)
     s.setup_queue(0)
     s.setup_queue(1)
     s.rd32(ECC_COUNT, 0)
@@ -3999,7 +3999,7 @@ def large_check_refusals(s):
 # at address zero and one that ends exactly at the top of the address space.
 def test_large_checks(s, case):
     s.cfg(rd_latency=20, r_gap=2, lite_delay=0)
-    s.cmd(BUDGET, 6_000_000)
+    s.cmd(BUDGET, 4_000_000)
     s.error_range(FORBIDDEN_BASE, 1 << 24, RD_FORBIDDEN)
     top = 1 << s.build.axi_addr_width
     near_top = (16 << large_sizes(s)[1]) + 4096
@@ -4090,7 +4090,7 @@ def test_large_refusals(s, case):
 def test_large_chained(s, case):
     rng = s.rng
     s.cfg(rd_latency=150, b_latency=200, b_gap=20, commit_at_b=1)
-    s.cmd(BUDGET, 8_000_000)
+    s.cmd(BUDGET, 4_000_000)
     s.setup_queue(0)
     top = s.build.max_log_n
     n1 = 1 << top
@@ -4123,7 +4123,7 @@ def test_large_chained(s, case):
 # scratchpad contents from a sub-product would show in the zero padding
 def test_large_then_256(s, case):
     s.cfg(rd_latency=60)
-    s.cmd(BUDGET, 6_000_000)
+    s.cmd(BUDGET, 4_000_000)
     s.setup_queue(0)
     low, high = large_sizes(s)
 
@@ -4146,7 +4146,7 @@ def test_large_then_256(s, case):
 # queue 0's job behind it.
 def test_large_barrier(s, case):
     s.cfg(rd_latency=40, lite_delay=0)
-    s.cmd(BUDGET, 6_000_000)
+    s.cmd(BUDGET, 4_000_000)
     s.setup_queue(0)
     s.setup_queue(1)
     _, high = large_sizes(s)
@@ -4181,7 +4181,7 @@ def test_perf_large_mul(s, case):
     rng = s.rng
     log_n = s.build.max_log_n + 2
     s.cfg(rd_latency=200, lite_delay=0)
-    s.cmd(BUDGET, 30_000_000)
+    s.cmd(BUDGET, 4_000_000)
     s.setup_queue(0)
     for bits, ones in ((9, False), (m.b_max(log_n), True)):
         full = (1 << (log_n - 1)) * bits // 8
@@ -4197,7 +4197,7 @@ def test_perf_large_negacyclic(s, case):
     log_n = s.build.max_log_n + 2
     n = 1 << log_n
     s.cfg(rd_latency=200, lite_delay=0)
-    s.cmd(BUDGET, 30_000_000)
+    s.cmd(BUDGET, 3_000_000)
     s.setup_queue(0)
     desc = large_point_job(s, m.POLY_NEGACYCLIC, log_n, s.points(n), s.points(n), 0x7800)
     s.cmd(ARM)
@@ -4212,7 +4212,7 @@ def test_perf_large_ntt(s, case):
     log_n = s.build.max_log_n + 2
     n = 1 << log_n
     s.cfg(rd_latency=200, lite_delay=0)
-    s.cmd(BUDGET, 30_000_000)
+    s.cmd(BUDGET, 3_000_000)
     s.setup_queue(0)
     x = s.points(n)
     a_addr = s.buffer(8 * n)
