@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Four-step chunk schedule model: lane plans, datapath modes, factors, switcher modes and store
 runs of every chunk pass of a large job, checked end to end against direct results, and a
-bus-level cycle model of the chunk schedule.
+bus-level cycle model of the chunk schedule in which the DMA's unpacker is run cycle by cycle.
 
 Usage: fstep_schedule.py [--quick] [--seed N] [--b-latency N] [--tables]
 """
@@ -46,6 +46,14 @@ def shift_of_exp(e):
 # ---------------------------------------------------------------------------
 # Geometry of a large job
 
+CHUNK_LOG_LIMIT = 14
+
+
+def build_chunk_log(m):
+    """Chunks of 16,384 points, or N1 where that is smaller."""
+    return min(m, CHUNK_LOG_LIMIT)
+
+
 class Split:
     """N = N1 * N2 with N1 = 2^m (MaxLogN), chunks of 2^chunk_log points."""
 
@@ -58,8 +66,7 @@ class Split:
         self.n2 = 1 << split_log
         self.log_n = m + split_log
         self.n = self.n1 * self.n2
-        # A quarter of N1, and at least one transposition group of 16 words
-        self.chunk_log = max(m - 2, 8) if chunk_log is None else chunk_log
+        self.chunk_log = build_chunk_log(m) if chunk_log is None else chunk_log
         self.c = 1 << self.chunk_log
         self.chunks = self.n // self.c
         self.rows = self.c // 16           # load words of a chunk with 16 data lanes
@@ -218,6 +225,8 @@ def lane_plan(sp, step, chunk):
         negacyclic = kind == "cross_fwd" and step.negacyclic
         lanes = cross_plan(sp, negacyclic)
         rows, _, chunk_stride, group_stride = cross_strides(sp, negacyclic)
+    seg_bytes, chunk_bytes, group_bytes, lane_bytes = lane_strides(sp, step, chunk_stride,
+                                                                   group_stride, rows)
     out = []
     for lane in lanes:
         if lane is None:
@@ -225,13 +234,35 @@ def lane_plan(sp, step, chunk):
             continue
         g, segment = lane
         first = segment * sp.n1 + chunk * chunk_stride + g * group_stride
-        if step.is_int:
-            lo, hi = first * step.digit_bits // 8, (first + rows) * step.digit_bits // 8
-        else:
-            lo, hi = 8 * first, 8 * (first + rows)
-        hi = min(hi, step.src_len)
+        # The DMA's lane base, from whole-byte strides, must start at the lane's first digit
+        lo = segment * seg_bytes + chunk * chunk_bytes + g * group_bytes
+        unit = step.digit_bits if step.is_int else 64
+        assert lo * 8 == first * unit, "lane base off its first digit"
+        hi = min(lo + lane_bytes, step.src_len)
         out.append((first, step.src + lo, step.src + hi) if lo < hi else None)
     return out, rows
+
+
+def lane_strides(sp, step, chunk_stride, group_stride, rows):
+    """Byte strides of a chunk load's lane bases (segment, chunk, group) and a lane's length:
+    8 bytes a point, or b/8 bytes a digit, whole because N1, Q and R are multiples of 8."""
+    bits = step.digit_bits if step.is_int else 64
+    out = []
+    for count in (sp.n1, chunk_stride, group_stride, rows):
+        assert count * bits % 8 == 0, "stride not a whole byte"
+        out.append(count * bits // 8)
+    return out
+
+
+def lane_position_bits(sp, step):
+    """Width of the DMA's lane positions relative to the source's first beat: every lane end
+    of every chunk, with up to 63 bytes of start offset."""
+    top = 0
+    for chunk in range(sp.chunks):
+        plan, _ = lane_plan(sp, step, chunk)
+        if plan is not None:
+            top = max([top] + [hi - step.src + 63 for lane in plan if lane for _, _, hi in [lane]])
+    return top.bit_length()
 
 
 def lane_values(sp, step, mem, lane, rows):
@@ -699,11 +730,21 @@ READ_LATENCY = 200
 READS_IN_FLIGHT = 32
 WRITES_IN_FLIGHT = 16
 BURST_BEATS = 16
-# Three round slots of 256 beats
+BEAT_BITS = 512
+# Three round slots of 256 beats in the gather buffer
+ROUND_SLOTS = 3
 GATHER_BEATS = 768
-# Last load beat to the chunk's last word in the scratchpad: unpacker, butterfly, multipliers,
-# one switcher group and the write-back
-CHUNK_PIPE = 2 + 8 + 7 + 16 + 3 + 2
+# Lane beats per round: 16 for point loads, negacyclic cross loads included, and 32 for integer
+# loads
+POINT_ROUND = 16
+WIDE_ROUND = 32
+# Last unpacker step to the word leaving it
+UNPACK_STAGES = 2
+# Word out of the unpacker to its write in the scratchpad: butterfly, multipliers, one
+# switcher group and the write-back
+DATAPATH_PIPE = 8 + 7 + 16 + 3 + 2
+# Linear loads into the scratchpad without the datapath (carry)
+DIRECT_PIPE = 2
 # Store command to its first W beat: read register, scratchpad, packer, one buffered burst
 STORE_SETUP = 4 + 3 + 2 + BURST_BEATS
 # Between the phases of a sub-job
@@ -714,6 +755,113 @@ SUB_TIMES = {
     16: 33087,
     12: 1777,
 }
+
+
+class LoadShape:
+    """Timing of one load through the unpacker, relative to its first beat: the beats' span,
+    the last word out of the unpacker, and the release of each round's slot."""
+
+    def __init__(self, beats, span, last_word, releases):
+        self.beats = beats
+        self.span = span
+        self.last_word = last_word
+        self.releases = releases
+
+    @property
+    def tail(self):
+        return self.last_word - self.span
+
+
+_shapes = {}
+
+
+def unpack_load(lanes, lane_beats, round_beats, step_bits, steps, hold=0):
+    """Cycle simulation of one load in mk_dma_unpack's rules: each lane a window of two
+    beats, one lane read a cycle from the gather buffer (round robin, data the next cycle), a
+    step once every lane holds its next bits, and a round's slot released when every lane has
+    read its beats of it. Rounds take a slot before their reads issue and their beats arrive
+    one a cycle, lane by lane, READ_LATENCY after issue. The unpacker starts `hold` cycles
+    after the first beat is due."""
+    key = (lanes, lane_beats, round_beats, step_bits, steps, hold)
+    if key in _shapes:
+        return _shapes[key]
+    rounds = -(-lane_beats // round_beats)
+    held, inflight, requested, arrived, pos = ([0] * lanes for _ in range(5))
+    pending = []
+    head = issued = released = 0
+    releases = []
+    returning = None
+    rr = done = t = 0
+    first = last = last_step = None
+    while done < steps:
+        while issued < rounds and issued - released < ROUND_SLOTS:
+            beats = min(round_beats, lane_beats - issued * round_beats)
+            pending += [(lane, t + READ_LATENCY) for lane in range(lanes) for _ in range(beats)]
+            issued += 1
+        if head < len(pending) and t >= pending[head][1]:
+            arrived[pending[head][0]] += 1
+            head += 1
+            first = t if first is None else first
+            last = t
+        run = t >= READ_LATENCY + hold
+        ready = run and all(held[l] and (pos[l] + step_bits <= BEAT_BITS or held[l] == 2)
+                            for l in range(lanes))
+        pick = None
+        for k in range(lanes if run else 0):
+            l = (rr + k) % lanes
+            if held[l] + inflight[l] < 2 and requested[l] < min(lane_beats, arrived[l]):
+                pick = l
+                break
+        if returning is not None:
+            inflight[returning] -= 1
+            held[returning] += 1
+        returning = pick
+        if pick is not None:
+            requested[pick] += 1
+            inflight[pick] += 1
+            rr = pick + 1
+        if ready:
+            done += 1
+            last_step = t
+            for l in range(lanes):
+                pos[l] += step_bits
+                if pos[l] >= BEAT_BITS:
+                    pos[l] -= BEAT_BITS
+                    held[l] -= 1
+        if released < issued:
+            need = min((released + 1) * round_beats, lane_beats)
+            if min(requested) >= need:
+                released += 1
+                releases.append(t - first)
+        t += 1
+    shape = LoadShape(lanes * lane_beats, last - first + 1, last_step + UNPACK_STAGES - first,
+                      releases)
+    _shapes[key] = shape
+    return shape
+
+
+def linear_shape(beats, hold=0):
+    """Linear loads form each word from two consecutive beats, with no lane rounds. Held beats
+    wait in the gather buffer and then go at one word a cycle."""
+    return LoadShape(beats, beats, max(beats, hold + beats // 2) + UNPACK_STAGES, [])
+
+
+def chunk_shape(sp, step, neg_round=POINT_ROUND, hold=0):
+    """The unpacker's work for one chunk: one word a step into datapath 0."""
+    if step.kind in ("deinterleave", "carry"):
+        return linear_shape(beats_of(8 * sp.c), hold)
+    if step.kind == "cross_fwd" and step.is_int:
+        lane_bytes = sp.rows * step.digit_bits // 8
+        return unpack_load(8, beats_of(lane_bytes), WIDE_ROUND, step.digit_bits, sp.rows, hold)
+    if step.kind == "cross_fwd" and step.negacyclic:
+        rows = sp.c // 8
+        return unpack_load(8, rows // 8, neg_round, 64, rows, hold)
+    return unpack_load(16, sp.rows // 8, POINT_ROUND, 64, sp.rows, hold)
+
+
+def sub_load_shape(sp):
+    """An ordinary load of N1 points, two words a step into the scratchpad."""
+    return unpack_load(16, sp.n1 // 128, POINT_ROUND, 128, sp.n1 // 32)
 
 
 class Bus:
@@ -738,15 +886,22 @@ class Bus:
 
 
 class Timeline:
-    def __init__(self, sp, b_latency, lead=0):
+    def __init__(self, sp, b_latency, lead=0, neg_round=POINT_ROUND, route_hold=True):
         self.sp = sp
+        self.route_hold = route_hold
         # Cycles by which a chunk load may issue its reads before its scratchpad is free
         self.lead = lead
+        self.neg_round = neg_round
         self.bus = Bus(b_latency)
         self.spm_free = [0, 0]
         self.next_spm = 0
         self.dp0_free = 0
         self.dp1_free = 0
+        # Every write of the last chunk through datapath 0 counted, so the route may turn
+        self.route_free = 0
+        # Last round slot granted to a chunk load, ahead of the next chunk's first
+        self.slot_free = 0
+        self.route_wait = 0
         self.written = {}
         self.rows = []
 
@@ -769,45 +924,63 @@ def regions(name, sp, segment=None):
 
 
 def pass_traffic(sp, step):
-    """Per chunk: read beats, write beats and the cycles the store needs at least."""
-    if step.kind == "cross_fwd" and step.is_int:
-        # Only the lanes of segments below N2/2 carry digits
-        read = beats_of(sp.c // 2 * step.digit_bits // 8)
-        return read, beats_of(8 * sp.c), 0
+    """Per chunk: write beats and the cycles the store needs at least."""
     if step.kind == "carry":
-        out = beats_of(sp.c * step.digit_bits // 8)
-        return beats_of(8 * sp.c), out, sp.c // 16
-    return beats_of(8 * sp.c), beats_of(8 * sp.c), 0
+        return beats_of(sp.c * step.digit_bits // 8), sp.c // 16
+    return beats_of(8 * sp.c), 0
 
 
 def time_pass(tl, step, reads, writes, name):
     sp = tl.sp
     t_ready = tl.ready(reads)
-    rd_beats, wr_beats, st_cycles = pass_traffic(sp, step)
+    through_dp = step.kind != "carry"
+    wr_beats, st_cycles = pass_traffic(sp, step)
     first = None
     last_write = 0
+    rd_total = 0
     for chunk in range(sp.chunks):
         s = tl.next_spm
         tl.next_spm ^= 1
-        issue = max(tl.spm_free[s] - tl.lead, t_ready, tl.dp0_free)
+        # Round slots go to chunk loads in chunk order
+        issue = max(tl.spm_free[s] - tl.lead, t_ready, tl.dp0_free, tl.slot_free)
         if first is None:
             first = issue
-        beat0, load_end = tl.bus.read(issue, rd_beats)
-        # Beats that arrive before the scratchpad is free wait in the gather buffer
+        beat0 = max(issue + READ_LATENCY, tl.bus.rd_free)
+        # The chunk's words enter the unpacker once its scratchpad is free and, through datapath
+        # 0, once the previous chunk's writes are counted and the route may turn. Its beats wait
+        # in the gather buffer meanwhile, and its later rounds wait for slots.
+        entry = max(beat0, tl.spm_free[s])
+        if through_dp:
+            tl.route_wait += max(0, tl.route_free - entry)
+            entry = max(entry, tl.route_free)
         assert tl.spm_free[s] - beat0 <= GATHER_BEATS
-        load_end = max(load_end, tl.spm_free[s] + rd_beats // 2)
-        _, store_end = tl.bus.write(load_end + CHUNK_PIPE, wr_beats, st_cycles)
+        shape = chunk_shape(sp, step, tl.neg_round, entry - beat0)
+        tl.bus.read(issue, shape.span)
+        last_word = beat0 + shape.last_word
+        rounds = len(shape.releases)
+        if rounds > ROUND_SLOTS:
+            tl.slot_free = beat0 + shape.releases[rounds - 1 - ROUND_SLOTS]
+        else:
+            tl.slot_free = issue
+        rd_total += shape.beats
+        written = last_word + (DATAPATH_PIPE if through_dp else DIRECT_PIPE)
+        # Without the hold the next chunk would still wait for this one's last word into the
+        # datapath, as datapath 0 serves one chunk at a time
+        if through_dp:
+            tl.route_free = written if tl.route_hold else last_word
+        _, store_end = tl.bus.write(written, wr_beats, st_cycles)
         tl.spm_free[s] = store_end
         last_write = store_end
     done = last_write + tl.bus.b_latency
     tl.mark(writes, done)
-    tl.rows.append((name, first, done, sp.chunks * rd_beats, sp.chunks * wr_beats))
+    tl.rows.append((name, first, done, rd_total, sp.chunks * wr_beats))
     return done
 
 
 def time_sub_product(tl, k2, a_regions, b_regions, r_regions, name):
     sp = tl.sp
     beats = beats_of(8 * sp.n1)
+    shape = sub_load_shape(sp)
     xform = SUB_TIMES[sp.m]
     forward = xform // 2
     inverse = xform - forward
@@ -816,12 +989,13 @@ def time_sub_product(tl, k2, a_regions, b_regions, r_regions, name):
     a_issue = max(tl.spm_free[0], tl.ready(a_regions))
     first = min(a_issue, b_issue)
     if b_issue <= a_issue:
-        _, b_end = tl.bus.read(b_issue, beats)
-        _, a_end = tl.bus.read(a_issue, beats)
+        b_beat0, _ = tl.bus.read(b_issue, beats)
+        a_beat0, _ = tl.bus.read(a_issue, beats)
     else:
-        _, a_end = tl.bus.read(a_issue, beats)
-        _, b_end = tl.bus.read(b_issue, beats)
-    start = max(a_end, b_end, tl.dp0_free, tl.dp1_free) + PHASE_GAP
+        a_beat0, _ = tl.bus.read(a_issue, beats)
+        b_beat0, _ = tl.bus.read(b_issue, beats)
+    loaded = max(a_beat0, b_beat0) + shape.last_word + DIRECT_PIPE
+    start = max(loaded, tl.dp0_free, tl.dp1_free) + PHASE_GAP
     fwd_end = start + forward
     tl.spm_free[1] = fwd_end
     tl.dp1_free = fwd_end
@@ -840,10 +1014,11 @@ def time_sub_product(tl, k2, a_regions, b_regions, r_regions, name):
 def time_sub_ntt(tl, regions_rw, name):
     sp = tl.sp
     beats = beats_of(8 * sp.n1)
+    shape = sub_load_shape(sp)
     xform = SUB_TIMES[sp.m] // 2
     issue = max(tl.spm_free[0], tl.ready(regions_rw))
-    _, load_end = tl.bus.read(issue, beats)
-    start = max(load_end, tl.dp0_free) + PHASE_GAP
+    beat0, _ = tl.bus.read(issue, beats)
+    start = max(beat0 + shape.last_word + DIRECT_PIPE, tl.dp0_free) + PHASE_GAP
     end = start + xform
     tl.dp0_free = end
     _, store_end = tl.bus.write(end, beats)
@@ -855,9 +1030,10 @@ def time_sub_ntt(tl, regions_rw, name):
     return done
 
 
-def time_job(sp, op, digit_bits, b_latency, lead=0):
+def time_job(sp, op, digit_bits, b_latency, lead=0, neg_round=POINT_ROUND, detail=False,
+             route_hold=True):
     """Cycles from the first step's first read to the last write response."""
-    tl = Timeline(sp, b_latency, lead)
+    tl = Timeline(sp, b_latency, lead, neg_round, route_hold)
     neg = op == "POLY_NEGACYCLIC"
     is_int = op == "INT_MUL"
     if op in ("INT_MUL", "POLY_CYCLIC", "POLY_NEGACYCLIC"):
@@ -885,6 +1061,8 @@ def time_job(sp, op, digit_bits, b_latency, lead=0):
             time_sub_ntt(tl, regions("R0", sp, k2), "sub-INTT %d" % k2)
         time_pass(tl, Step("cross_inv"), regions("R0", sp), [("result", 0)], "inverse cross")
     total = max(done for _, _, done, _, _ in tl.rows)
+    if detail:
+        return total, tl.rows, tl
     return total, tl.rows
 
 
@@ -952,6 +1130,9 @@ def main():
                 and SHIFT_OF[sch.root(16)] == 156 and SHIFT_OF[sch.root(32)] == 78,
                 "butterfly and table roots")
     fails.check(root_pow(4) == sch.PSI, "new root squared twice is the old one")
+    # The lane tables cover x[12:0] and the rest is a rotation of 39 per step of x[18:13]
+    fails.check(root_pow(1 << 13) == POW2[39] and shift_of_exp(1 << 12) is None,
+                "rotation of 39 per 2^13, none for 2^12")
 
     # Last-pass placement at the default build's N1, where no data check runs
     for kind in ("mul", "ntti"):
@@ -959,54 +1140,118 @@ def main():
                         for loc, base in placement(16, kind).items()),
                     "N1=2^16 %s last-stage base rule" % kind)
 
-    # Data check of every job type
-    for m in (8,) if args.quick else (8, 12):
+    # Data check of every job type, with the build's chunk size and with chunks of N1/4 as in
+    # the default build
+    sizes = [(8, None)] if args.quick else [(8, None), (12, None), (12, 10)]
+    for m, chunk_log in sizes:
         for split_log in (1, 2):
-            sp = Split(m, split_log)
+            sp = Split(m, split_log, chunk_log)
             if args.tables:
                 print_tables(sp)
-            check_final_in_passes(sp, rng, fails)
+            if chunk_log is None:
+                check_final_in_passes(sp, rng, fails)
             for op in JOB_TYPES:
                 bits = sch_digit_bits(sp.log_n) if op == "INT_MUL" else None
                 run_large(sp, op, rng, fails, bits)
                 bits = rng.randrange(8, bits + 1) if bits else None
                 run_large(sp, op, rng, fails, bits, short=True)
+            if split_log == 2:
+                # Odd digit widths, whose lane strides are whole bytes but not whole points
+                for bits in (23, 9):
+                    run_large(sp, "INT_MUL", rng, fails, bits)
+                    run_large(sp, "INT_MUL", rng, fails, bits, short=True)
             if m == 8:
                 sp = Split(m, split_log, quarters=True)
                 for op in ("INT_MUL", "POLY_CYCLIC", "POLY_NEGACYCLIC", "NTT_FWD"):
                     bits = sch_digit_bits(sp.log_n) if op == "INT_MUL" else None
                     run_large(sp, op, rng, fails, bits)
-            print("N1=2^%d N2=%d done (%.1f s)" % (m, sp.n2, time.time() - start), flush=True)
+            print("N1=2^%d N2=%d chunk %d done (%.1f s)" % (m, sp.n2, sp.c, time.time() - start),
+                  flush=True)
     print("data check: %d passed, %d failed" % (fails.passed, fails.failed))
 
-    # Cycle model
-    print("cycle model: read latency %d, B latency %d, chunks of N1/4 points" %
-          (READ_LATENCY, args.b_latency))
-    sp = Split(16, 2)
-    total, rows = time_job(sp, "INT_MUL", 9, args.b_latency)
-    print("  INT_MUL 1,179,648-bit operands, N = 2^18, b = 9: %d cycles (estimated about 345,000)"
-          % total)
-    print_job_rows(rows)
-    total_lead, rows_lead = time_job(sp, "INT_MUL", 9, args.b_latency, READ_LATENCY)
-    print("  the same with chunk reads issued %d cycles before their scratchpad is free: %d"
-          % (READ_LATENCY, total_lead))
-    print_job_rows(rows_lead)
-    print("  chunk size for that job:")
-    for chunk_log in range(10, 17):
-        t, _ = time_job(Split(16, 2, chunk_log), "INT_MUL", 9, args.b_latency)
-        print("    %6d points (N1/%d): %d cycles" % (1 << chunk_log, 1 << (16 - chunk_log), t))
-    print("  every job type (INT_MUL at b_max with N/2 digits):")
-    print("    %-16s %6s %10s" % ("job", "N", "cycles"))
-    for m, split_logs in ((16, (1, 2)), (12, (1, 2))):
-        for split_log in split_logs:
-            sp = Split(m, split_log)
-            for op in ("INT_MUL", "POLY_CYCLIC", "POLY_NEGACYCLIC", "NTT_FWD", "NTT_INV"):
-                bits = sch_digit_bits(sp.log_n) if op == "INT_MUL" else 0
-                t, _ = time_job(sp, op, bits, args.b_latency)
-                print("    %-16s 2^%-4d %10d" % (op, sp.log_n, t))
+    # Lane positions of chunk loads relative to the source, MaxLogN + 6 bits
+    for m in (12, 16):
+        sp = Split(m, 2)
+        widths = [lane_position_bits(sp, Step("cross_fwd", src=0, src_len=8 * sp.n)),
+                  lane_position_bits(sp, Step("cross_fwd", src=0, src_len=sp.n // 2 * 28 // 8,
+                                              is_int=True, digit_bits=28))]
+        fails.check(max(widths) == m + 6, "N1=2^%d lane positions %s bits" % (m, widths))
+
+    cycle_report(args.b_latency)
     print("fstep model: %d passed, %d failed (%.1f s)" %
           (fails.passed, fails.failed, time.time() - start))
     return 1 if fails.failed else 0
+
+
+def cycle_report(b_latency):
+    print("cycle model: read latency %d, B latency %d" % (READ_LATENCY, b_latency))
+    print("  unpacker, last beat to last word, beats back to back:")
+    for m in (16, 12):
+        sp = Split(m, 2)
+        for name, step in (("point chunk", Step("cross_fwd")),
+                           ("negacyclic chunk", Step("cross_fwd", negacyclic=True)),
+                           ("integer chunk b=9", Step("cross_fwd", is_int=True, digit_bits=9)),
+                           ("integer chunk b=23", Step("cross_fwd", is_int=True, digit_bits=23))):
+            for neg_round in ((POINT_ROUND, WIDE_ROUND) if step.negacyclic else (WIDE_ROUND,)):
+                shape = chunk_shape(sp, step, neg_round)
+                label = name + (" %d-beat rounds" % neg_round if step.negacyclic else "")
+                print("    N1=2^%-2d chunk %5d %-34s beats %4d span %4d tail %4d" %
+                      (m, sp.c, label, shape.beats, shape.span, shape.tail))
+        shape = sub_load_shape(sp)
+        print("    N1=2^%-2d %-46s beats %4d span %4d tail %4d" %
+              (m, "sub-job load", shape.beats, shape.span, shape.tail))
+
+    sp = Split(16, 2)
+    total, rows, tl = time_job(sp, "INT_MUL", 9, b_latency, detail=True)
+    print("  INT_MUL 1,179,648-bit operands, N = 2^18, b = 9, chunks of %d points: %d cycles "
+          "(estimated about 345,000)" % (sp.c, total))
+    print_job_rows(rows)
+    print("    chunk loads held for the route: %d cycles in all, job %d cycles without the hold"
+          % (tl.route_wait, time_job(sp, "INT_MUL", 9, b_latency, route_hold=False)[0]))
+    total_lead, rows_lead = time_job(sp, "INT_MUL", 9, b_latency, READ_LATENCY)
+    print("  the same with chunk reads issued %d cycles before their scratchpad is free: %d"
+          % (READ_LATENCY, total_lead))
+    print_job_rows(rows_lead)
+
+    print("  chunk size, default build, INT_MUL at 2^18, b = 9:")
+    best = None
+    for chunk_log in range(10, 17):
+        t, _ = time_job(Split(16, 2, chunk_log), "INT_MUL", 9, b_latency)
+        best = (t, chunk_log) if best is None or t < best[0] else best
+        print("    %6d points (N1/%d): %d cycles" % (1 << chunk_log, 1 << (16 - chunk_log), t))
+    print("    fastest %d points, build rule %d" % (1 << best[1], 1 << build_chunk_log(16)))
+    print("  chunk size, default build (INT_MUL at b_max with N/2 digits):")
+    print("    %-16s %6s %10s %10s %10s" % ("job", "N", "N1/8", "N1/4", "N1/2"))
+    for split_log in (1, 2):
+        for op in JOB_TYPES:
+            bits = sch_digit_bits(16 + split_log) if op == "INT_MUL" else 0
+            cells = [time_job(Split(16, split_log, chunk_log), op, bits, b_latency)[0]
+                     for chunk_log in (13, 14, 15)]
+            print("    %-16s 2^%-4d %10d %10d %10d" % ((op, 16 + split_log) + tuple(cells)))
+    print("  chunk size, layout build (INT_MUL at b_max with N/2 digits):")
+    print("    %-16s %6s %10s %10s %10s" % ("job", "N", "N1/4", "N1/2", "N1"))
+    for split_log in (1, 2):
+        for op in ("INT_MUL", "POLY_CYCLIC", "POLY_NEGACYCLIC", "NTT_FWD"):
+            bits = sch_digit_bits(12 + split_log) if op == "INT_MUL" else 0
+            cells = [time_job(Split(12, split_log, chunk_log), op, bits, b_latency)[0]
+                     for chunk_log in (10, 11, 12)]
+            print("    %-16s 2^%-4d %10d %10d %10d" % ((op, 12 + split_log) + tuple(cells)))
+    print("    build rule %d points" % (1 << build_chunk_log(12)))
+
+    print("  every job type, chunks of 16,384 points or N1 (INT_MUL at b_max with N/2 digits):")
+    print("    %-16s %6s %10s %12s %12s" % ("job", "N", "cycles", "no route hold",
+                                             "32-beat neg"))
+    for m in (16, 12):
+        for split_log in (1, 2):
+            sp = Split(m, split_log)
+            for op in JOB_TYPES:
+                bits = sch_digit_bits(sp.log_n) if op == "INT_MUL" else 0
+                t, _ = time_job(sp, op, bits, b_latency)
+                free, _ = time_job(sp, op, bits, b_latency, route_hold=False)
+                extra = ""
+                if op == "POLY_NEGACYCLIC":
+                    extra = "%12d" % time_job(sp, op, bits, b_latency, neg_round=WIDE_ROUND)[0]
+                print("    %-16s 2^%-4d %10d %12d %s" % (op, sp.log_n, t, free, extra))
 
 
 def sch_digit_bits(log_n):
