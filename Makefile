@@ -23,7 +23,7 @@ VERILATOR_SIM := $(VERILATOR) --binary --assert --timing -Wno-fatal -Wno-lint -W
   --coverage-line --coverage-user $(VERILATOR_SIM_EXTRA)
 COVERAGE_DIR := $(BUILD)/coverage
 
-.PHONY: all lint test event-tests elab model fstep-model unit top-verilator coverage formal formal-deep mutants clean
+.PHONY: all lint test event-tests elab model fstep-model fstep-model-quick unit top-verilator coverage formal formal-deep mutants clean
 all: lint test elab
 
 include tools/flow.mk
@@ -61,7 +61,7 @@ PERF_TESTS := $(shell cat dv/tests/perf_tests.txt 2>/dev/null)
 # (the Verilator front end is single-threaded)
 EVENT_JOBS ?= 3
 
-test: model
+test: model fstep-model-quick
 	$(MAKE) -j3 unit top-verilator event-tests
 	mkdir -p $(COVERAGE_DIR)
 	touch $(COVERAGE_DIR)/tests.done
@@ -78,10 +78,15 @@ $(BUILD)/venv/.done:
 model: $(BUILD)/venv/.done
 	$(BUILD)/venv/bin/python dv/model/mk_model.py --self-check
 
-# Four-step chunk schedule: every large job type at N1 = 256 and 4,096 against
-# direct results, and the cycle model of the chunk passes (not part of test yet)
+# Four-step chunk schedule: every large job type against direct results at
+# N1 = 256 and 4,096, the latter with chunks of N1 and of N1/4, and the cycle
+# model of the chunk passes. The quick run in test checks N1 = 256 only and
+# takes a few seconds.
 fstep-model:
 	$(PYTHON) dv/unit/agu/fstep_schedule.py
+
+fstep-model-quick:
+	$(PYTHON) dv/unit/agu/fstep_schedule.py --quick
 
 # The unit testbenches build and run four at a time, sharing the compile jobs
 UNIT_PARALLEL ?= 4

@@ -66,7 +66,7 @@ map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 |---|---|
 | `make lint` | Verilator -Wall and slang on each of the four builds (waivers with reasons in dv/lint/) |
 | `make elab` | the synthesis tool reads each build whole and refuses latches, loops, undriven and multiply driven nets |
-| `make test` | reference model self-check, the nine unit testbenches, the top-level tests of dv/tests/top_tests.txt on the default, one-datapath and no-carry builds in the event simulator, the same tests under Verilator for coverage (the whole list on the default build, dv/tests/reduced_tests.txt on the two reduced builds, which reaches the code only they have), each from a random initial state, and the performance tests of dv/tests/perf_tests.txt, which check the cycle and bus targets. One job of each type at N = 16,384, 32,768 and 65,536 (dv/tests/large_tests.txt) runs under Verilator on the default build so that coverage counts it, and the performance tests of that list run only there |
+| `make test` | reference model self-check, the quick run of the four-step schedule model, the nine unit testbenches, the top-level tests of dv/tests/top_tests.txt on the default, one-datapath and no-carry builds in the event simulator, the same tests under Verilator for coverage (the whole list on the default build, dv/tests/reduced_tests.txt on the two reduced builds, which reaches the code only they have), each from a random initial state, and the performance tests of dv/tests/perf_tests.txt, which check the cycle and bus targets. One job of each type at N = 16,384, 32,768 and 65,536 (dv/tests/large_tests.txt) runs under Verilator on the default build so that coverage counts it, and the performance tests of that list run only there |
 | `make coverage` | line and branch coverage of rtl/ per unit and the test plan's cover points, merged from the coverage files that `make test` leaves (dv/tests/README.rst) |
 | `make formal` | the CI set of proofs of dv/formal/, three at a time, each with its own time limit |
 | `make mutants` | the mutation table of dv/mutants/ |
@@ -74,7 +74,7 @@ map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 | `make top-event-dp1`, `make top-event-nocarry` | the top-level tests on a reduced build in the event simulator, or those named in `TOP_TESTS` |
 | `make unit-spm-macros`, `make unit-dma-macros`, `make top-event-macros` | the scratchpad's and the DMA's unit tests, and the top-level tests of the layout build, on the simulation models of the RAM macros |
 | `make random-long` | the longer list (dv/tests/random_long.txt): seeds of the random, chained and stress job mixes, the compute-phase abort sweep and the full register, ring and round robin tests |
-| `make fstep-model` | the four-step chunk schedule model of later work: every large job type at N1 = 256 and 4,096 against direct results, and the cycle model of its passes (doc/datapath.rst, section "Four-step transforms"); not part of `make test` yet |
+| `make fstep-model` | the four-step chunk schedule model of later work: every large job type against direct results at N1 = 256 and at 4,096 with chunks of N1 and of N1/4, and the cycle model of its passes (doc/datapath.rst, section "Four-step transforms"), in about a minute. `make test` runs its quick form (`make fstep-model-quick`, N1 = 256 only, a few seconds) |
 | `make edge-long` | the arithmetic edge tests at every N from 256 to 65,536 (dv/tests/edge_long.txt) |
 | `make random-long-dp1`, `make random-long-nocarry`, `make edge-long-dp1`, `make edge-long-nocarry` | the same two lists on a reduced build |
 | `make formal-deep`, `make formal-sim` | the proofs of dv/formal/deep.txt; the proof harnesses' properties as concurrent assertions in the event simulator |
