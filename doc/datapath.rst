@@ -484,11 +484,16 @@ A job of N = N1·N2 points, with N1 = 2^MaxLogN and N2 = 2 or 4, runs as
 chunk passes through external memory and N2 ordinary sub-jobs of N1 points.
 Point n = n1 + N1·n2 sits in segment n2, and output k = N2·k1 + k2. The
 scratch area holds R0 and, for two-operand jobs, R1, each of N points. Every
-pass works in chunks of C = N1/4 points (at least 256), and chunk c takes
-the Q = C/N2 consecutive points c·Q … c·Q + Q − 1 of every segment. A chunk
-is loaded through datapath 0 into one scratchpad and then stored, and
-chunks alternate between the two scratchpads, so one chunk's store runs
-beside the next chunk's load.
+pass works in chunks of C points, 16,384 or N1 where that is smaller, which
+is N1/4 in the default build and N1 in the layout build. Chunk c takes the
+Q = C/N2 consecutive points c·Q … c·Q + Q − 1 of every segment. A chunk is
+loaded through datapath 0 into one scratchpad and then stored, and chunks
+alternate between the two scratchpads, so one chunk's store runs beside the
+next chunk's load. Datapath 0 serves one chunk at a time. Its route to a
+scratchpad turns for the next chunk only after every write of the previous
+chunk has been counted, because the route also selects the tags, modes,
+twiddle claims and pops of the words still in the datapath. The next chunk's
+beats wait in the DMA's gather buffer meanwhile.
 
 .. list-table:: Steps of a large job
    :header-rows: 1
@@ -508,12 +513,16 @@ beside the next chunk's load.
      - de-interleave x → R0, NTT_INV sub-jobs in place, inverse cross R0 → result
 
 The schedule model (``dv/unit/agu/fstep_schedule.py``, ``make fstep-model``)
-runs every step of every job type word by word at N1 = 256 and 4,096 and
-N2 = 2 and 4, with full and short operands, and compares the results with
-Python's integer product and with a radix-2 transform and direct sums at a
-few points. The sub-jobs in it are ideal N1-point transforms, except that
-their final factor is formed word by word from the requests below. The same
-requests are also run through the last pass of ``schedule.py`` at both sizes.
+runs every step of every job type word by word at N2 = 2 and 4, with full and
+short operands, and compares the results with Python's integer product and
+with a radix-2 transform and direct sums at a few points. It runs N1 = 256
+with chunks of N1, and N1 = 4,096 both with chunks of N1, as in the layout
+build, and with chunks of N1/4, as in the default build. ``INT_MUL`` runs at
+b_max and at a random width, and at N2 = 4 also at b = 23 and 9. The sub-jobs
+in it are ideal N1-point transforms, except that their final factor is
+formed word by word from the requests below. The same requests are also run
+through the last pass of ``schedule.py`` at both sizes. ``make test`` runs
+the quick form, N1 = 256 only.
 
 Lane plans
 ~~~~~~~~~~
@@ -522,8 +531,11 @@ The DMA fills each lane of a load word from a byte run of its own, as it does
 for an ordinary load. A lane of a cross or interleave pass reads R points per
 chunk (R = C/16, or R' = C/8 for the negacyclic forward cross) and the chunk
 has that many load words. In the table, g is the lane's group within the
-chunk. Lane base addresses follow from two strides, 8·N1 bytes between
-segments and 8·R bytes between groups, and advance by 8·Q bytes per chunk.
+chunk. Lane base addresses follow from three strides, of N1 points between
+segments, R (or R') points between groups and Q points per chunk. A point
+takes 8 bytes, so the strides of a point source are 8·N1, 8·R and 8·Q bytes.
+A digit of an integer operand takes b bits, so there they are b·N1/8, b·R/8
+and b·Q/8 bytes, whole bytes because N1, R and Q are multiples of 8.
 
 .. list-table:: Load words of a chunk
    :header-rows: 1
@@ -549,10 +561,16 @@ segments and 8·R bytes between groups, and advance by 8·Q bytes per chunk.
      - word w holds points c·C + 16·w … c·C + 16·w + 15 (two consecutive beats)
      - none
 
-An integer lane whose first digit is n starts at bit b·n of the operand,
-which is a whole byte because every lane starts at a multiple of 8 digits.
-Every lane is cut at the operand's end and zero-filled past it, as ordinary
-lanes are, and a lane that starts past the end is a zero lane.
+For example, an ``INT_MUL`` at N = 262,144 with b = 23 has operands of up to
+376,832 bytes. Lane 1 of chunk 0 (g = 0, n2 = 1) starts at digit 65,536,
+which is byte 188,416, and lane 4 (g = 1) at byte 2,944. Every lane is cut at
+the operand's end and zero-filled past it, as ordinary lanes are, and a lane
+that starts past the end is a zero lane. The model forms every lane base from
+the strides and checks it against the lane's first digit.
+
+Lane positions relative to the source's first beat reach 8·N bytes plus the
+start offset inside a beat, which is MaxLogN + 6 bits, two more than an
+ordinary load needs (the model checks the width at N1 = 4,096 and 65,536).
 
 Lanes could also start a sixteenth of N apart (n1 = g·N/16 + c·R + j), which
 the model runs as well. The results are the same, but a chunk then stores 16
@@ -718,16 +736,60 @@ The cycle model replays the steps at the bus level. Reads return one beat per
 cycle 200 cycles after issue, in issue order, and the 32 reads in flight
 cover that latency. Writes take one beat per cycle, and the write response
 comes with the last beat, as in the testbench's memory model
-(``--b-latency`` changes it). A chunk load issues its reads when its
-scratchpad is free and the step's read-after-write wait is over. Its store
-starts 38 cycles after the last load beat, and its first W beat follows 25
-cycles later. The scratchpad is free again when the store ends. A step waits
-for the write responses of every earlier step that wrote what it reads, and
-a pass starts while the previous one drains. Sub-jobs take the measured
-33,087 cycles for NTT + INTT at N1 = 65,536 and 1,777 at 4,096 (a single
-transform half of that), with loads and stores at the bus rate and the
-ordinary rules, so a sub-product's B load runs under the previous
-sub-product's inverse phase. ``make fstep-model`` gives these figures.
+(``--b-latency`` changes it). ``make fstep-model`` gives the figures below.
+
+Each load is run cycle by cycle through the rules of ``mk_dma_unpack``. A
+round takes one of the gather buffer's three slots before its reads issue,
+and its beats arrive lane by lane. Each lane keeps a window of two beats,
+refilled by one lane read per cycle, and a step is taken once every lane
+holds its next bits. A chunk load steps one word per cycle into datapath 0,
+while an ordinary load steps two words into the scratchpad. A round's slot is
+released when every lane has read its beats of it. The unpacker cannot start
+a round before the round's last lane has its first beat, so the last word of
+a load leaves the unpacker well after the last beat:
+
+.. list-table:: Last beat to last word, beats back to back
+   :header-rows: 1
+
+   * - Load
+     - Beats
+     - Cycles after the last beat
+   * - point chunk, 16 lanes, rounds of 16 beats
+     - 2,048
+     - 236
+   * - negacyclic cross chunk, 8 lanes, rounds of 16 beats
+     - 2,048, spread over 2,328 cycles
+     - 122
+   * - integer chunk, 8 lanes, rounds of 32 beats, b = 9
+     - 144
+     - 1,009
+   * - integer chunk, b = 23
+     - 368
+     - 883
+   * - sub-job load of 65,536 points
+     - 8,192
+     - 232
+
+The figures are for the default build's chunk of 16,384 points. An integer
+chunk is bound by datapath 0, which takes its 1,024 words at one per cycle
+from only 144 beats at b = 9. Only the first chunk of the pass shows it,
+because every chunk's store writes 2,048 beats. The negacyclic chunk is bound by the unpacker, which
+needs one lane read per word there, and by its slots, which hold only 384
+beats of 8 lanes.
+
+A word reaches the scratchpad 36 cycles after it leaves the unpacker
+(butterfly, multipliers, one switcher group and the write-back). The chunk's
+store starts when its last word is written, and its first W beat follows 25
+cycles later. The scratchpad is free again when the store ends. A chunk load
+issues its reads once its scratchpad is free, the step's read-after-write
+wait is over and the previous chunk's last round has its slot. Its words
+enter the datapath once the previous chunk's writes have been counted. A
+step waits for the write responses of every earlier step that wrote what it
+reads, and a pass starts while the previous one drains. Sub-jobs take the
+measured 33,087 cycles for NTT + INTT at N1 = 65,536 and 1,777 at 4,096 (a
+single transform half of that), with loads and stores at the bus rate and
+the ordinary rules, so a sub-product's B load runs under the previous
+sub-product's inverse phase.
 
 .. list-table:: INT_MUL of two 1,179,648-bit operands at N = 2^18, b = 9, default build
    :header-rows: 1
@@ -737,37 +799,41 @@ sub-product's inverse phase. ``make fstep-model`` gives these figures.
      - Estimate before the model
      - Bus use
    * - forward cross A and B
-     - 33,175 + 32,768
+     - 34,182 + 32,768
      - 67,600
-     - writes 98.8 % and 94.1 %
+     - writes 95.9 % and 94.1 %
    * - sub-product 0
-     - 55,872
+     - 56,106
      - 57,700
      -
    * - sub-products 1 to 3
-     - 49,728 each
+     - 49,962 each
      - 49,500 each
      -
    * - inverse cross
-     - 36,920
+     - 38,838
      - 34,800
-     - reads and writes 88.8 %
+     - reads and writes 84.4 %
    * - carry
-     - 34,055
+     - 34,021
      - 36,900
-     - reads 96.2 %
+     - reads 96.3 %
    * - whole job, first read to last write response
-     - 341,974
+     - 345,801
      - about 345,000
      -
 
 The descriptor fetch and the completion record are not in these figures. A
-point pass settles at (2·2,048 + 200 + 38 + 25)/2 ≈ 2,180 cycles per chunk,
-94 % of the bus, because a chunk cannot load before the store two chunks back
-has emptied its scratchpad. Issuing a chunk's reads 200 cycles before its
-scratchpad is free, with the beats held in the DMA's gather buffer, would
-save 1,400 cycles (340,574), all in the inverse cross pass, so we leave it
-out.
+point pass settles at about (2·2,048 + 200 + 236 + 36 + 25)/2 ≈ 2,300 cycles
+per chunk, 89 % of the bus, because a chunk cannot load before the store two
+chunks back has emptied its scratchpad. The inverse cross pass, with its
+first load and last store, uses 84.4 %. Holding the route until the previous
+chunk's writes are counted costs 36 cycles on this job and at most 81 on any
+job of the table of other jobs, against a route that waits only for the
+previous chunk's last word to leave the unpacker. Issuing a chunk's reads
+200 cycles before its scratchpad is free, with the beats held in the gather
+buffer, would save 1,400 cycles (344,401), all in the inverse cross pass, so
+we leave it out.
 
 .. list-table:: The same job with other chunk sizes
    :header-rows: 1
@@ -775,25 +841,91 @@ out.
    * - Chunk
      - Cycles
    * - N1/64 (1,024 points)
-     - 434,432
+     - 462,558
+   * - N1/32
+     - 397,534
    * - N1/16
-     - 347,627
+     - 358,811
    * - N1/8
-     - 343,494
+     - 348,690
    * - N1/4
-     - 341,974
+     - 345,801
    * - N1/2
-     - 342,090
+     - 345,959
    * - N1
-     - 343,900
+     - 349,061
 
-We take N1/4. Smaller chunks pay the latency and store start once more per
-chunk, and larger ones leave more of the last store and the first load
-exposed at the three points where a step must wait for the previous one's
-writes (sub-product 0 after B's pass, the inverse cross after the last
-sub-product, and the carry after the inverse cross). In the layout build a
-chunk of N1/4 is 1,024 points, so a lane reads 64 points, half of a DMA
-round of 16 beats.
+Smaller chunks pay the latency, the unpacker's tail and the store start once
+more per chunk, and larger ones leave more of the last store and the first
+load exposed at the three points where a step must wait for the previous
+one's writes (sub-product 0 after B's pass, the inverse cross after the last
+sub-product, and the carry after the inverse cross). The best size depends
+on the build and a little on the job:
+
+.. list-table:: Chunk size by job (INT_MUL with N/2 digits of b_max bits)
+   :header-rows: 1
+
+   * - Job
+     - 2^18, N1/8
+     - 2^18, N1/4
+     - 2^18, N1/2
+     - 2^14 (layout), N1/4
+     - 2^14 (layout), N1/2
+     - 2^14 (layout), N1
+   * - INT_MUL
+     - 348,788
+     - 345,899
+     - 345,959
+     - 30,070
+     - 26,246
+     - 24,273
+   * - POLY_CYCLIC
+     - 331,270
+     - 320,366
+     - 316,450
+     - 28,830
+     - 25,970
+     - 23,378
+   * - POLY_NEGACYCLIC
+     - 331,462
+     - 323,067
+     - 322,357
+     - 29,054
+     - 25,186
+     - 23,209
+   * - NTT_FWD
+     - 217,188
+     - 211,284
+     - 211,404
+     - 19,880
+     - 18,144
+     - 16,716
+   * - NTT_INV
+     - 213,398
+     - 209,366
+     - 210,422
+     - 18,978
+     - 17,186
+     - 16,202
+
+We take chunks of 16,384 points, or N1 where that is smaller. In the default
+build that is N1/4, the fastest size for ``INT_MUL`` and the NTT jobs. N1/2
+saves up to 1.2 % on the polynomial jobs at 2^18 but costs up to 2.4 % on
+the other jobs at 2^17 (the model prints every job at both sizes). In the
+layout build a chunk of N1/4 would be only 1,024 points, 128 beats each way,
+and chunks of N1 save 10 to 20 % on every job at 2^13 and 2^14. A layout-build chunk of 4,096 points gives each lane 256 points,
+two rounds of 16 beats. The lane plans and store maps are written in C, R
+and Q, so they stay as they are.
+
+Negacyclic cross loads keep the rounds of 16 beats that point loads use.
+Only 8 of their lanes carry points, so their three slots hold only 384 beats
+and the reads wait for slots. Rounds of 32 beats on 8 lanes, as integer
+loads use, keep the reads at the bus rate, but the unpacker then still
+needs one lane read per word, and every lane empties its window in the same
+step, so the last word comes 354 cycles after the last beat. They would save
+0.25 % on ``POLY_NEGACYCLIC`` in the default build (322,254 cycles at 2^18)
+and cost 1.0 to 1.2 % in the layout build, so the DMA keeps one round size
+for points.
 
 .. list-table:: Other jobs (INT_MUL with N/2 digits of b_max bits)
    :header-rows: 1
@@ -804,24 +936,46 @@ round of 16 beats.
      - 2^13 (layout)
      - 2^14 (layout)
    * - INT_MUL
-     - 176,170
-     - 342,198
-     - 14,116
-     - 27,448
-   * - POLY_CYCLIC, POLY_NEGACYCLIC
-     - 162,004
-     - 313,768
-     - 12,984
-     - 25,328
-   * - NTT_FWD, NTT_INV
-     - 105,304
-     - 206,512
-     - 8,714
-     - 17,172
+     - 178,451
+     - 345,899
+     - 12,914
+     - 24,273
+   * - POLY_CYCLIC
+     - 165,326
+     - 320,366
+     - 12,247
+     - 23,378
+   * - POLY_NEGACYCLIC
+     - 166,675
+     - 323,067
+     - 12,194
+     - 23,209
+   * - NTT_FWD
+     - 107,736
+     - 211,284
+     - 8,916
+     - 16,716
+   * - NTT_INV
+     - 106,754
+     - 209,366
+     - 8,636
+     - 16,202
 
 The NTT jobs run their sub-jobs one after another on scratchpad 0, each
 loading only after the previous store has emptied it, as ordinary NTT jobs
 do.
+
+Failed steps
+~~~~~~~~~~~~
+
+A step of a large job that fails keeps the later steps waiting in the
+sequencer until its done record has reached ``mk_fstep``. An ordinary job
+that fails before its store releases the read-after-write wait as soon as
+its status is set, but a later step then could read before ``mk_fstep`` has
+seen the error and raised ``seq_abort_o``. For example, if sub-product 1 of
+a ``POLY_CYCLIC`` at N = 2·N1 finds a double-bit error in its inverse phase,
+the inverse cross would start reading R0 while sub-product 1 drains. The job
+has failed already, so the longer wait costs nothing.
 
 New modes per unit
 ~~~~~~~~~~~~~~~~~~
@@ -832,14 +986,29 @@ New modes per unit
    * - Unit
      - New for large jobs
    * - ``mk_dma``
-     - Chunk loads with per-lane bases from a segment stride (8·N1) and a
-       group stride (8·R or 8·R'), advancing by 8·Q per chunk, in the lane
-       orders of the lane plan table, with zero lanes set by the plan.
-       Integer chunk loads use the lanes of segments below N2/2. Linear
-       loads, two consecutive beats to a word, for the de-interleave and
-       the carry. Chunk loads hand one word per cycle to datapath 0 instead
-       of two to the scratchpad. Stores of N2 runs (or one) with a base per
-       run. Scratch addresses as load source and store destination.
+     - Chunk loads with per-lane bases from a segment stride, a group stride
+       and a chunk stride of N1, R (or R') and Q points, 8 bytes a point or
+       b/8 bytes a digit, in the lane orders of the lane plan table, with
+       zero lanes set by the plan. Integer chunk loads use the lanes of
+       segments below N2/2. Relative lane positions of ``mk_dma_issue``
+       two bits wider (MaxLogN + 6), and ``LoadSizeRange`` admits the
+       large log_n of chunk loads. Linear loads, two consecutive beats to a
+       word, for the de-interleave and the carry. Chunk loads hand one word
+       per cycle to datapath 0 instead of two to the scratchpad. Round slots
+       of ``mk_dma_rd`` go to chunk loads in chunk order: a chunk's load
+       gets its first slot only after the previous chunk's last round has
+       been granted, while ordinary A and B loads keep the alternating
+       grants. Stores of N2 runs (or one) with a base per run, and the point
+       packer takes the store word of the scratchpad being stored. Scratch
+       addresses as load source and store destination.
+   * - ``mk_engine``, ``mk_dp_route``
+     - A route for datapath 0 in the default build too (today ``g_direct``
+       wires datapath d to scratchpad d and ``RouteFixed`` requires
+       ``RouteSpm0``), so chunk loads reach scratchpad 1 while datapath 1
+       stays on scratchpad 1 for sub-products. The point packer and
+       ``mk_crr`` take ``spm_st_data`` of the scratchpad being stored
+       instead of scratchpad 0's, and ``st_ready`` goes to both address
+       generators.
    * - ``mk_agu``
      - Chunk loads tag word j with loc = j. Four store maps of the store
        table. The TwCross request of each chunk load word. In a sub-job's
@@ -851,12 +1020,18 @@ New modes per unit
        (today a load word must bypass). The trees and lane order are
        unchanged.
    * - ``mk_twg``
-     - Root of order 2^19, 19-bit exponents. TwCross, x = m_l·(E + g_l·D)
-       with m_l = l mod N2 (or 2k + 1 on odd lanes) and D a power of two.
-       TwLinear, x = E + F·l, for the negacyclic final factor at N2 = 4.
-       Chunk factors come from the per-lane path into the stage FIFO of
-       datapath 0, because the load channels form only a base times lane
-       shifts.
+     - Root ρ of order 2^19, 19-bit exponents. The lane tables cover
+       x[12:0], for example 128 entries for x[6:0] and 64 for x[12:7], and
+       the rotation is 39·x[18:13] plus the TwShift amount, because
+       ρ^8192 = 2^39 while ρ^4096 has order 128 and is no power of two. That
+       is 64 more constants per lane, 1,024 in all, in ``mk_twg_rom`` and
+       its generator, and the existing requests scale their ψ exponents by
+       4. The layout build's area and the lookup stage's timing are to be
+       checked again. TwCross, x = m_l·(E + g_l·D) with m_l = l mod N2 (or
+       2k + 1 on odd lanes) and D a power of two. TwLinear, x = E + F·l, for
+       the negacyclic final factor at N2 = 4. Chunk factors come from the
+       per-lane path into the stage FIFO of datapath 0, because the load
+       channels form only a base times lane shifts.
    * - ``mk_swr``
      - Transpose and exchange inverse (radix 2, 4 and 8) on load words, which
        already arrive in group order. New: drop the even output words of a
@@ -867,9 +1042,14 @@ New modes per unit
    * - ``mk_seq``
      - Chunk passes: each chunk a load through datapath 0 (to scratchpad 0 or
        1 by the route) and a store, alternating scratchpads, the next pass
-       following on. Stores from either scratchpad. Read-after-write waits
-       between steps by region. Sub-jobs as ordinary jobs with the final
-       factor in the last pass.
+       following on. A chunk load is handed to the other address generator,
+       which turns the route, only after every write of the previous chunk
+       has been counted. Stores from either scratchpad, with the store
+       phase counting the store reads of either address generator for
+       ``StoreWordInItsStore``. Read-after-write waits between steps by
+       region, and a failed step of a large job holds the later steps until
+       its done record has reached ``mk_fstep``. Sub-jobs as ordinary jobs
+       with the final factor in the last pass.
 
 What the model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -877,7 +1057,12 @@ What the model leaves out
 The data check does not split lanes into AXI bursts, 4 KiB pages or DMA
 rounds, and it starts every operand on a 64-byte boundary. It does not model
 the scratchpad banks or the write-back FIFOs of chunk passes, ECC, errors or
-aborts, and it has no notion of the one-datapath and no-carry builds. The cycle model has no datapath or twiddle stalls, takes
-the sub-jobs' times from the measurements above, treats the two operand
-loads of a sub-product as one stream, and does not model the gather buffer
-beyond its size or the descriptor and completion traffic.
+aborts, and it has no notion of the one-datapath and no-carry builds.
+
+The cycle model has no datapath or twiddle stalls and takes the sub-jobs'
+times from the measurements above. It treats the two operand loads of a
+sub-product as one stream, runs each load through the unpacker on its own
+with every lane a whole number of beats, and lets a held chunk start its
+lane reads only when its words may enter the datapath. Linear loads have no
+lane rounds in it, because their DMA mode is still to be designed. It leaves
+out 4 KiB page splits and the descriptor and completion traffic.

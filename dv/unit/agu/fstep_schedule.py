@@ -1231,7 +1231,7 @@ def cycle_report(b_latency):
     print("  chunk size, layout build (INT_MUL at b_max with N/2 digits):")
     print("    %-16s %6s %10s %10s %10s" % ("job", "N", "N1/4", "N1/2", "N1"))
     for split_log in (1, 2):
-        for op in ("INT_MUL", "POLY_CYCLIC", "POLY_NEGACYCLIC", "NTT_FWD"):
+        for op in JOB_TYPES:
             bits = sch_digit_bits(12 + split_log) if op == "INT_MUL" else 0
             cells = [time_job(Split(12, split_log, chunk_log), op, bits, b_latency)[0]
                      for chunk_log in (10, 11, 12)]
