@@ -309,9 +309,12 @@ checked the four-step identities, the negacyclic split and the digit bounds
 numerically and found them right. R28 to R31 were fixed in the plan before
 the units were changed. A second reviewer, also new to the plan, then went
 through the revised lane plans, factor forms, store runs and cycle model
-against the RTL of the existing units and found R32 to R39. They are still
-open, and their Fix column gives the change that the plan needs. The last
-column names the test or run that checks each case, or that must check it.
+against the RTL of the existing units and found R32 to R39. Their fixes are
+now in the plan as well (the datapath document, section "Four-step
+transforms"), and the units are still to be changed. Where the schedule
+model gives other figures than the reviewer's, the Fix column says so. The
+last column names the test or run that checks each case, or that must check
+it.
 
 .. list-table::
    :header-rows: 1
@@ -388,6 +391,9 @@ column names the test or run that checks each case, or that must check it.
        been counted. The next chunk's beats wait in the gather buffer
        meanwhile. By the cycle model this costs 608 cycles on that job
        (342,582) and less than 0.9 % on each job of the table of other jobs.
+       In the plan. With the unpacker modelled (R36), datapath 0 already
+       serves one chunk at a time, and the hold costs 36 cycles on that
+       job and at most 81 on the other jobs.
      - ``large_jobs`` in the one-datapath and default builds, with a check
        that each chunk's words are written to its own scratchpad only
    * - R33
@@ -408,7 +414,7 @@ column names the test or run that checks each case, or that must check it.
        sub-products. The packer and ``mk_crr`` take the store word of the
        scratchpad being stored, and the sequencer's store phase counts the
        store reads of either address generator for
-       ``StoreWordInItsStore``.
+       ``StoreWordInItsStore``. In the plan's table of new modes.
      - ``large_jobs`` on the default build (every job type, so every pass
        has odd chunks), with the scratchpad's ``OneAccessPerBank``
    * - R34
@@ -427,7 +433,9 @@ column names the test or run that checks each case, or that must check it.
        whole bytes because N1, R and Q are multiples of 8. The relative lane
        positions grow by two bits, and ``LoadSizeRange`` admits the large
        log_n of chunk loads. The schedule model already places lanes by
-       digit, so only the text and the DMA change.
+       digit, so only the text and the DMA change. In the plan. The model
+       now forms every lane base from the byte strides and checks it at
+       b = 23 and 9 with N2 = 4, and checks the lane positions' width.
      - ``large_int_mul_ones`` and ``perf_large_mul`` (b = 23 and b = 9), and
        a ``make unit-dma`` case of an integer chunk load at b = 23 with an
        odd length
@@ -446,7 +454,8 @@ column names the test or run that checks each case, or that must check it.
        amount. That is 64 more constants per lane, 1,024 in all and half as
        many again as now, in ``mk_twg_rom`` and its generator. The existing
        requests scale their ψ exponents by 4. The layout build's area and
-       the lookup stage's timing are to be checked again.
+       the lookup stage's timing are to be checked again. In the plan's
+       table of new modes, and the model checks that ρ^8192 = 2^39.
      - ``make unit-twg`` with requests whose lane exponents set x[12], and
        the synthesis and layout runs of the layout build
    * - R36
@@ -470,7 +479,14 @@ column names the test or run that checks each case, or that must check it.
      - The cycle model charges the round tail to chunk loads and sub-job
        loads, and the figures are restated from it. Negacyclic cross loads
        use rounds of 32 beats for their eight lanes, as integer loads do,
-       which brings their tail back to about 230 cycles.
+       which brings their tail back to about 230 cycles. In the plan, with
+       the unpacker run cycle by cycle in the model: 236 cycles for a point
+       chunk, 232 for a sub-job's load and 1,009 for an integer chunk at
+       b = 9, which datapath 0 takes at one word per cycle. The job takes
+       345,801 cycles. Rounds of 32 beats leave a negacyclic tail of 354,
+       because the unpacker needs one lane read per word, and save only
+       0.25 % in the default build while costing 1.0 to 1.2 % in the
+       layout build, so negacyclic loads keep rounds of 16 beats.
      - ``make fstep-model``, ``perf_large_mul`` and ``perf_large_negacyclic``
        against the restated figures, and a ``make unit-dma`` case of a
        negacyclic chunk load at 200 cycles of read latency
@@ -487,7 +503,9 @@ column names the test or run that checks each case, or that must check it.
      - minor
      - Chunks of 16,384 points, or N1 where that is smaller, which is N1/4
        in the default build and N1 in the layout build. The lane plans and
-       store maps are written in C, R and Q and stay as they are.
+       store maps are written in C, R and Q and stay as they are. In the
+       plan, with both builds' figures at each size. The data check runs
+       N1 = 4,096 with chunks of N1 and of N1/4.
      - ``make fstep-model`` with the layout build's chunk size, and
        ``large_jobs`` in the layout build
    * - R38
@@ -505,7 +523,8 @@ column names the test or run that checks each case, or that must check it.
      - minor
      - A failed step of a large job keeps the later steps waiting until its
        done record has reached ``mk_fstep``, so ``seq_abort_o`` is raised
-       before they can read. The job has failed, so no time is lost.
+       before they can read. The job has failed, so no time is lost. In the
+       plan, as a rule for the sequencer.
      - No test yet. A large-job test with a double-bit flip in a
        sub-product's inverse phase must check that no later step issues a
        read after the error
@@ -528,7 +547,8 @@ column names the test or run that checks each case, or that must check it.
      - Chunk loads take round slots in chunk order. A chunk's load gets its
        first slot only after the previous chunk's last round has been
        granted, which is the order that the cycle model assumes. Ordinary A
-       and B loads keep the alternating grants.
+       and B loads keep the alternating grants. In the plan's table of new
+       modes, and the cycle model now holds each chunk's reads for it.
      - ``large_jobs`` on the default build with a cycle limit on every job,
        and a ``make unit-dma`` case of two chunk loads started together whose
        words are taken one chunk after the other
