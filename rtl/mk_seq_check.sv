@@ -8,6 +8,8 @@ module mk_seq_check
     parameter bit CarrySupport = 1'b1,
     parameter int unsigned MaxLogN = 16,
     parameter int unsigned AxiAddrWidth = 48,
+    // Admit large jobs up to 2^(MaxLogN+2) points with their scratch checks
+    parameter bit LargeJobs = 1'b0,
     localparam int unsigned RangeWidth = 66
 ) (
     input  logic                     clk_i,
@@ -21,6 +23,9 @@ module mk_seq_check
     output logic    [RangeWidth-1:0] b_end_o,
     output logic    [RangeWidth-1:0] r_end_o
 );
+
+  localparam int unsigned JobMaxLogN = LargeJobs ? MaxLogN + MaxSplitLog : MaxLogN;
+  localparam int unsigned JobLogNLimit = LargeJobs ? MaxJobLogNLimit : MaxLogNLimit;
 
   // Stage 1: register the job as it arrives
   logic job_valid_in_q;
@@ -78,7 +83,7 @@ module mk_seq_check
   low_sum2_t r_int_low_q;
   high_t a_high_next_q, b_high_next_q, r_high_next_q, r_high_next2_q;
 
-  assign log_n_in = (job_in_q.desc.log_n > desc_field_t'(MaxLogNLimit)) ? log_n_t'(MaxLogNLimit)
+  assign log_n_in = (job_in_q.desc.log_n > desc_field_t'(JobLogNLimit)) ? log_n_t'(JobLogNLimit)
       : log_n_t'(job_in_q.desc.log_n);
   assign point_len = LowWidth'(1) << (log_n_in + log_n_t'(PointBytesLog2));
 
@@ -123,6 +128,49 @@ module mk_seq_check
     endcase
   end
 
+  // Scratch area of a large job
+  // Its end is formed like the other ends, the low half summed in stage 2 and
+  // the high half picked by the carry in stage 3. The ordinary build has none
+  // of it, so the sequencer's checks keep their logic.
+  localparam int unsigned ScratchAlignLog2 = 6;
+
+  logic large_size, scratch_past_end, scratch_misaligned;
+
+  if (LargeJobs) begin : g_scratch
+    logic scratch_two_regions;
+    logic [LowWidth-1:0] scratch_size;
+    low_sum_t scratch_low_q;
+    high_t scratch_high_next_q;
+    logic [RangeWidth-1:0] scratch_end;
+
+    assign scratch_two_regions = (job_in_q.desc.opcode == OpIntMul) ||
+        (job_in_q.desc.opcode == OpPolyCyclic) || (job_in_q.desc.opcode == OpPolyNegacyclic);
+    assign scratch_size = scratch_two_regions ? (point_len << 1) : point_len;
+
+    always_ff @(posedge clk_i) begin
+      if (job_valid_in_q) begin
+        scratch_low_q <= low_sum_t'(job_in_q.desc.scratch_addr[LowWidth-1:0]) +
+            low_sum_t'(scratch_size);
+        scratch_high_next_q <= high_t'(job_in_q.desc.scratch_addr[HostAddrWidth-1:LowWidth]) +
+            high_t'(1);
+      end
+    end
+
+    assign scratch_end = {
+      scratch_low_q[LowWidth] ? scratch_high_next_q
+          : high_t'(job_q.desc.scratch_addr[HostAddrWidth-1:LowWidth]),
+      scratch_low_q[LowWidth-1:0]
+    };
+    assign large_size = (job_q.desc.log_n > desc_field_t'(MaxLogN)) &&
+        (job_q.desc.log_n <= desc_field_t'(JobMaxLogN));
+    assign scratch_past_end = large_size && (scratch_end > (RangeWidth'(1) << AxiAddrWidth));
+    assign scratch_misaligned = large_size && (job_q.desc.scratch_addr[ScratchAlignLog2-1:0] != '0);
+  end else begin : g_no_scratch
+    assign large_size = 1'b0;
+    assign scratch_past_end = 1'b0;
+    assign scratch_misaligned = 1'b0;
+  end
+
   // Stage 3: checks in priority order
   // The tag passes through unchecked
   // verilator lint_off UNUSEDSIGNAL
@@ -142,7 +190,7 @@ module mk_seq_check
 
   assign desc = job_q.desc;
   assign log_n = desc.log_n;
-  assign log_n_sat = (log_n > desc_field_t'(MaxLogNLimit)) ? log_n_t'(MaxLogNLimit) : log_n_t'(log_n);
+  assign log_n_sat = (log_n > desc_field_t'(JobLogNLimit)) ? log_n_t'(JobLogNLimit) : log_n_t'(log_n);
   assign digit_bits = digit_bits_t'(desc.digit_bits);
   assign is_int = desc.opcode == OpIntMul;
   assign is_poly = (desc.opcode == OpPolyCyclic) || (desc.opcode == OpPolyNegacyclic);
@@ -152,13 +200,13 @@ module mk_seq_check
   assign bad_opcode = !(is_int || is_poly || is_ntt);
 
   assign bad_reserved = (desc.flags[DescFieldWidth-1:1] != '0) || (desc.reserved != '0) ||
-      (desc.scratch_addr != '0) ||
+      ((desc.scratch_addr != '0) && !large_size) ||
       (!is_int && (desc.digit_bits != '0)) ||
       (is_ntt && ((desc.b_addr != '0) || (desc.b_len != '0)));
 
   assign unsupported = is_int && !CarrySupport;
 
-  assign bad_size = (log_n < desc_field_t'(MinLogN)) || (log_n > desc_field_t'(MaxLogN));
+  assign bad_size = (log_n < desc_field_t'(MinLogN)) || (log_n > desc_field_t'(JobMaxLogN));
 
   assign bad_digit = is_int && ((desc.digit_bits < desc_field_t'(MinDigitBits)) ||
                                 (desc.digit_bits > desc_field_t'(max_digit_bits(
@@ -191,10 +239,14 @@ module mk_seq_check
     if ((a_end > addr_limit) || (two_operands && (b_end > addr_limit)) || (r_end > addr_limit)) begin
       bad_length = 1'b1;
     end
+    if (scratch_past_end) begin
+      bad_length = 1'b1;
+    end
   end
 
-  assign bad_align = !is_int && ((desc.a_addr[PointBytesLog2-1:0] != '0) || (desc.r_addr[PointBytesLog2-1:0] != '0) ||
-                                 (is_poly && (desc.b_addr[PointBytesLog2-1:0] != '0)));
+  assign bad_align = (!is_int && ((desc.a_addr[PointBytesLog2-1:0] != '0) || (desc.r_addr[PointBytesLog2-1:0] != '0) ||
+                                  (is_poly && (desc.b_addr[PointBytesLog2-1:0] != '0)))) ||
+      scratch_misaligned;
 
   always_comb begin
     if (job_q.fetch_aborted) begin
