@@ -29,8 +29,9 @@ all: lint test elab
 include tools/flow.mk
 
 # ---------------------------------------------------------------------------
-# Lint: Verilator -Wall and slang on every shipped build
-lint: $(addprefix lint-,$(BUILDS))
+# Lint: Verilator -Wall and slang on every shipped build, and on the step
+# expander, which no build instantiates yet
+lint: $(addprefix lint-,$(BUILDS)) lint-fstep
 
 LINT_EXTRA_dp1 := dv/lint/reduced.vlt
 LINT_EXTRA_nocarry := dv/lint/reduced.vlt
@@ -38,6 +39,10 @@ LINT_EXTRA_nocarry := dv/lint/reduced.vlt
 lint-%:
 	$(VERILATOR_LINT) $(LINT_EXTRA_$*) -f rtl/build_$*.f --top-module mk_engine
 	$(SLANG) --quiet -f rtl/build_$*.f --top mk_engine
+
+lint-fstep:
+	$(VERILATOR_LINT) -f rtl/mk_fstep.f --top-module mk_fstep
+	$(SLANG) --quiet -f rtl/mk_fstep.f --top mk_fstep
 
 # ---------------------------------------------------------------------------
 # Tests: reference model self-check, unit testbenches, the top-level tests of

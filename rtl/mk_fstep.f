@@ -1,0 +1,7 @@
+// Sources of the step expander, packages first, paths from the repository root
++incdir+rtl
+rtl/mk_pkg.sv
+rtl/mk_fifo.sv
+rtl/mk_seq_check.sv
+rtl/mk_fstep_plan.sv
+rtl/mk_fstep.sv
