@@ -166,7 +166,7 @@ module mk_fstep
   assign stop_steps = (status_q != StOk) || step_bad || abort_now;
   assign slot_free = committed_q < count_t'(JobSlots);
   assign issue_step = (state_q == FsIssue) && !stop_steps && slot_free;
-  assign plan_start = (state_q == FsWait);
+  assign plan_start = take_large;
   assign plan_advance = issue_step && !plan_last;
 
   // Step register
@@ -334,7 +334,7 @@ module mk_fstep
     large_record.sq_index = large_q.sq_index;
     large_record.tag = large_q.desc.tag;
     large_record.irq = large_q.desc.flags[DescFlagIrq];
-    large_record.status = status_next;
+    large_record.status = status_q;
     large_record.ecc_count = ecc_q;
   end
 
