@@ -6,7 +6,7 @@ JOBS ?= $(shell nproc)
 PYTHON ?= python3
 
 BUILDS := default dp1 nocarry layout
-UNITS := mulmod bu twg spm swr agu crr jobq dma
+UNITS := mulmod bu twg spm swr agu crr jobq dma fstep
 TOP_TESTS := $(shell cat dv/tests/top_tests.txt 2>/dev/null)
 
 
@@ -121,6 +121,24 @@ unit-crr: | $(BUILD)
 	done
 	verilator_coverage --write $(abspath $(COVERAGE_DIR))/unit/crr.dat \
 	  $(foreach delay,$(CRR_READ_DELAYS),$(BUILD)/unit/crr/coverage-$(firstword $(subst :, ,$(delay))).dat)
+
+# The step expander's testbench runs at the default MaxLogN and at the layout
+# build's, whose large jobs have 2^13 and 2^14 points; the two coverage files
+# are merged
+FSTEP_LOG_NS := 16 12
+
+unit-fstep: | $(BUILD)
+	mkdir -p $(COVERAGE_DIR)/unit
+	set -e; for logn in $(FSTEP_LOG_NS); do \
+	  mkdir -p $(BUILD)/unit/fstep-$$logn; \
+	  $(VERILATOR_SIM) -f dv/unit/fstep/files.f -GMaxLogN=$$logn --top-module tb_mk_fstep \
+	    -Mdir $(BUILD)/unit/fstep-$$logn -o sim >$(BUILD)/unit/fstep-$$logn.build.log 2>&1 \
+	    || { tail -40 $(BUILD)/unit/fstep-$$logn.build.log; exit 1; }; \
+	  (cd $(BUILD)/unit/fstep-$$logn && ./sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	    +verilator+coverage+file+coverage.dat); \
+	done
+	verilator_coverage --write $(abspath $(COVERAGE_DIR))/unit/fstep.dat \
+	  $(foreach logn,$(FSTEP_LOG_NS),$(BUILD)/unit/fstep-$(logn)/coverage.dat)
 
 unit-%: | $(BUILD)
 	mkdir -p $(BUILD)/unit/$* $(COVERAGE_DIR)/unit
