@@ -12,7 +12,7 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
-UNITS = ("mulmod", "bu", "twg", "spm", "swr", "agu", "crr", "jobq", "dma", "seq")
+UNITS = ("mulmod", "bu", "twg", "spm", "swr", "agu", "crr", "jobq", "dma", "fstep", "seq")
 
 parser = argparse.ArgumentParser()
 parser.add_argument("--build", default="build")

@@ -64,9 +64,9 @@ map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 
 | command | what it does |
 |---|---|
-| `make lint` | Verilator -Wall and slang on each of the four builds (waivers with reasons in dv/lint/) |
+| `make lint` | Verilator -Wall and slang on each of the four builds and on the step expander mk_fstep, which no build instantiates yet (waivers with reasons in dv/lint/) |
 | `make elab` | the synthesis tool reads each build whole and refuses latches, loops, undriven and multiply driven nets |
-| `make test` | reference model self-check, the nine unit testbenches, the top-level tests of dv/tests/top_tests.txt on the default, one-datapath and no-carry builds in the event simulator, the same tests under Verilator for coverage (the whole list on the default build, dv/tests/reduced_tests.txt on the two reduced builds, which reaches the code only they have), each from a random initial state, and the performance tests of dv/tests/perf_tests.txt, which check the cycle and bus targets. One job of each type at N = 16,384, 32,768 and 65,536 (dv/tests/large_tests.txt) runs under Verilator on the default build so that coverage counts it, and the performance tests of that list run only there |
+| `make test` | reference model self-check, the ten unit testbenches, the top-level tests of dv/tests/top_tests.txt on the default, one-datapath and no-carry builds in the event simulator, the same tests under Verilator for coverage (the whole list on the default build, dv/tests/reduced_tests.txt on the two reduced builds, which reaches the code only they have), each from a random initial state, and the performance tests of dv/tests/perf_tests.txt, which check the cycle and bus targets. One job of each type at N = 16,384, 32,768 and 65,536 (dv/tests/large_tests.txt) runs under Verilator on the default build so that coverage counts it, and the performance tests of that list run only there |
 | `make coverage` | line and branch coverage of rtl/ per unit and the test plan's cover points, merged from the coverage files that `make test` leaves (dv/tests/README.rst) |
 | `make formal` | the CI set of proofs of dv/formal/, three at a time, each with its own time limit |
 | `make mutants` | the mutation table of dv/mutants/ |
