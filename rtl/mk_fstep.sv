@@ -289,10 +289,28 @@ module mk_fstep
     end
   end
 
-  // The corrected counts of the steps add up, saturating like a job's own count
+  // The corrected counts of the steps add up, saturating like a job's own
+  // count. A step's count is registered before the add, because the add
+  // through all 32 bits does not fit behind the input's own delay.
+  logic ecc_add_valid_q;
+  logic [EccCountWidth-1:0] ecc_add_q;
   logic [EccCountWidth:0] ecc_sum;
 
-  assign ecc_sum = {1'b0, ecc_q} + {1'b0, step_done_i.ecc_count};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_add_valid_q <= 1'b0;
+    end else begin
+      ecc_add_valid_q <= in_steps && step_done_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_steps && step_done_take) begin
+      ecc_add_q <= step_done_i.ecc_count;
+    end
+  end
+
+  assign ecc_sum = {1'b0, ecc_q} + {1'b0, ecc_add_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -310,7 +328,7 @@ module mk_fstep
         if (state_q == FsCheck && abort_now) begin
           abort_seen_q <= 1'b1;
         end
-        if (in_steps && step_done_take) begin
+        if (ecc_add_valid_q) begin
           ecc_q <= ecc_sum[EccCountWidth] ? '1 : ecc_sum[EccCountWidth-1:0];
         end
       end
@@ -396,6 +414,8 @@ module mk_fstep
   `MK_ASSERT(NoRecordDuringSteps, (state_q inside {FsIssue, FsDrain, FsRecord}) |-> !done_valid_o,
              clk_i, rst_ni)
   `MK_ASSERT(RecordOnceLoaded, record_load |=> (state_q == FsHand), clk_i, rst_ni)
+  `MK_ASSERT(RecordAfterLastCount, record_load |-> !ecc_add_valid_q, clk_i, rst_ni)
+  `MK_ASSERT(NoCountAtTake, take_large |-> !ecc_add_valid_q, clk_i, rst_ni)
   `MK_ASSERT(
       RecordIsLargeJob,
       (state_q == FsHand) |-> done_valid_o && (done_o.queue == large_q.queue) && (done_o.sq_index == large_q.sq_index),
