@@ -2,8 +2,8 @@
 // Ordinary jobs pass through in order with one register each way. A large job
 // (MaxLogN < log_n <= MaxLogN + 2) is checked, waits until the sequencer is
 // empty and every earlier record has gone out, and is then issued as its
-// steps, whose records are absorbed into one record of the large job. Jobs
-// behind it wait here until that record has been handed to the queues.
+// steps. Their records are absorbed into the one record of the large job, and
+// the jobs behind it wait here until that record has been handed over.
 
 `include "mk_assert.svh"
 
@@ -214,7 +214,9 @@ module mk_fstep
   logic record_load;
 
   assign barrier_clear = (committed_q == '0) && !done_valid_q;
-  assign record_load   = (state_q == FsRecord) && (!done_valid_q || done_ready_i);
+  // The record register is empty here, because the barrier left it empty
+  // and records of steps never enter it
+  assign record_load   = state_q == FsRecord;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -246,17 +248,13 @@ module mk_fstep
             state_q <= FsRecord;
           end
         end
-        FsRecord: begin
-          if (record_load) begin
-            state_q <= FsHand;
-          end
-        end
+        FsRecord: state_q <= FsHand;
         FsHand: begin
           if (done_ready_i) begin
             state_q <= FsIdle;
           end
         end
-        default: state_q <= FsIdle;
+        default:  state_q <= FsIdle;
       endcase
     end
   end
