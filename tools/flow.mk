@@ -16,6 +16,15 @@ elab-%: | $(BUILD)
 	  >$(BUILD)/elab/$*.log 2>&1 || { cat $(BUILD)/elab/$*.log; exit 1; }
 	@tail -3 $(BUILD)/elab/$*.log
 
+# The step expander on its own, since no build instantiates it yet
+elab: elab-fstep
+
+elab-fstep: | $(BUILD)
+	mkdir -p $(BUILD)/elab
+	$(GATESYN) lint --top mk_fstep --rules chip --no-latches -f rtl/mk_fstep.f \
+	  >$(BUILD)/elab/fstep.log 2>&1 || { cat $(BUILD)/elab/fstep.log; exit 1; }
+	@tail -3 $(BUILD)/elab/fstep.log
+
 # The unit testbenches again under the event simulator, from a random start
 test-poppy: $(addprefix poppy-unit-,$(UNITS))
 
@@ -114,6 +123,13 @@ synth-builds:
 
 synth-units: $(addprefix synth-unit-,$(SYN_UNITS))
 	@bash tools/synth_summary.sh $(addprefix $(BUILD)/synth/units/mk_,$(SYN_UNITS))
+
+# The step expander from its own file list, outside synth-units for now
+synth-unit-fstep: | $(BUILD)
+	mkdir -p $(BUILD)/synth/units/mk_fstep
+	$(SYN_RUN) mk_fstep $(BUILD)/synth/units/mk_fstep $(SYN_SDC) rtl/mk_fstep.f \
+	  >$(BUILD)/synth/units/mk_fstep/synth.log 2>&1 || { tail -20 $(BUILD)/synth/units/mk_fstep/synth.log; exit 1; }
+	@bash tools/synth_summary.sh $(BUILD)/synth/units/mk_fstep
 
 synth-unit-%: | $(BUILD)
 	mkdir -p $(BUILD)/synth/units/mk_$*
