@@ -45,8 +45,9 @@ section "Known issues" marks what stands between main and the release with
 
 The interface is specified in [doc/interface.rst](doc/interface.rst), the
 transform schedule and the pipelines in [doc/datapath.rst](doc/datapath.rst),
-and the reviews of the plan and of later changes in
-[doc/design_review.rst](doc/design_review.rst). Software takes the register
+the step expander of large jobs, not yet part of the engine, in
+[doc/fstep.rst](doc/fstep.rst), and the reviews of the plan and of later
+changes in [doc/design_review.rst](doc/design_review.rst). Software takes the register
 map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 
 ## Layout
