@@ -123,22 +123,23 @@ unit-crr: | $(BUILD)
 	  $(foreach delay,$(CRR_READ_DELAYS),$(BUILD)/unit/crr/coverage-$(firstword $(subst :, ,$(delay))).dat)
 
 # The step expander's testbench runs at the default MaxLogN and at the layout
-# build's, whose large jobs have 2^13 and 2^14 points; the two coverage files
-# are merged
+# build's, whose large jobs have 2^13 and 2^14 points. The default binary has
+# the usual folder, so that a failed build is told from a failed test as for
+# the other units; the two coverage files are merged.
 FSTEP_LOG_NS := 16 12
+fstep_dir = $(BUILD)/unit/fstep$(if $(filter 16,$(1)),,-$(1))
 
 unit-fstep: | $(BUILD)
 	mkdir -p $(COVERAGE_DIR)/unit
-	set -e; for logn in $(FSTEP_LOG_NS); do \
-	  mkdir -p $(BUILD)/unit/fstep-$$logn; \
-	  $(VERILATOR_SIM) -f dv/unit/fstep/files.f -GMaxLogN=$$logn --top-module tb_mk_fstep \
-	    -Mdir $(BUILD)/unit/fstep-$$logn -o sim >$(BUILD)/unit/fstep-$$logn.build.log 2>&1 \
-	    || { tail -40 $(BUILD)/unit/fstep-$$logn.build.log; exit 1; }; \
-	  (cd $(BUILD)/unit/fstep-$$logn && ./sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
-	    +verilator+coverage+file+coverage.dat); \
-	done
+	set -e; $(foreach logn,$(FSTEP_LOG_NS),\
+	  mkdir -p $(call fstep_dir,$(logn)); \
+	  $(VERILATOR_SIM) -f dv/unit/fstep/files.f -GMaxLogN=$(logn) --top-module tb_mk_fstep \
+	    -Mdir $(call fstep_dir,$(logn)) -o sim >$(call fstep_dir,$(logn)).build.log 2>&1 \
+	    || { tail -40 $(call fstep_dir,$(logn)).build.log; exit 1; }; \
+	  (cd $(call fstep_dir,$(logn)) && ./sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	    +verilator+coverage+file+coverage.dat);)
 	verilator_coverage --write $(abspath $(COVERAGE_DIR))/unit/fstep.dat \
-	  $(foreach logn,$(FSTEP_LOG_NS),$(BUILD)/unit/fstep-$(logn)/coverage.dat)
+	  $(foreach logn,$(FSTEP_LOG_NS),$(call fstep_dir,$(logn))/coverage.dat)
 
 unit-%: | $(BUILD)
 	mkdir -p $(BUILD)/unit/$* $(COVERAGE_DIR)/unit
