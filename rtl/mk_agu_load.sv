@@ -161,7 +161,7 @@ module mk_agu_load
       req_count_q  <= '0;
     end else if (!req_valid_q || tw_ld_req_ready_i) begin
       req_valid_q <= req_active_q;
-      req_exp_q   <= PsiExpWidth'(req_count_q) << twist_amount;
+      req_exp_q   <= (PsiExpWidth'(req_count_q) << twist_amount) << TwRuleExpScale;
       if (req_active_q) begin
         req_active_q <= (req_count_q != last_word_i);
         req_count_q  <= req_count_q + 1'b1;

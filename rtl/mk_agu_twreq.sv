@@ -81,14 +81,14 @@ module mk_agu_twreq
   end
 
   // Exponent and request
-  // Exponents are taken mod 2^17, so the product keeps its low bits only
-  logic    [PsiExpWidth-1:0] product;
-  logic    [PsiExpWidth-1:0] exponent;
-  logic                      req_valid_q;
-  tw_req_t                   req_q;
+  // Rule exponents are psi powers mod 2^17 and the request takes psi' = psi^(1/4)
+  logic    [TwRuleExpWidth-1:0] product;
+  logic    [   PsiExpWidth-1:0] exponent;
+  logic                         req_valid_q;
+  tw_req_t                      req_q;
 
-  assign product  = (PsiExpWidth'(tw_i.rho ? k_q : TwDigitWidth'(1)) * PsiExpWidth'(j_q)) << tw_i.amount;
-  assign exponent = tw_i.negate ? PsiExpWidth'(-product) : product;
+  assign product  = (TwRuleExpWidth'(tw_i.rho ? k_q : TwDigitWidth'(1)) * TwRuleExpWidth'(j_q)) << tw_i.amount;
+  assign exponent = PsiExpWidth'(tw_i.negate ? TwRuleExpWidth'(-product) : product) << TwRuleExpScale;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

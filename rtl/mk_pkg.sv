@@ -28,8 +28,14 @@ package mk_pkg;
   localparam int unsigned LocWidth = MaxLogNLimit - LaneIdxWidth;
   localparam int unsigned SpmAddrWidth = LocWidth - 1;
   localparam int unsigned StageIdxWidth = 3;
-  localparam int unsigned PsiExpWidth = 17;
-  localparam int unsigned TwBaseExpWidth = 12;
+  // Twiddle exponents count in powers of psi' = 7^((p-1) / 2^PsiExpWidth), the
+  // psi of the largest large job, and every factor is a power of it
+  localparam int unsigned PsiExpWidth = MaxJobLogNLimit + 1;
+  localparam int unsigned TwBaseExpWidth = 13;
+  // The address generator's exponent rules count in psi = psi'^4, the psi of
+  // 2^MaxLogNLimit points, and the request former scales them
+  localparam int unsigned TwRuleExpWidth = MaxLogNLimit + 1;
+  localparam int unsigned TwRuleExpScale = PsiExpWidth - TwRuleExpWidth;
   localparam int unsigned TwShiftStages = 5;
   localparam int unsigned ShiftWidth = 8;
   // k of a twiddle request, one radix-16 digit of the loc

@@ -3,12 +3,12 @@
 `include "mk_assert.svh"
 
 // Each request becomes one word of sixteen lane factors, and every lane factor
-// is a psi power times a power of two. The request stage works out each lane's
-// psi exponent x. A lane then looks up psi^x[11:0] in two 64-entry tables and
-// multiplies the two entries, while its rotation amount, 78 x[16:12] plus the
-// TwShift amount, is summed beside the lookup and applied by its shifter. All
-// ops take the same path, so words leave in request order, one per cycle, into
-// the stage FIFO.
+// is a psi' power times a power of two. The request stage works out each
+// lane's psi' exponent x. A lane then looks up psi'^x[12:0] in a 64-entry and
+// a 128-entry table and multiplies the two entries, while its rotation amount,
+// 39 x[18:13] plus the TwShift amount, is summed beside the lookup and applied
+// by its shifter. All ops take the same path, so words leave in request order,
+// one per cycle, into the stage FIFO.
 module mk_twg
   import mk_pkg::*;
 #(
@@ -37,16 +37,17 @@ module mk_twg
 
   localparam int unsigned LoadFifoDepth = 8;
   localparam int unsigned BaseExpWidth = TwBaseExpWidth;
-  localparam int unsigned RootExpLsb = 9;
-  localparam int unsigned RootExpWidth = PsiExpWidth - RootExpLsb;
+  localparam int unsigned RootExpWidth = 8;
+  localparam int unsigned RootExpLsb = PsiExpWidth - RootExpWidth;
   localparam int unsigned BaseStages = MulModStages + 1;
+  localparam int unsigned AmountDelay = BaseStages - 1;
   localparam int unsigned ShiftStages = TwShiftStages;
   localparam int unsigned Latency = 2 + BaseStages + ShiftStages;
 
   typedef logic [Lanes-1:0][ShiftWidth-1:0] amounts_t;
   typedef logic [RootExpWidth-1:0] root_exp_t;
 
-  // Exponent offset of TwRho lane l in units of psi^512 = omega_256:
+  // Exponent offset of TwRho lane l in units of psi'^2048 = omega_256:
   // -(16 / r) * (k * (16 / r) + l / r) * (l mod r), mod 256
   function automatic root_exp_t rho_offset(input logic [3:0] k, input radix_e radix,
                                            input logic [LaneIdxWidth-1:0] lane);
@@ -137,14 +138,15 @@ module mk_twg
     end
   end
 
-  // Rotation amounts, a cycle behind the exponents, then waiting for the table multipliers
+  // Rotation amounts, two cycles behind the exponents, then waiting for the table multipliers
   amounts_t amount_d;
-  amounts_t amount_delay_q[BaseStages];
+  amounts_t amount_delay_q[AmountDelay];
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_amount
     mk_twg_amount #(
         .Lane(lane)
     ) u_amount (
+        .clk_i   (clk_i),
         .turns_i (lane_exp_q[lane][PsiExpWidth-1:BaseExpWidth]),
         .shift_i (shift_q),
         .step_i  (step_q),
@@ -154,7 +156,7 @@ module mk_twg
 
   always_ff @(posedge clk_i) begin
     amount_delay_q[0] <= amount_d;
-    for (int stage = 1; stage < BaseStages; stage++) begin
+    for (int stage = 1; stage < AmountDelay; stage++) begin
       amount_delay_q[stage] <= amount_delay_q[stage-1];
     end
   end
@@ -181,7 +183,7 @@ module mk_twg
         .rst_ni  (rst_ni),
         .valid_i (base_valid),
         .value_i (base),
-        .amount_i(amount_delay_q[BaseStages-1][lane]),
+        .amount_i(amount_delay_q[AmountDelay-1][lane]),
         .valid_o (gen_valid[lane]),
         .value_o (gen_word[lane])
     );

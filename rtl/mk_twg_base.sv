@@ -1,4 +1,4 @@
-// Psi power from two tables and one multiplier
+// Psi' power from two tables and one multiplier
 
 `include "mk_assert.svh"
 
@@ -43,7 +43,7 @@ module mk_twg_base
     end
   end
 
-  // psi^low * psi^(64 high)
+  // psi'^low * psi'^(64 high)
   mk_mulmod u_mulmod (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),

@@ -2,9 +2,9 @@
 
 `include "mk_assert.svh"
 
-// Every load request is a TwShift request, so all lanes share the base psi^E.
-// One table multiplier forms psi^E[11:0], and each lane applies
-// 2^(78 E[16:12] + shift + step * lane) with its own shifter.
+// Every load request is a TwShift request, so all lanes share the base psi'^E.
+// One table multiplier forms psi'^E[12:0], and each lane applies
+// 2^(39 E[18:13] + shift + step * lane) with its own shifter.
 module mk_twg_load
   import mk_pkg::*;
 #(
@@ -51,8 +51,8 @@ module mk_twg_load
     end
   end
 
-  // Lane rotation amounts
-  amounts_t amount_d, amount_q;
+  // Lane rotation amounts, ready a cycle after the request register
+  amounts_t amount_d;
   logic [BaseExpWidth-1:0] base_exp_q;
   logic base_valid_q;
 
@@ -60,6 +60,7 @@ module mk_twg_load
     mk_twg_amount #(
         .Lane(lane)
     ) u_amount (
+        .clk_i   (clk_i),
         .turns_i (exp_q[PsiExpWidth-1:BaseExpWidth]),
         .shift_i (shift_q),
         .step_i  (step_q),
@@ -69,7 +70,6 @@ module mk_twg_load
 
   always_ff @(posedge clk_i) begin
     if (req_valid_q) begin
-      amount_q   <= amount_d;
       base_exp_q <= exp_q[BaseExpWidth-1:0];
     end
   end
@@ -97,7 +97,7 @@ module mk_twg_load
   );
 
   always_ff @(posedge clk_i) begin
-    amount_delay_q[0] <= amount_q;
+    amount_delay_q[0] <= amount_d;
     for (int stage = 1; stage < BaseStages; stage++) begin
       amount_delay_q[stage] <= amount_delay_q[stage-1];
     end

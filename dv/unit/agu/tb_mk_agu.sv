@@ -13,7 +13,8 @@ module tb_mk_agu;
   localparam int unsigned LoadToSwr = BuStages + MulModStages;
   localparam int unsigned ReadToPop = SpmReadLatency + BuStages;
   localparam logic [63:0] Prime = 64'hFFFF_FFFF_0000_0001;
-  localparam logic [63:0] Psi = 64'hABD0_A6E8_AA3D_8A0E;
+  // psi' of the requests, a fourth root of the psi of 2^16 points
+  localparam logic [63:0] Psi = 64'hFBD4_1C6B_8CAA_3302;
   localparam int unsigned Timeout = 200000;
 
   // Field arithmetic
@@ -42,17 +43,17 @@ module tb_mk_agu;
     return result;
   endfunction
 
-  // Root of order 2^k (k <= 17) as a power of psi
+  // Root of order 2^k (k <= 19) as a power of psi'
   function automatic logic [63:0] psi_pow(input int unsigned exponent);
-    return pow_mod(Psi, 64'(exponent % (1 << 17)));
+    return pow_mod(Psi, 64'(exponent % (1 << PsiExpWidth)));
   endfunction
 
-  // psi^(512 i), the 256th roots, and the powers of two
+  // psi'^(2048 i), the 256th roots, and the powers of two
   logic [63:0] root256[256];
   logic [63:0] pow2[192];
 
   initial begin
-    for (int i = 0; i < 256; i++) root256[i] = psi_pow(512 * i);
+    for (int i = 0; i < 256; i++) root256[i] = psi_pow(i << (PsiExpWidth - 8));
     for (int i = 0; i < 192; i++) pow2[i] = pow_mod(64'd2, 64'(i));
   end
 

@@ -20,7 +20,9 @@ module tb_mk_twg;
   localparam int unsigned RandomLoadRequests = 1500;
   localparam int unsigned TimeoutCycles = 400000;
   localparam int unsigned PsiOrder = 1 << PsiExpWidth;
-  localparam point_t PsiExpected = 64'hABD0_A6E8_AA3D_8A0E;
+  localparam point_t PsiExpected = 64'hFBD4_1C6B_8CAA_3302;
+  // psi of 2^16 points, the root of the ordinary transforms' exponent rules
+  localparam point_t RulePsi = 64'hABD0_A6E8_AA3D_8A0E;
   localparam int unsigned ShiftPeriod = 192;
   localparam int unsigned RandomShifts = 20000;
 
@@ -174,7 +176,7 @@ module tb_mk_twg;
           group = lane / radix;
           digit = lane % radix;
           offset = (256 - (spread * (int'(r.k) * spread + group) * digit) % 256) % 256;
-          x = (longint'(r.exp) + longint'(512 * offset)) % longint'(PsiOrder);
+          x = (longint'(r.exp) + longint'(PsiOrder / 256 * offset)) % longint'(PsiOrder);
           word[lane] = ref_pow(psi, x);
         end
         default: begin
@@ -481,8 +483,8 @@ module tb_mk_twg;
     cycle = 0;
     passed = 0;
     failed = 0;
-    if (psi != PsiExpected) begin
-      $error("psi %h, expected %h", psi, PsiExpected);
+    if (psi != PsiExpected || ref_pow(psi, 4) != RulePsi) begin
+      $error("psi' %h, expected %h", psi, PsiExpected);
       failed++;
     end
     build_lists();

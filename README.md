@@ -33,8 +33,8 @@ section "Known issues" marks what stands between main and the release with
 - Jobs: `INT_MUL` (b-bit digits, 8 ≤ b ≤ 28 within the exactness bound),
   `POLY_CYCLIC`, `POLY_NEGACYCLIC`, `NTT_FWD`, `NTT_INV`, N = 2^8 to 2^16.
 - Merged-operand radix-16 butterfly with radix-2, -4 and -8 modes, sixteen
-  pipelined Goldilocks multipliers per datapath, on-the-fly twiddles from two
-  64-entry tables.
+  pipelined Goldilocks multipliers per datapath, on-the-fly twiddles from a
+  64-entry and a 128-entry table.
 - Two single-port scratchpad banks per datapath with Hsiao SECDED per point
   and scrubbing on write-back, conflict-free merged-bank addressing, and a
   switcher whose group store and write-back FIFOs sit in RAMs. The address
