@@ -101,6 +101,16 @@ unit-agu: | $(BUILD)
 	cd $(BUILD)/unit/agu && ./sim +vectors=$(agu_vectors) +seed=$(SEED) \
 	  +verilator+coverage+file+$(abspath $(COVERAGE_DIR))/unit/agu.dat
 
+# The twiddle generator's testbench checks the large-job factor forms against
+# words that its vector generator computes from the four-step definitions
+unit-twg: | $(BUILD)
+	mkdir -p $(BUILD)/unit/twg $(COVERAGE_DIR)/unit
+	$(PYTHON) dv/unit/twg/vectors.py $(BUILD)/unit/twg/vectors.txt --seed $(SEED)
+	$(VERILATOR_SIM) -f dv/unit/twg/files.f --top-module tb_mk_twg -Mdir $(BUILD)/unit/twg -o sim \
+	  >$(BUILD)/unit/twg.build.log 2>&1 || { tail -40 $(BUILD)/unit/twg.build.log; exit 1; }
+	cd $(BUILD)/unit/twg && ./sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	  +vectors=vectors.txt +verilator+coverage+file+$(abspath $(COVERAGE_DIR))/unit/twg.dat
+
 # Carry resolution's testbench runs at the usual store read latency, then with
 # 3 and 17 more cycles and random jitter; the three coverage files are merged
 CRR_READ_DELAYS := 0:0 3:4 17:8

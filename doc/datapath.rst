@@ -369,6 +369,39 @@ digit is adjusted by its incoming carry. That leaves a value in
 synthesis tool turns a choice between digit sums by the carry of the digit
 below back into one 66-bit adder.
 
+Three more requests serve the passes of the four-step jobs, and only the
+stage channel takes them. A request names N2 = 2^split, the count of
+segments, and a word's lane l stands for l = N2·g + k2, with g its quarter
+and k2 its segment. With b = ψ'^exp and ψ_m = 7^((p−1)/2m), the lanes get:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Factor of lane l
+     - Fields used
+   * - ``TwCross``
+     - b^k2·2^(156·g·k2), or b^(2k2+1)·2^(78·g·(2k2+1)) when negacyclic
+     - exp, split, negacyclic
+   * - ``TwFinal``
+     - b·2^shift·ψ_(16·N2)^(−l·m), with m = 2·segment + negacyclic
+     - exp, shift, split, segment, negacyclic
+   * - ``TwSegment``
+     - ψ_N2^(−k2), which is 2^(−48·k2) for N2 = 2 and 2^(−120·k2) for N2 = 4
+     - split
+
+``TwCross`` takes its lane powers b^0 to b^7 from the products E·l that
+``TwPower`` forms, and its lane shifts are constants picked by split and
+negacyclic. ``TwFinal`` gives each lane its own exponent, exp − l·m·2^(14−split).
+At N2 = 4 the negacyclic lane ratio ψ_64^(−m) has order 128 and is not a
+power of two, so a base times a lane shift cannot form it. The lane tables take it like any other exponent, and the same
+request serves the cyclic factor and N2 = 2, whose ratios are shifts. For
+example, sub-job k2 = 1 of a POLY_NEGACYCLIC job at N = 2^18 (N1 = 2^16,
+N2 = 4) asks in word j of its last inverse stage for ``TwFinal`` with
+exp = −3j, shift 174, split 2, segment 1 and negacyclic set, and lane l gets
+N^−1·ψ_N^(−3·(4,096·l + j)), since ψ_N = ψ' at this size. ``TwSegment``
+ignores exp.
+
 The factor words wait in a 64-word FIFO built on a two-port register-file
 macro. Requests are accepted only while the FIFO has room for every request
 in flight, so the generator runs ahead of the datapath from the start of a

@@ -385,11 +385,29 @@ package mk_pkg;
   } word_tag_t;
 
   // Twiddle generator requests, one per word
-  typedef enum logic [1:0] {
-    TwPower = 2'd0,
-    TwRho   = 2'd1,
-    TwShift = 2'd2
+  typedef enum logic [2:0] {
+    TwPower   = 3'd0,
+    TwRho     = 3'd1,
+    TwShift   = 3'd2,
+    TwCross   = 3'd3,
+    TwFinal   = 3'd4,
+    TwSegment = 3'd5
   } tw_op_e;
+
+  // Factors of large jobs
+  // The last three ops serve the passes of a large job with N2 = 2^split
+  // segments, and only the stage channel takes them. With b = psi'^exp, lane
+  // l = N2 g + k2 of a word and psi_m = 7^((p - 1) / 2m):
+  //   TwCross    cross twiddle b^k2 * omega_16^(g k2), or with negacyclic set
+  //              b^(2 k2 + 1) * psi_16^(g (2 k2 + 1))
+  //   TwFinal    sub-job final factor of segment k2 = segment,
+  //              b * 2^shift * psi_(16 N2)^(-l m), m = 2 segment + negacyclic
+  //   TwSegment  inverse cross output shift psi_N2^(-k2), exp ignored
+  typedef struct packed {
+    logic [SplitLogWidth-1:0] split;
+    logic [SegmentWidth-1:0]  segment;
+    logic                     negacyclic;
+  } tw_large_t;
 
   typedef struct packed {
     tw_op_e                  op;
@@ -398,6 +416,7 @@ package mk_pkg;
     radix_e                  radix;
     logic [ShiftWidth-1:0]   shift;
     logic [ShiftWidth-1:0]   step;
+    tw_large_t               large_job;
   } tw_req_t;
 
   // Scratchpad ports

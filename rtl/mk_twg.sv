@@ -4,11 +4,11 @@
 
 // Each request becomes one word of sixteen lane factors, and every lane factor
 // is a psi' power times a power of two. The request stage works out each
-// lane's psi' exponent x. A lane then looks up psi'^x[12:0] in a 64-entry and
-// a 128-entry table and multiplies the two entries, while its rotation amount,
-// 39 x[18:13] plus the TwShift amount, is summed beside the lookup and applied
-// by its shifter. All ops take the same path, so words leave in request order,
-// one per cycle, into the stage FIFO.
+// lane's psi' exponent x and shift. A lane then looks up psi'^x[12:0] in a
+// 64-entry and a 128-entry table and multiplies the two entries, while its
+// rotation amount, 39 x[18:13] plus the lane's shift, is summed beside the
+// lookup and applied by its shifter. All ops take the same path, so words
+// leave in request order, one per cycle, into the stage FIFO.
 module mk_twg
   import mk_pkg::*;
 #(
@@ -46,6 +46,63 @@ module mk_twg
 
   typedef logic [Lanes-1:0][ShiftWidth-1:0] amounts_t;
   typedef logic [RootExpWidth-1:0] root_exp_t;
+
+  // Lane forms of the large-job ops, indexed by {split, negacyclic}
+  localparam int unsigned LargeModes = 2 ** (SplitLogWidth + 1);
+  localparam int unsigned PowerIdxWidth = 3;
+  localparam int unsigned FieldPeriod = ExtendedWidth;
+  // omega_16 = 2^156 and psi_16 = 2^78
+  localparam int unsigned Omega16Shift = 156;
+  localparam int unsigned Psi16Shift = 78;
+  // psi_(16 N2) = psi'^(2^(FinalRampLsb - split))
+  localparam int unsigned FinalRampLsb = PsiExpWidth - 5;
+
+  typedef logic [LargeModes-1:0][PowerIdxWidth-1:0] cross_powers_t;
+  typedef logic [LargeModes-1:0][ShiftWidth-1:0] large_shifts_t;
+
+  // Base power of TwCross lane l = N2 g + k2: k2, or 2 k2 + 1 when negacyclic
+  function automatic cross_powers_t cross_powers(input int unsigned lane);
+    cross_powers_t powers;
+    int unsigned   k2;
+    powers = '0;
+    for (int unsigned split = 0; split <= MaxSplitLog; split++) begin
+      k2 = lane % (1 << split);
+      powers[2*split] = PowerIdxWidth'(k2);
+      powers[2*split+1] = PowerIdxWidth'(2 * k2 + 1);
+    end
+    return powers;
+  endfunction
+
+  // Shift of TwCross lane l: 156 g k2, or 78 g (2 k2 + 1) when negacyclic
+  function automatic large_shifts_t cross_shifts(input int unsigned lane);
+    large_shifts_t shifts;
+    int unsigned   k2;
+    int unsigned   group;
+    shifts = '0;
+    for (int unsigned split = 0; split <= MaxSplitLog; split++) begin
+      k2 = lane % (1 << split);
+      group = lane / (1 << split);
+      shifts[2*split] = ShiftWidth'((Omega16Shift * group * k2) % FieldPeriod);
+      shifts[2*split+1] = ShiftWidth'((Psi16Shift * group * (2 * k2 + 1)) % FieldPeriod);
+    end
+    return shifts;
+  endfunction
+
+  // Shift of TwSegment lane l, psi_N2^(-k2) with psi_1 = 2^96, psi_2 = 2^48
+  // and psi_4 = 2^120, at both entries of a split
+  function automatic large_shifts_t segment_shifts(input int unsigned lane);
+    large_shifts_t shifts;
+    int unsigned   root_shift[3] = '{96, 48, 120};
+    int unsigned   k2;
+    shifts = '0;
+    for (int unsigned split = 0; split <= MaxSplitLog; split++) begin
+      k2 = lane % (1 << split);
+      shifts[2*split] = ShiftWidth'((FieldPeriod - (root_shift[split] * k2) % FieldPeriod) %
+                                    FieldPeriod);
+      shifts[2*split+1] = shifts[2*split];
+    end
+    return shifts;
+  endfunction
 
   // Exponent offset of TwRho lane l in units of psi'^2048 = omega_256:
   // -(16 / r) * (k * (16 / r) + l / r) * (l mod r), mod 256
@@ -98,26 +155,58 @@ module mk_twg
     end
   end
 
-  // Lane exponents
-  logic is_shift;
-  logic [ShiftWidth-1:0] shift, step, shift_q, step_q;
-  logic [Lanes-1:0][PsiExpWidth-1:0] lane_exp, lane_exp_q;
+  // Lane exponents and shifts
+  logic [ShiftWidth-1:0] step, step_q;
+  logic [$clog2(LargeModes)-1:0] large_mode;
+  logic [PowerIdxWidth-1:0] ramp_factor;
+  logic [Lanes-1:0][PsiExpWidth-1:0] power, lane_exp, lane_exp_q;
+  amounts_t lane_shift, lane_shift_q;
   logic base_valid_q;
 
-  assign is_shift = req_q.op == TwShift;
-  assign shift = is_shift ? req_q.shift : '0;
-  assign step = is_shift ? req_q.step : '0;
+  assign step = (req_q.op == TwShift) ? req_q.step : '0;
+  assign large_mode = {req_q.large_job.split, req_q.large_job.negacyclic};
+  assign ramp_factor = {req_q.large_job.segment, req_q.large_job.negacyclic};
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_power
+    assign power[lane] = PsiExpWidth'(req_q.exp * PsiExpWidth'(lane));
+  end
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_exp
+    localparam cross_powers_t CrossPowers = cross_powers(lane);
+    localparam large_shifts_t CrossShifts = cross_shifts(lane);
+    localparam large_shifts_t SegmentShifts = segment_shifts(lane);
+
+    logic [PsiExpWidth-1:0] ramp;
+
+    // TwFinal lane l steps by psi_(16 N2)^(-m) from the base, m = 2 k2 + negacyclic
+    assign ramp = PsiExpWidth'(PsiExpWidth'(ramp_factor) * PsiExpWidth'(lane)) <<
+        (FinalRampLsb - 32'(req_q.large_job.split));
+
     always_comb begin
+      lane_shift[lane] = '0;
       unique case (req_q.op)
-        TwPower: lane_exp[lane] = PsiExpWidth'(req_q.exp * PsiExpWidth'(lane));
+        TwPower: lane_exp[lane] = power[lane];
         TwRho: begin
           lane_exp[lane] = req_q.exp;
           lane_exp[lane][PsiExpWidth-1:RootExpLsb] = req_q.exp[PsiExpWidth-1:RootExpLsb] +
               rho_offset(req_q.k, req_q.radix, LaneIdxWidth'(lane));
         end
-        default: lane_exp[lane] = req_q.exp;
+        TwCross: begin
+          lane_exp[lane]   = power[CrossPowers[large_mode]];
+          lane_shift[lane] = CrossShifts[large_mode];
+        end
+        TwFinal: begin
+          lane_exp[lane]   = req_q.exp - ramp;
+          lane_shift[lane] = req_q.shift;
+        end
+        TwSegment: begin
+          lane_exp[lane]   = '0;
+          lane_shift[lane] = SegmentShifts[large_mode];
+        end
+        default: begin
+          lane_exp[lane]   = req_q.exp;
+          lane_shift[lane] = req_q.shift;
+        end
       endcase
     end
   end
@@ -125,7 +214,7 @@ module mk_twg
   always_ff @(posedge clk_i) begin
     if (req_valid_q) begin
       lane_exp_q <= lane_exp;
-      shift_q <= shift;
+      lane_shift_q <= lane_shift;
       step_q <= step;
     end
   end
@@ -148,7 +237,7 @@ module mk_twg
     ) u_amount (
         .clk_i   (clk_i),
         .turns_i (lane_exp_q[lane][PsiExpWidth-1:BaseExpWidth]),
-        .shift_i (shift_q),
+        .shift_i (lane_shift_q[lane]),
         .step_i  (step_q),
         .amount_o(amount_d[lane])
     );
@@ -226,12 +315,26 @@ module mk_twg
     );
   end
 
-  `MK_ASSERT(OpKnown, req_valid_i |-> req_i.op inside {TwPower, TwRho, TwShift}, clk_i, rst_ni)
+  `MK_ASSERT(OpKnown,
+             req_valid_i |-> req_i.op inside {TwPower, TwRho, TwShift, TwCross, TwFinal, TwSegment},
+             clk_i, rst_ni)
   `MK_ASSERT(ShiftAmountsInRange,
-             req_valid_i && req_i.op == TwShift |-> 32'(req_i.shift) < ExtendedWidth, clk_i, rst_ni)
+             req_valid_i && req_i.op inside {TwShift, TwFinal} |-> 32'(req_i.shift) < ExtendedWidth,
+             clk_i, rst_ni)
   `MK_ASSERT(LanesInStep, gen_valid == '0 || gen_valid == '1, clk_i, rst_ni)
 
 `ifdef MK_ASSERT_ON
+  // Fields of the large-job ops
+  logic large_op;
+  logic segment_in_range;
+
+  assign large_op = req_i.op inside {TwCross, TwFinal, TwSegment};
+  assign segment_in_range = 32'(req_i.large_job.segment) < (32'd1 << req_i.large_job.split);
+
+  `MK_ASSERT(SplitInRange, req_valid_i && large_op |-> 32'(req_i.large_job.split) <= MaxSplitLog,
+             clk_i, rst_ni)
+  `MK_ASSERT(SegmentInRange, req_valid_i && req_i.op == TwFinal |-> segment_in_range, clk_i, rst_ni)
+
   // Withdrawn requests
   // An aborted pass drops a request even while it waits here. The sequencer
   // flushes the generator once the pass has drained, and no request may come

@@ -539,9 +539,9 @@ def bank_model(geo, ps, stall_rate, rng, latency=READ_TO_SWR + SWR_LATENCY, reve
 # Vector files for the testbench
 
 def req_hex(req):
-    """Packed mk_pkg::tw_req_t: op[2] exp[19] k[4] radix[2] shift[8] step[8]. The
-    request counts its exponent in psi' = psi^(1/4), so exp goes in four times
-    over."""
+    """Packed mk_pkg::tw_req_t: op[3] exp[19] k[4] radix[2] shift[8] step[8] and the
+    five zero bits of the large-job fields. The request counts its exponent in
+    psi' = psi^(1/4), so exp goes in four times over."""
     ops = {"power": 0, "rho": 1, "shift": 2}
     op, exp, k, radix_bits, shift, step = req
     value = ops[op]
@@ -550,7 +550,8 @@ def req_hex(req):
     value = (value << 2) | (radix_bits - 1)
     value = (value << 8) | shift
     value = (value << 8) | step
-    return "%011x" % value
+    value = value << 5
+    return "%013x" % value
 
 
 def mode_fields(ps):

@@ -53,6 +53,9 @@ module tb_mk_twg;
   logic ld_flush[2];
 
   tw_req_t request_list[Channels][$];
+  // Words of the large-job forms from the vector generator, by request
+  bit preset_list[Channels][$];
+  word_t preset_word_list[Channels][$];
   word_t expected_q[Channels][$];
   tw_req_t expected_req_q[Channels][$];
   longint unsigned claim_q[Channels][$];
@@ -72,6 +75,7 @@ module tb_mk_twg;
   int unsigned passed;
   int unsigned seed;
   int unsigned failed;
+  int unsigned large_forms;
   point_t psi;
 
   mk_twg #(
@@ -179,10 +183,11 @@ module tb_mk_twg;
           x = (longint'(r.exp) + longint'(PsiOrder / 256 * offset)) % longint'(PsiOrder);
           word[lane] = ref_pow(psi, x);
         end
-        default: begin
+        TwShift: begin
           amount = (int'(r.shift) + int'(r.step) * lane) % 192;
           word[lane] = ref_mul(base, ref_pow(64'd2, longint'(amount)));
         end
+        default: $fatal(1, "op %0d has no reference here", r.op);
       endcase
     end
     return word;
@@ -198,8 +203,53 @@ module tb_mk_twg;
     r.radix = radix_e'(radix);
     r.shift = ShiftWidth'(shift);
     r.step = ShiftWidth'(step);
+    r.large_job = '0;
     return r;
   endfunction
+
+  // Takes the next request of a channel and gives its expected word
+  function automatic word_t take_request(input int channel, output tw_req_t r);
+    word_t preset_word;
+    bit preset;
+    r = request_list[channel].pop_front();
+    preset = preset_list[channel].pop_front();
+    preset_word = preset_word_list[channel].pop_front();
+    return preset ? preset_word : ref_word(r);
+  endfunction
+
+  // Large-job forms, on the stage channel after its other directed requests
+  task automatic read_vectors();
+    string path;
+    int fd;
+    int code;
+    string tag;
+    logic [63:0] packed_req;
+    point_t lane_factor;
+    word_t word;
+    int unsigned count;
+    if (!$value$plusargs("vectors=%s", path)) $fatal(1, "no +vectors= file of large-job forms");
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    count = 0;
+    while ($fscanf(
+        fd, "%s", tag
+    ) == 1) begin
+      if (tag != "V") $fatal(1, "%s: unknown line %s", path, tag);
+      code = $fscanf(fd, "%h", packed_req);
+      for (int lane = 0; lane < Lanes; lane++) begin
+        code = $fscanf(fd, "%h", lane_factor);
+        word[lane] = lane_factor;
+      end
+      if (code != 1) $fatal(1, "%s: short line", path);
+      request_list[0].push_back(tw_req_t'(packed_req));
+      preset_list[0].push_back(1'b1);
+      preset_word_list[0].push_back(word);
+      count++;
+    end
+    $fclose(fd);
+    if (count == 0) $fatal(1, "%s holds no vectors", path);
+    large_forms = count;
+  endtask
 
   // Request lists
   task automatic build_lists();
@@ -244,6 +294,15 @@ module tb_mk_twg;
       request_list[channel].push_back(make_req(TwShift, PsiOrder - 1, 0, 0, 191, 255));
     end
 
+    // Every ordinary request so far is checked against ref_word
+    for (int channel = 0; channel < Channels; channel++) begin
+      while (preset_list[channel].size() < request_list[channel].size()) begin
+        preset_list[channel].push_back(1'b0);
+        preset_word_list[channel].push_back('0);
+      end
+    end
+    read_vectors();
+
     for (int channel = 0; channel < Channels; channel++) begin
       directed[channel] = request_list[channel].size();
     end
@@ -275,6 +334,12 @@ module tb_mk_twg;
         request_list[channel].push_back(
             make_req(
             TwShift, $urandom_range(PsiOrder - 1), 0, 0, $urandom_range(191), $urandom_range(255)));
+      end
+    end
+    for (int channel = 0; channel < Channels; channel++) begin
+      while (preset_list[channel].size() < request_list[channel].size()) begin
+        preset_list[channel].push_back(1'b0);
+        preset_word_list[channel].push_back('0);
       end
     end
   endtask
@@ -407,7 +472,8 @@ module tb_mk_twg;
             req[channel] = request_list[channel][0];
           end
           if (req_valid[channel] && req_ready[channel]) begin
-            void'(request_list[channel].pop_front());
+            tw_req_t r;
+            void'(take_request(channel, r));
             taken[channel] = 1'b1;
           end
           continue;
@@ -424,8 +490,10 @@ module tb_mk_twg;
           expected = expected_q[channel].pop_front();
           r = expected_req_q[channel].pop_front();
           if (factor[channel] !== expected) begin
-            $error("channel %0d: op %s exp %0d k %0d radix %0d shift %0d step %0d", channel,
-                   r.op.name(), r.exp, r.k, r.radix, r.shift, r.step);
+            $error(
+                "channel %0d: op %s exp %0d k %0d radix %0d shift %0d step %0d split %0d segment %0d negacyclic %0d",
+                channel, r.op.name(), r.exp, r.k, r.radix, r.shift, r.step, r.large_job.split,
+                r.large_job.segment, r.large_job.negacyclic);
             for (int lane = 0; lane < Lanes; lane++) begin
               if (factor[channel][lane] !== expected[lane]) begin
                 $display("  lane %0d: %h, expected %h", lane, factor[channel][lane],
@@ -466,8 +534,7 @@ module tb_mk_twg;
         if (req_valid[channel] && !req_ready[channel]) stalls[channel]++;
         if (req_valid[channel] && req_ready[channel]) begin
           tw_req_t r;
-          r = request_list[channel].pop_front();
-          expected_q[channel].push_back(ref_word(r));
+          expected_q[channel].push_back(take_request(channel, r));
           expected_req_q[channel].push_back(r);
           taken[channel] = 1'b1;
         end
@@ -543,6 +610,7 @@ module tb_mk_twg;
       failed++;
     end
     repeat (40) @(posedge clk);
+    $display("twg: %0d large-job forms among the directed requests", large_forms);
     $display("twg: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "twg test failed");
     $finish;
