@@ -22,6 +22,13 @@ test-poppy: $(addprefix poppy-unit-,$(UNITS))
 poppy-unit-%: | $(BUILD)
 	$(POPPY) sim -f dv/unit/$*/files.f --top tb_mk_$* --seed $(SEED) +seed=$(SEED)
 
+# The twiddle generator's testbench takes its large-job vectors as under make unit-twg
+poppy-unit-twg: | $(BUILD)
+	mkdir -p $(BUILD)/unit/poppy-twg
+	$(PYTHON) dv/unit/twg/vectors.py $(BUILD)/unit/poppy-twg/vectors.txt --seed $(SEED)
+	$(POPPY) sim -f dv/unit/twg/files.f --top tb_mk_twg --seed $(SEED) +seed=$(SEED) \
+	  +vectors=$(BUILD)/unit/poppy-twg/vectors.txt
+
 # Top-level tests in the event simulator, one compile and run per test. The
 # engine starts from a random two-state value on the run's seed.
 EVENT_SIM := $(POPPY) sim -Irtl -f {files} -f dv/tb/files.f --top tb_top --seed {seed} \
