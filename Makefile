@@ -122,6 +122,17 @@ unit-crr: | $(BUILD)
 	verilator_coverage --write $(abspath $(COVERAGE_DIR))/unit/crr.dat \
 	  $(foreach delay,$(CRR_READ_DELAYS),$(BUILD)/unit/crr/coverage-$(firstword $(subst :, ,$(delay))).dat)
 
+# The switcher's testbench also replays the chunk loads of large jobs from
+# vectors of the four-step schedule model
+unit-swr: | $(BUILD)
+	mkdir -p $(BUILD)/unit/swr $(COVERAGE_DIR)/unit
+	$(PYTHON) dv/unit/agu/chunk_vectors.py --swr $(abspath $(BUILD))/unit/swr/chunk
+	$(VERILATOR_SIM) -f dv/unit/swr/files.f --top-module tb_mk_swr -Mdir $(BUILD)/unit/swr -o sim \
+	  >$(BUILD)/unit/swr.build.log 2>&1 || { tail -40 $(BUILD)/unit/swr.build.log; exit 1; }
+	cd $(BUILD)/unit/swr && ./sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	  +chunk_vectors=$(abspath $(BUILD))/unit/swr/chunk \
+	  +verilator+coverage+file+$(abspath $(COVERAGE_DIR))/unit/swr.dat
+
 unit-%: | $(BUILD)
 	mkdir -p $(BUILD)/unit/$* $(COVERAGE_DIR)/unit
 	$(VERILATOR_SIM) -f dv/unit/$*/files.f --top-module tb_mk_$* -Mdir $(BUILD)/unit/$* -o sim \

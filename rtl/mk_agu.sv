@@ -205,7 +205,7 @@ module mk_agu
     if (!rst_ni) begin
       bu_mode_o     <= '{op: BuBypass, radix: Radix16};
       mm_sel_o      <= MmOne;
-      swr_mode_o    <= '{op: SwrBypass, radix: Radix16, field: '0};
+      swr_mode_o    <= '{op: SwrBypass, radix: Radix16, field: '0, pack_odd: 1'b0};
       ctrl_writes_q <= 1'b0;
       ctrl_factor_q <= 1'b0;
       ctrl_lead_q   <= Leader;

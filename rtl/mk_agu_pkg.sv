@@ -105,15 +105,21 @@ package mk_agu_pkg;
   function automatic swr_mode_t final_mode(input int unsigned m, input logic forward_structure);
     swr_mode_t mode;
     if (m == 4) begin
-      mode = '{op: SwrBypass, radix: Radix16, field: '0};
+      mode = '{op: SwrBypass, radix: Radix16, field: '0, pack_odd: 1'b0};
     end else if (m == 6) begin
       mode = '{
           op: forward_structure ? SwrExchangeInverse : SwrExchangeForward,
           radix: Radix4,
-          field: '0
+          field: '0,
+          pack_odd: 1'b0
       };
     end else begin
-      mode = '{op: SwrTranspose, radix: Radix16, field: 4'(forward_structure ? m - 8 : 0)};
+      mode = '{
+          op: SwrTranspose,
+          radix: Radix16,
+          field: 4'(forward_structure ? m - 8 : 0),
+          pack_odd: 1'b0
+      };
     end
     return mode;
   endfunction
@@ -148,7 +154,7 @@ package mk_agu_pkg;
     cfg.bit_map = rotate_map(width, 0);
     cfg.bu_mode = '{op: BuBypass, radix: Radix16};
     cfg.mm_sel = MmFactor;
-    cfg.swr_mode = '{op: SwrBypass, radix: Radix16, field: '0};
+    cfg.swr_mode = '{op: SwrBypass, radix: Radix16, field: '0, pack_odd: 1'b0};
     cfg.writes = 1'b1;
     cfg.tw.op = TwPower;
     cfg.tw.radix = Radix16;
@@ -167,9 +173,19 @@ package mk_agu_pkg;
           cfg.bu_mode.radix = last ? last_radix(log_n) : Radix16;
           if (!last) begin
             if (v + 2 == stages && sp != 0) begin
-              cfg.swr_mode = '{op: SwrExchangeForward, radix: radix_e'(sp - 1), field: '0};
+              cfg.swr_mode = '{
+                  op: SwrExchangeForward,
+                  radix: radix_e'(sp - 1),
+                  field: '0,
+                  pack_odd: 1'b0
+              };
             end else begin
-              cfg.swr_mode = '{op: SwrTranspose, radix: Radix16, field: 4'(width - 4 - 4 * v)};
+              cfg.swr_mode = '{
+                  op: SwrTranspose,
+                  radix: Radix16,
+                  field: 4'(width - 4 - 4 * v),
+                  pack_odd: 1'b0
+              };
             end
             cfg.factor = 1'b1;
             cfg.tw.negate = (xform == XformNttInverse);
@@ -207,9 +223,19 @@ package mk_agu_pkg;
           if (!last) begin
             field = (v == 0) ? 0 : last_bits + 4 * (v - 1);
             if (v == 0 && sp != 0) begin
-              cfg.swr_mode = '{op: SwrExchangeInverse, radix: radix_e'(sp - 1), field: '0};
+              cfg.swr_mode = '{
+                  op: SwrExchangeInverse,
+                  radix: radix_e'(sp - 1),
+                  field: '0,
+                  pack_odd: 1'b0
+              };
             end else begin
-              cfg.swr_mode = '{op: SwrTranspose, radix: Radix16, field: 4'(field)};
+              cfg.swr_mode = '{
+                  op: SwrTranspose,
+                  radix: Radix16,
+                  field: 4'(field),
+                  pack_odd: 1'b0
+              };
             end
             cfg.tw.op = TwRho;
             cfg.tw.rho = 1'b1;

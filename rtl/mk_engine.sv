@@ -572,7 +572,7 @@ module mk_engine
     assign dp_side[1] = '0;
     assign dp_mm_sel[1] = MmOne;
     assign mm_factor[1] = '0;
-    assign dp_swr_mode[1] = '{op: SwrBypass, radix: Radix16, field: '0};
+    assign dp_swr_mode[1] = '{op: SwrBypass, radix: Radix16, field: '0, pack_odd: 1'b0};
     assign dp_swr_valid[1] = 1'b0;
     assign dp_swr_tag[1] = '0;
     assign dp_swr_rd_valid[1] = 1'b0;

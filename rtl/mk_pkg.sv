@@ -366,10 +366,13 @@ package mk_pkg;
     SwrExchangeInverse = 2'd3
   } swr_op_e;
 
+  // pack_odd keeps only the odd output words of a transpose and writes word q
+  // of the group at loc (base >> 1) | (q >> 1), for the negacyclic forward cross
   typedef struct packed {
     swr_op_e    op;
     radix_e     radix;
     logic [3:0] field;
+    logic       pack_odd;
   } swr_mode_t;
 
   // Tag that travels with a word from read to write

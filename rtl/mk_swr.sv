@@ -13,7 +13,8 @@
 // being read is written. The backlog in the FIFOs grows only in a cycle in
 // which a stage read keeps the only waiting bank from being written, so
 // room_o tells the address generator to hold its reads while the backlog is
-// within RoomLead words of the depth.
+// within RoomLead words of the depth. A packed transpose drains only the odd
+// rows of a group and packs them into half as many locations.
 module mk_swr
   import mk_pkg::*;
 #(
@@ -89,13 +90,21 @@ module mk_swr
   assign group_done = in_valid_i && (fill_count_q == last_row);
 
   // Drain side
+  // A packed transpose steps drain_row_q over the odd rows, and the row
+  // counter waits on row 1 while idle. The first row is set in the idle
+  // cycles rather than muxed into the bank read addresses, which are the
+  // switcher's longest paths.
+  logic pack_odd;
   logic drain_sel_q;
   row_idx_t drain_row_q;
+  row_idx_t drain_first;
   logic drain_valid;
   logic drain_done;
 
+  assign pack_odd = (mode_i.op == SwrTranspose) && mode_i.pack_odd;
+  assign drain_first = row_idx_t'(pack_odd);
   assign drain_valid = ready_q[drain_sel_q];
-  assign drain_done  = drain_valid && (drain_row_q == last_row);
+  assign drain_done = drain_valid && (drain_row_q == last_row);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -120,9 +129,11 @@ module mk_swr
 
       if (drain_done) begin
         drain_sel_q <= !drain_sel_q;
-        drain_row_q <= '0;
+        drain_row_q <= drain_first;
       end else if (drain_valid) begin
-        drain_row_q <= drain_row_q + 1'b1;
+        drain_row_q <= drain_row_q + 1'b1 + row_idx_t'(pack_odd);
+      end else begin
+        drain_row_q <= drain_first;
       end
 
       for (int b = 0; b < Buffers; b++) begin
@@ -231,8 +242,13 @@ module mk_swr
   seq_t seq_q;
   entry_tag_t drain_tag;
 
-  assign drain_loc  = (group_loc_q[drain_sel_q] & ~field_mask)
-                    | ((loc_t'(drain_row_q) << mode_i.field) & field_mask);
+  loc_t group_loc;
+  loc_t transposed_loc;
+
+  assign group_loc = group_loc_q[drain_sel_q];
+  assign transposed_loc = (group_loc & ~field_mask)
+                        | ((loc_t'(drain_row_q) << mode_i.field) & field_mask);
+  assign drain_loc = pack_odd ? (transposed_loc >> 1) : transposed_loc;
   assign drain_bank = ^drain_loc;
   assign drain_tag = '{seq: seq_q, addr: spm_addr_t'(drain_loc >> 1)};
 
@@ -374,6 +390,9 @@ module mk_swr
       GroupShared,
       in_valid_i && (fill_count_q != '0) |-> ((in_tag_i.loc ^ group_loc_q[fill_sel_q]) & ~field_mask) == '0,
       clk_i, rst_ni)
+  `MK_ASSERT(PackedTransposeOnly,
+             in_valid_i && mode_i.pack_odd |-> mode_i.op == SwrTranspose && mode_i.field == '0,
+             clk_i, rst_ni)
   `MK_ASSERT(ReadsHonourRoom, rd_valid_i |-> $past(room_o), clk_i, rst_ni)
   `MK_ASSERT(BacklogWithinDepth, 32'(backlog) <= FifoDepth, clk_i, rst_ni)
   `MK_ASSERT(FifoLevelBounded,
@@ -394,8 +413,10 @@ module mk_swr
   logic [Rows-1:0] in_seen_q;
   logic [Rows-1:0] out_seen_q;
   logic [Rows-1:0] group_rows;
+  logic [CountWidth-1:0] words_dropped;
 
-  assign group_rows = Rows'((32'd1 << (32'(last_row) + 1)) - 1);
+  assign group_rows = pack_odd ? {(Rows / 2) {2'b10}} : Rows'((32'd1 << (32'(last_row) + 1)) - 1);
+  assign words_dropped = (group_done && pack_odd) ? CountWidth'(Rows / 2) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -409,7 +430,7 @@ module mk_swr
       in_seen_q   <= '0;
       out_seen_q  <= '0;
     end else begin
-      words_in_q  <= words_in_q + CountWidth'(in_valid_i);
+      words_in_q  <= words_in_q + CountWidth'(in_valid_i) - words_dropped;
       words_out_q <= words_out_q + CountWidth'(wr_valid_o);
       if (group_done) begin
         in_seen_q <= '0;
@@ -477,9 +498,9 @@ module mk_swr
                      + HeldWidth'(fifo_level[0]) + HeldWidth'(fifo_level[1]);
     for (int b = 0; b < Buffers; b++) begin
       if (ready_q[b]) begin
-        formal_occupancy += HeldWidth'(last_row) + 1'b1;
+        formal_occupancy += pack_odd ? HeldWidth'(Rows / 2) : HeldWidth'(last_row) + 1'b1;
         if (drain_sel_q == 1'(b)) begin
-          formal_occupancy -= HeldWidth'(drain_row_q);
+          formal_occupancy -= pack_odd ? HeldWidth'(drain_row_q >> 1) : HeldWidth'(drain_row_q);
         end
       end
     end
@@ -491,7 +512,8 @@ module mk_swr
     end else if (flush_i) begin
       formal_held_q <= '0;
     end else begin
-      formal_held_q <= formal_held_q + HeldWidth'(in_valid_i) - HeldWidth'(wr_valid_o);
+      formal_held_q <= formal_held_q + HeldWidth'(in_valid_i) - HeldWidth'(wr_valid_o)
+                     - ((group_done && pack_odd) ? HeldWidth'(Rows / 2) : '0);
     end
   end
 
@@ -504,7 +526,7 @@ module mk_swr
       assert (ready_q != 2'b11);
       assert (fill_sel_q == (drain_sel_q ^ (|ready_q)));
       assert (ready_q == '0 || fill_count_q <= drain_row_q);
-      assert (ready_q[drain_sel_q] || (!ready_q[!drain_sel_q] && drain_row_q == '0));
+      assert (ready_q[drain_sel_q] || (!ready_q[!drain_sel_q] && drain_row_q <= drain_first));
       assert (!empty_o || (formal_held_q == '0));
       assert (!in_valid_i || !ready_q[fill_sel_q]);
       assert (32'(fifo_level[0]) <= FifoCapacity && 32'(fifo_level[1]) <= FifoCapacity);

@@ -111,8 +111,9 @@ module fv_mk_swr
   end
 
   logic legal_mode;
+  // A packed transpose drops words, so it stays out of these proofs
   assign legal_mode = (mode_i.op inside {SwrBypass, SwrTranspose} || mode_i.radix != Radix16)
-                    && 32'(mode_i.field) + 32'(width) <= LocWidth;
+                    && 32'(mode_i.field) + 32'(width) <= LocWidth && !mode_i.pack_odd;
 
   // Checks as plain expressions
   logic bank_rule;

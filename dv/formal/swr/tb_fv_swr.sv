@@ -22,7 +22,7 @@ module tb_fv_swr;
     rst_n = 1'b1;
   end
 
-  swr_mode_t mode = '{op: SwrBypass, radix: Radix16, field: '0};
+  swr_mode_t mode = '{op: SwrBypass, radix: Radix16, field: '0, pack_odd: 1'b0};
   logic      in_valid = 1'b0;
   word_t     in_data = '0;
   word_tag_t in_tag = '0;
@@ -74,6 +74,7 @@ module tb_fv_swr;
       width = 32'(pick.radix) + 1;
     end
     pick.field = 4'($urandom_range(0, bits - width));
+    pick.pack_odd = 1'b0;
     return pick;
   endfunction
 

@@ -340,10 +340,15 @@ module tb_mk_agu;
         pass_hdr_t h;
         logic [63:0] f[7];
         for (int i = 0; i < 7; i++) code = $fscanf(fd, "%h", f[i]);
-        h.factor   = f[0][0];
-        h.bu_mode  = '{op: bu_op_e'(f[1]), radix: radix_e'(f[2])};
-        h.mm_sel   = mm_sel_e'(f[3]);
-        h.swr_mode = '{op: swr_op_e'(f[4]), radix: radix_e'(f[5]), field: 4'(f[6])};
+        h.factor = f[0][0];
+        h.bu_mode = '{op: bu_op_e'(f[1]), radix: radix_e'(f[2])};
+        h.mm_sel = mm_sel_e'(f[3]);
+        h.swr_mode = '{
+            op: swr_op_e'(f[4]),
+            radix: radix_e'(f[5]),
+            field: 4'(f[6]),
+            pack_odd: 1'b0
+        };
         hdr.push_back(h);
         pass++;
       end else if (tok == "R") begin

@@ -109,6 +109,7 @@ module tb_mk_swr;
   int max_latency;
   int max_backlog;
   int room_low_cycles;
+  int chunk_passes;
 
   function automatic void fail(input string what);
     pass_errors++;
@@ -528,6 +529,94 @@ module tb_mk_swr;
     end
   endtask
 
+  // Chunk loads of large jobs from the schedule model's vectors: the words of
+  // a chunk arrive in row order tagged loc = row, and every expected write
+  // must come exactly once with the model's points
+  task automatic run_chunk_file(input string path, input int extra_pct);
+    int fd;
+    int code;
+    int chunk;
+    int rows;
+    int gap;
+    string tok;
+    logic [63:0] f[8];
+    logic [63:0] loc;
+    logic [63:0] point;
+    word_t word;
+    swr_mode_t m;
+    int waited;
+    logic last_bank;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "no chunk vectors %s", path);
+    code = $fscanf(fd, "%s", tok);
+    for (int i = 0; i < 8; i++) code = $fscanf(fd, "%h", f[i]);
+    m = '{op: swr_op_e'(f[2]), radix: radix_e'(f[3]), field: 4'(f[4]), pack_odd: f[5][0]};
+    rows = int'(f[6]);
+    code = $fscanf(fd, "%s %h", tok, loc);
+    while (code == 2 && tok == "C") begin
+      chunk = int'(loc);
+      pass_errors = 0;
+      expected.delete();
+      group_of.delete();
+      group_last_in.delete();
+      group_first_out.delete();
+      forever begin
+        code = $fscanf(fd, "%s %h", tok, loc);
+        if (code != 2 || tok != "X") break;
+        for (int l = 0; l < Lanes; l++) begin
+          code = $fscanf(fd, "%h", point);
+          word[l] = point;
+        end
+        if (expected.exists(int'(loc))) $fatal(1, "chunk vectors write location %0d twice", loc);
+        expected[int'(loc)] = word;
+        group_of[int'(loc)] = 0;
+      end
+      for (int j = 0; j < rows; j++) group_of[j] = 0;
+      mode = m;
+      last_bank = 1'b0;
+      for (int j = 0; j < rows; j++) begin
+        gap = (extra_pct == 0) ? 0 : (($urandom_range(0, 7) == 0) ? $urandom_range(1, 3) : 0);
+        for (int g = 0; g <= gap; g++) begin
+          @(negedge clk);
+          rd_valid  = ($urandom_range(0, 99) < extra_pct);
+          last_bank = ($urandom_range(0, 1) == 0) ? last_bank : !last_bank;
+          rd_bank   = last_bank;
+          idle_inputs();
+        end
+        in_valid = 1'b1;
+        for (int l = 0; l < Lanes; l++) in_data[l] = (64'(chunk) << 32) | 64'((j << 4) | l);
+        in_tag = '{loc: loc_t'(j), last: (j == rows - 1)};
+      end
+      waited = 0;
+      while ((expected.size() != 0 || !empty) && waited < PassTimeout) begin
+        @(negedge clk);
+        idle_inputs();
+        rd_valid  = ($urandom_range(0, 99) < extra_pct);
+        last_bank = ($urandom_range(0, 1) == 0) ? last_bank : !last_bank;
+        rd_bank   = last_bank;
+        waited++;
+      end
+      @(negedge clk);
+      rd_valid = 1'b0;
+      repeat (4) @(negedge clk);
+      if (expected.size() != 0) begin
+        fail($sformatf("%0d chunk words never written", expected.size()));
+      end
+      if (!empty) begin
+        fail("not empty after a chunk");
+      end
+      if (pass_errors == 0) begin
+        passes_ok++;
+        chunk_passes++;
+      end else begin
+        passes_failed++;
+        $display("swr: chunk %0d of %s failed, extra reads %0d%%", chunk, path, extra_pct);
+      end
+    end
+    $fclose(fd);
+  endtask
+
   // Every mode, radix and field position
   initial begin
     swr_mode_t m;
@@ -549,7 +638,7 @@ module tb_mk_swr;
     shallow = 1'b0;
     rd_valid = 1'b0;
     rd_bank = 1'b0;
-    mode = '{op: SwrBypass, radix: Radix16, field: '0};
+    mode = '{op: SwrBypass, radix: Radix16, field: '0, pack_odd: 1'b0};
     idle_inputs();
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -565,7 +654,7 @@ module tb_mk_swr;
             if ((op == 0) && (field != 0)) begin
               continue;
             end
-            m = '{op: swr_op_e'(op), radix: radix_e'(radix), field: 4'(field)};
+            m = '{op: swr_op_e'(op), radix: radix_e'(radix), field: 4'(field), pack_odd: 1'b0};
             s = field_width(m.op, m.radix);
             loc_bits = field + s + $urandom_range(0, 3);
             if (loc_bits > LocWidth) begin
@@ -585,7 +674,12 @@ module tb_mk_swr;
 
     // Aborted passes
     for (int k = 0; k < 6; k++) begin
-      m = '{op: swr_op_e'(k % 4), radix: (k % 4 == 1) ? Radix16 : Radix4, field: 4'(k)};
+      m = '{
+          op: swr_op_e'(k % 4),
+          radix: (k % 4 == 1) ? Radix16 : Radix4,
+          field: 4'(k),
+          pack_odd: 1'b0
+      };
       run_pass(m, 8, GapsLight, 50, int'($urandom_range(20, 200)));
     end
 
@@ -607,7 +701,12 @@ module tb_mk_swr;
               if ((op == 0) && (field != 0)) begin
                 continue;
               end
-              m = '{op: swr_op_e'(op), radix: radix_e'(radix), field: 4'(field)};
+              m = '{
+                  op: swr_op_e'(op),
+                  radix: radix_e'(radix),
+                  field: 4'(field),
+                  pack_odd: 1'b0
+              };
               s = field_width(m.op, m.radix);
               loc_bits = (field + s > 10) ? field + s : 10;
               if (loc_bits > LocWidth) begin
@@ -631,6 +730,31 @@ module tb_mk_swr;
       end
     end
     shallow = 1'b0;
+
+    // Chunk loads, back to back and then with gaps and competing reads
+    begin
+      string dir;
+      string name;
+      int    fd;
+      int    code;
+      chunk_passes = 0;
+      if (!$value$plusargs("chunk_vectors=%s", dir)) begin
+        $fatal(1, "swr: no +chunk_vectors folder");
+      end
+      fd = $fopen({dir, "/list.txt"}, "r");
+      if (fd == 0) $fatal(1, "swr: no chunk vector list in %s", dir);
+      while ($fscanf(
+          fd, "%s", name
+      ) == 1) begin
+        run_chunk_file({dir, "/", name}, 0);
+        run_chunk_file({dir, "/", name}, 40);
+      end
+      $fclose(fd);
+      $display("swr: %0d chunks of large-job passes", chunk_passes);
+      if (chunk_passes == 0) begin
+        passes_failed++;
+      end
+    end
 
     $display("swr: %0d words checked, first write %0d cycles after a group's last word",
              words_checked, max_latency);
