@@ -93,7 +93,8 @@ unit:
 # The address generator's testbench replays vectors from the schedule model
 # The address generator's testbench replays vectors from the schedule model.
 # They depend on the model alone, so AGU_VECTORS may name a folder made
-# earlier, as the mutation run does.
+# earlier, as the mutation run does. A second testbench replays the chunk
+# passes of large jobs from the four-step schedule model.
 AGU_VECTORS ?=
 agu_vectors = $(or $(AGU_VECTORS),$(abspath $(BUILD))/unit/agu/vec)
 
@@ -105,6 +106,11 @@ unit-agu: | $(BUILD)
 	mkdir -p $(COVERAGE_DIR)/unit
 	cd $(BUILD)/unit/agu && ./sim +vectors=$(agu_vectors) +seed=$(SEED) \
 	  +verilator+coverage+file+$(abspath $(COVERAGE_DIR))/unit/agu.dat
+	$(PYTHON) dv/unit/agu/chunk_vectors.py --agu $(abspath $(BUILD))/unit/agu-chunk/vec
+	$(VERILATOR_SIM) -f dv/unit/agu/files_chunk.f --top-module tb_mk_agu_chunk -Mdir $(BUILD)/unit/agu-chunk \
+	  -o sim >$(BUILD)/unit/agu-chunk.build.log 2>&1 || { tail -40 $(BUILD)/unit/agu-chunk.build.log; exit 1; }
+	cd $(BUILD)/unit/agu-chunk && ./sim +chunk_vectors=$(abspath $(BUILD))/unit/agu-chunk/vec +seed=$(SEED) \
+	  +verilator+coverage+file+$(abspath $(COVERAGE_DIR))/unit/agu-chunk.dat
 
 # Carry resolution's testbench runs at the usual store read latency, then with
 # 3 and 17 more cycles and random jitter; the three coverage files are merged

@@ -10,7 +10,8 @@
 // every transposition group is 16 consecutive words and the read bank
 // alternates each cycle. Each read's location travels with the word to the
 // switcher as its tag. Stage reads also wait for the switcher's write-back
-// room, which only long twiddle stalls ever take away.
+// room, which only long twiddle stalls ever take away. The chunk passes of
+// large jobs are loads and stores with their own decoder (decode_chunk).
 module mk_agu
   import mk_pkg::*;
   import mk_agu_pkg::*;
@@ -120,17 +121,7 @@ module mk_agu
         a_active_q <= 1'b1;
         a_abort_q <= 1'b0;
         a_lead_q <= Leader || cmd_i.solo;
-        a_cfg_q <= decode_pass(
-            cmd_i.op,
-            cmd_i.xform,
-            cmd_i.log_n,
-            cmd_i.stage,
-            cmd_i.negacyclic,
-            cmd_i.twist,
-            cmd_i.solo,
-            cmd_i.operand_b,
-            Leader
-        );
+        a_cfg_q <= decode_command(cmd_i, Leader);
       end else if (a_finish) begin
         a_active_q <= 1'b0;
       end else if (abort_i && a_active_q) begin
@@ -230,8 +221,9 @@ module mk_agu
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .twist_i          (a_cfg_q.twist),
+      .chunk_i          (a_cfg_q.chunk_load),
       .log_n_i          (a_cfg_q.log_n),
-      .last_word_i      (a_cfg_q.last_word),
+      .last_word_i      (a_cfg_q.load_last),
       .start_i          (a_start_q && (a_cfg_q.op == AguLoad)),
       .go_i             (a_go && !a_stop && (a_cfg_q.op == AguLoad)),
       .kill_i           (a_stop),
@@ -360,8 +352,9 @@ module mk_agu
       done_o <= b_finish;
       if (a_finish) begin
         b_active_q <= 1'b1;
-        b_abort_q  <= a_stop;
-        b_drain_q  <= (a_cfg_q.op == AguStage) || (a_cfg_q.op == AguLoad && a_cfg_q.twist);
+        b_abort_q <= a_stop;
+        b_drain_q  <= (a_cfg_q.op == AguStage)
+                    || (a_cfg_q.op == AguLoad && (a_cfg_q.twist || a_cfg_q.chunk_load));
         b_expect_q <= (a_cfg_q.writes && a_cfg_q.op != AguStore) ? words : '0;
       end else if (b_finish) begin
         b_active_q <= 1'b0;
@@ -414,6 +407,10 @@ module mk_agu
   `MK_ASSERT(CmdStageInRange, accept && cmd_i.op == AguStage |-> cmd_i.stage < num_stages(
                               cmd_i.log_n), clk_i, rst_ni)
   `MK_ASSERT(CmdNotIdle, accept |-> cmd_i.op != AguIdle, clk_i, rst_ni)
+  `MK_ASSERT(
+      CmdChunkLegal,
+      accept && cmd_i.chunk.pass != ChunkOff |-> cmd_i.op inside {AguLoad, AguStore} && cmd_i.log_n >= 5'd12 && cmd_i.chunk.split_log inside {2'd1, 2'd2} && !cmd_i.twist && !cmd_i.solo,
+      clk_i, rst_ni)
   `MK_ASSERT(CmdSoloBuild, accept |-> !cmd_i.solo || (NumDatapaths == 1), clk_i, rst_ni)
   `MK_ASSERT(
       CmdSecondOperandB,

@@ -7,12 +7,15 @@
 // cycle, lowest location first, to the butterfly's load port once the
 // twist factor of that word is available. Twist requests run ahead from
 // their own counter because the unpacker delivers words in location order.
+// A chunk load takes one word per cycle on slot 0 and sends it on at once,
+// tagged with its row in the chunk.
 module mk_agu_load
   import mk_pkg::*;
 (
     input  logic                      clk_i,
     input  logic                      rst_ni,
     input  logic                      twist_i,
+    input  logic                      chunk_i,
     input  log_n_t                    log_n_i,
     input  loc_t                      last_word_i,
     input  logic                      start_i,
@@ -52,7 +55,7 @@ module mk_agu_load
   logic   plain;
   count_t words;
 
-  assign plain = !twist_i;
+  assign plain = !twist_i && !chunk_i;
   assign words = count_t'(last_word_i) + 1'b1;
 
   // Staging registers, one per bank for plain loads and one per slot for twisted loads
@@ -72,7 +75,7 @@ module mk_agu_load
     assign slot_bank[s] = ^ld_index_i[s];
   end
 
-  assign accept = ld_valid_i & {Slots{ld_ready_o}};
+  assign accept = ld_valid_i & {Slots{ld_ready_o}} & (chunk_i ? Slots'(1) : '1);
 
   for (genvar e = 0; e < Slots; e++) begin : g_entry
     if (e == 0) begin : g_plain_zero
@@ -111,13 +114,27 @@ module mk_agu_load
 
   assign staged_count = StagedWidth'(staged_q[0]) + StagedWidth'(staged_q[1]);
   assign head = !(staged_q[0] && (!staged_q[1] || entry_loc_q[0] < entry_loc_q[1]));
-  assign send = go_i && (|staged_q) && tw_ld_avail_i;
+  assign send = go_i && (|staged_q) && (chunk_i || tw_ld_avail_i);
   assign ld_ready_o = go_i && (plain || staged_count == '0 || (staged_count == StagedWidth'(1) && send));
+
+  // Rows sent, the tag of a chunk load word
+  loc_t order_q;
+  loc_t order_loc;
+
+  assign order_loc = start_i ? '0 : order_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_q <= '0;
+    end else begin
+      order_q <= order_loc + loc_t'(send);
+    end
+  end
 
   assign tl_valid_o = send;
   assign tl_data_o = entry_data_q[head];
-  assign tl_loc_o = entry_loc_q[head];
-  assign tw_ld_claim_o = send;
+  assign tl_loc_o = chunk_i ? order_loc : entry_loc_q[head];
+  assign tw_ld_claim_o = send && !chunk_i;
 
   // Word count of the pass
   count_t done_q;
@@ -185,25 +202,11 @@ module mk_agu_load
     if (!rst_ni) begin
       pop_q <= '0;
     end else begin
-      pop_q <= {pop_q[BuStages-2:0], send};
+      pop_q <= {pop_q[BuStages-2:0], tw_ld_claim_o};
     end
   end
 
   assign tw_ld_pop_o = pop_q[BuStages-1];
-
-  // Checks
-  loc_t order_q;
-  loc_t order_loc;
-
-  assign order_loc = start_i ? '0 : order_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      order_q <= '0;
-    end else begin
-      order_q <= order_loc + loc_t'(send);
-    end
-  end
 
   // Load words
   // The unpacker holds an offered word unchanged while the load runs, except
@@ -241,10 +244,13 @@ module mk_agu_load
       tw_ld_req_valid_o && !tw_ld_req_ready_i && go_i |=> !go_i || tw_ld_req_valid_o && $stable
       (tw_ld_req_o), clk_i, rst_ni)
   `MK_ASSERT(SlotBanksDiffer, accept == 2'b11 |-> slot_bank[0] != slot_bank[1], clk_i, rst_ni)
-  `MK_ASSERT(Slot0InRange, accept[0] |-> (ld_index_i[0] & ~last_word_i) == '0, clk_i, rst_ni)
+  `MK_ASSERT(Slot0InRange, accept[0] && !chunk_i |-> (ld_index_i[0] & ~last_word_i) == '0, clk_i,
+             rst_ni)
   `MK_ASSERT(Slot1InRange, accept[1] |-> (ld_index_i[1] & ~last_word_i) == '0, clk_i, rst_ni)
   `MK_ASSERT(NoExtraWords, done_base == words |-> accept == '0 && !send, clk_i, rst_ni)
   `MK_ASSERT(TwistInOrder, send |-> tl_loc_o == order_loc, clk_i, rst_ni)
+  `MK_ASSERT(ChunkOneSlot, go_i && chunk_i |-> !ld_valid_i[1], clk_i, rst_ni)
+  `MK_ASSERT(ChunkNotTwisted, !(chunk_i && twist_i), clk_i, rst_ni)
   `MK_ASSERT(ClaimOnlyAvailable, tw_ld_claim_o |-> tw_ld_avail_i, clk_i, rst_ni)
   `MK_ASSERT(NoLoadWhileStopped, !go_i |-> accept == '0 && !send, clk_i, rst_ni)
 

@@ -26,11 +26,14 @@ package mk_agu_pkg;
     logic [ShiftWidth-1:0]     step;
   } tw_rule_t;
 
+  // A chunk load counts load_last + 1 words in and last_word + 1 written
   typedef struct packed {
     agu_op_e   op;
     logic      twist;
+    logic      chunk_load;
     log_n_t    log_n;
     loc_t      last_word;
+    loc_t      load_last;
     bit_map_t  bit_map;
     bu_mode_t  bu_mode;
     mm_sel_e   mm_sel;
@@ -151,6 +154,7 @@ package mk_agu_pkg;
     cfg.twist = twist;
     cfg.log_n = log_n;
     cfg.last_word = low_mask(width);
+    cfg.load_last = cfg.last_word;
     cfg.bit_map = rotate_map(width, 0);
     cfg.bu_mode = '{op: BuBypass, radix: Radix16};
     cfg.mm_sel = MmFactor;
@@ -264,6 +268,125 @@ package mk_agu_pkg;
       end
     endcase
     return cfg;
+  endfunction
+
+  // Store order of a cross chunk: N2 runs, each over the lane groups g and
+  // then the words i of a group, reading loc = i*lanes + g*N2 + k2
+  function automatic bit_map_t cross_store_map(
+      input int unsigned width, input int unsigned lane_bits, input int unsigned split_log);
+    int unsigned word_bits;
+    int unsigned group_bits;
+    bit_map_t    bit_map;
+    word_bits = width - lane_bits;
+    group_bits = lane_bits - split_log;
+    bit_map = '0;
+    for (int unsigned b = 0; b < LocWidth; b++) begin
+      if (b >= width) begin
+        bit_map[b] = '0;
+      end else if (b < split_log) begin
+        bit_map[b] = MapIdxWidth'(word_bits + group_bits + b);
+      end else if (b < lane_bits) begin
+        bit_map[b] = MapIdxWidth'(word_bits + b - split_log);
+      end else begin
+        bit_map[b] = MapIdxWidth'(b - lane_bits);
+      end
+    end
+    return bit_map;
+  endfunction
+
+  // Chunk passes: a chunk of 2^(m-2) points is 2^(m-6) words in the scratchpad
+  function automatic agu_pass_t decode_chunk(input agu_op_e op, input log_n_t log_n,
+                                             input chunk_cmd_t chunk);
+    agu_pass_t   cfg;
+    int unsigned width;
+    int unsigned split_log;
+    radix_e      split_radix;
+
+    width = 32'(log_n) - 6;
+    split_log = 32'(chunk.split_log);
+    split_radix = radix_e'(split_log - 1);
+
+    cfg = '0;
+    cfg.op = op;
+    cfg.log_n = log_n;
+    cfg.last_word = low_mask(width);
+    cfg.load_last = cfg.last_word;
+    cfg.bit_map = rotate_map(width, 0);
+    cfg.bu_mode = '{op: BuBypass, radix: Radix16};
+    cfg.mm_sel = MmOne;
+    cfg.swr_mode = '{op: SwrTranspose, radix: Radix16, field: '0, pack_odd: 1'b0};
+    cfg.writes = 1'b1;
+    cfg.tw.op = TwPower;
+    cfg.tw.radix = Radix16;
+
+    unique case (op)
+      AguLoad: begin
+        // Carry words go straight to the scratchpad at loc = w
+        cfg.chunk_load = (chunk.pass != ChunkCarry);
+        unique case (chunk.pass)
+          ChunkCross: cfg.bu_mode = '{op: BuForward, radix: split_radix};
+          ChunkCrossNegacyclic: begin
+            // Load words carry 8 points, so twice as many come in
+            cfg.bu_mode = '{op: BuForward, radix: radix_e'(split_log)};
+            cfg.swr_mode.pack_odd = 1'b1;
+            cfg.load_last = low_mask(width + 1);
+          end
+          ChunkCrossInverse: cfg.bu_mode = '{op: BuInverse, radix: split_radix};
+          ChunkInterleave: begin
+            cfg.swr_mode = '{
+                op: SwrExchangeInverse,
+                radix: radix_e'(3 - split_log),
+                field: '0,
+                pack_odd: 1'b0
+            };
+          end
+          ChunkDeinterleave: begin
+            cfg.swr_mode = '{
+                op: SwrExchangeInverse,
+                radix: split_radix,
+                field: '0,
+                pack_odd: 1'b0
+            };
+          end
+          default: begin
+            cfg.swr_mode = '{op: SwrBypass, radix: Radix16, field: '0, pack_odd: 1'b0};
+          end
+        endcase
+      end
+
+      AguStore: begin
+        cfg.writes   = 1'b0;
+        cfg.swr_mode = '{op: SwrBypass, radix: Radix16, field: '0, pack_odd: 1'b0};
+        unique case (chunk.pass)
+          ChunkCross, ChunkCrossInverse: cfg.bit_map = cross_store_map(width, 4, split_log);
+          ChunkCrossNegacyclic: cfg.bit_map = cross_store_map(width, 3, split_log);
+          ChunkInterleave: cfg.bit_map = rotate_map(width, 4 - split_log);
+          ChunkDeinterleave: cfg.bit_map = rotate_map(width, split_log);
+          default: cfg.bit_map = rotate_map(width, 0);
+        endcase
+      end
+
+      default: begin
+      end
+    endcase
+    return cfg;
+  endfunction
+
+  function automatic agu_pass_t decode_command(input pass_cmd_t cmd, input logic leader);
+    if (cmd.chunk.pass != ChunkOff) begin
+      return decode_chunk(cmd.op, cmd.log_n, cmd.chunk);
+    end
+    return decode_pass(
+        cmd.op,
+        cmd.xform,
+        cmd.log_n,
+        cmd.stage,
+        cmd.negacyclic,
+        cmd.twist,
+        cmd.solo,
+        cmd.operand_b,
+        leader
+    );
   endfunction
 
 endpackage

@@ -320,6 +320,26 @@ package mk_pkg;
   } agu_op_e;
 
   // One pass of one scratchpad, issued by the sequencer
+  // Chunk passes of a large job
+  // A chunk holds N1/4 points of a job with N1 = 2^log_n. Loads of the cross,
+  // interleave and de-interleave passes go through datapath 0 and the switcher,
+  // carry loads go straight to the scratchpad, and a store reads the chunk in
+  // the run order of its pass.
+  typedef enum logic [2:0] {
+    ChunkOff = 3'd0,
+    ChunkCross = 3'd1,
+    ChunkCrossNegacyclic = 3'd2,
+    ChunkCrossInverse = 3'd3,
+    ChunkInterleave = 3'd4,
+    ChunkDeinterleave = 3'd5,
+    ChunkCarry = 3'd6
+  } chunk_pass_e;
+
+  typedef struct packed {
+    chunk_pass_e              pass;
+    logic [SplitLogWidth-1:0] split_log;
+  } chunk_cmd_t;
+
   typedef struct packed {
     agu_op_e                  op;
     xform_e                   xform;
@@ -329,6 +349,7 @@ package mk_pkg;
     logic                     twist;
     logic                     solo;
     logic                     operand_b;
+    chunk_cmd_t               chunk;
   } pass_cmd_t;
 
   // Scratchpad that datapath 0 works on in the single-datapath build
