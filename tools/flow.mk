@@ -22,6 +22,12 @@ test-poppy: $(addprefix poppy-unit-,$(UNITS))
 poppy-unit-%: | $(BUILD)
 	$(POPPY) sim -f dv/unit/$*/files.f --top tb_mk_$* --seed $(SEED) +seed=$(SEED)
 
+# The switcher's testbench also reads the chunk vectors of the four-step model
+poppy-unit-swr: | $(BUILD)
+	$(PYTHON) dv/unit/agu/chunk_vectors.py --swr $(abspath $(BUILD))/unit/swr/chunk
+	$(POPPY) sim -f dv/unit/swr/files.f --top tb_mk_swr --seed $(SEED) +seed=$(SEED) \
+	  +chunk_vectors=$(abspath $(BUILD))/unit/swr/chunk
+
 # Top-level tests in the event simulator, one compile and run per test. The
 # engine starts from a random two-state value on the run's seed.
 EVENT_SIM := $(POPPY) sim -Irtl -f {files} -f dv/tb/files.f --top tb_top --seed {seed} \
