@@ -871,6 +871,82 @@ New modes per unit
        between steps by region. Sub-jobs as ordinary jobs with the final
        factor in the last pass.
 
+Chunk commands
+~~~~~~~~~~~~~~
+
+A chunk pass reaches the address generator as an ordinary load or store
+command whose ``chunk`` field (``mk_pkg::chunk_cmd_t``) is set. The command's
+log_n is log2 N1, so a chunk is N1/64 words of the scratchpad (64 in the
+layout build, 1,024 in the default build). Every other field of the command
+is zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``chunk.pass``
+     - ``ChunkCross``, ``ChunkCrossNegacyclic``, ``ChunkCrossInverse``,
+       ``ChunkInterleave``, ``ChunkDeinterleave`` or ``ChunkCarry``, and
+       ``ChunkOff`` for every ordinary pass
+   * - ``chunk.split_log``
+     - log2 N2, 1 or 2
+
+A chunk load of any pass but the carry takes one word per cycle on load slot
+0 and sends it straight to datapath 0, tagged with loc = j for the j-th word
+of the chunk. The butterfly and switcher modes are set from the table "Modes
+of a chunk load word", and the lane multipliers multiply by one for now,
+because the cross twiddles (TwCross) are not requested yet. The negacyclic
+forward cross takes N1/32 words and writes N1/64. A carry chunk is a plain
+load into both banks at loc = w. The pass ends when the switcher has
+written every word of the chunk.
+
+A chunk store reads loc in the order of the table "Store of a chunk". Each
+of the four orders is a fixed permutation of the counter bits, so it reads
+every word once. With W = log2 N1 − 6 loc bits and s = log2 N2:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - loc from the store counter w
+   * - cross and inverse cross
+     - loc[s−1:0] = w[W−1:W−s], loc[3:s] = g, loc[W−1:4] = w[W−5:0],
+       with g the 4 − s counter bits above the low W − 4
+   * - negacyclic forward cross
+     - loc[s−1:0] = w[W−1:W−s], loc[2:s] = g, loc[W−1:3] = w[W−4:0],
+       with g the 3 − s counter bits above the low W − 3
+   * - interleave
+     - w rotated left by 4 − s bits
+   * - de-interleave
+     - w rotated left by s bits
+   * - carry
+     - w
+
+For example, at N1 = 4,096 and N2 = 4 a cross store reads loc 0x00, 0x10,
+0x20, 0x30, 0x04, 0x14 and so on, which is run k2 = 0 over the groups g
+and the four words of each group.
+
+A chunk's store and the next load of the same scratchpad never overlap, as
+for ordinary passes, because the address generator starts a pass only after
+the previous one has ended. The store of chunk c therefore runs beside the
+load of chunk c + 1 on the other scratchpad only.
+
+The switcher's packed transpose (``pack_odd`` in ``swr_mode_t``, used with
+a transpose at f = 0) drains only the odd output words q of each group of 16
+and writes word q at loc = (j0 >> 1) | (q >> 1), where j0 is the first row of
+the group. It takes 16 words in and writes 8, so the switcher's buffers
+empty twice as fast as they fill.
+
+``make unit-agu`` also runs ``tb_mk_agu_chunk``, which issues four chunks of
+each pass at N1 = 4,096 and 65,536 and N2 = 2 and 4 to both address
+generators and checks the load tags, the datapath modes, every loc written
+once and read once per chunk, the store order and that no bank is read and
+written in one cycle. ``make unit-swr`` replays two chunks of each of these
+loads through the switcher, with and without gaps and competing reads. The
+vectors of both come from ``dv/unit/agu/chunk_vectors.py``, which takes the
+modes, the switcher's writes and the store orders from the schedule model.
+
 What the model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
