@@ -942,7 +942,8 @@ empty twice as fast as they fill.
 each pass at N1 = 4,096 and 65,536 and N2 = 2 and 4 to both address
 generators and checks the load tags, the datapath modes, every loc written
 once and read once per chunk, the store order and that no bank is read and
-written in one cycle. ``make unit-swr`` replays two chunks of each of these
+written in one cycle. It also aborts three chunk loads and one chunk store
+halfway and then runs a whole chunk on the same scratchpad. ``make unit-swr`` replays two chunks of each of these
 loads through the switcher, with and without gaps and competing reads. The
 vectors of both come from ``dv/unit/agu/chunk_vectors.py``, which takes the
 modes, the switcher's writes and the store orders from the schedule model.

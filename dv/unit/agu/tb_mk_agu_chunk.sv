@@ -28,6 +28,7 @@ module tb_mk_agu_chunk;
   logic      [Agus-1:0]      cmd_ready;
   pass_cmd_t [Agus-1:0]      cmd;
   logic      [Agus-1:0]      done;
+  logic      [Agus-1:0]      abort;
   logic      [Agus-1:0]      rd_valid;
   spm_loc_t  [Agus-1:0]      rd_loc;
   bu_mode_t  [Agus-1:0]      bu_mode;
@@ -70,7 +71,7 @@ module tb_mk_agu_chunk;
         .cmd_ready_o      (cmd_ready[d]),
         .cmd_i            (cmd[d]),
         .done_o           (done[d]),
-        .abort_i          (1'b0),
+        .abort_i          (abort[d]),
         .rd_valid_o       (rd_valid[d]),
         .rd_loc_o         (rd_loc[d]),
         .bu_mode_o        (bu_mode[d]),
@@ -202,8 +203,12 @@ module tb_mk_agu_chunk;
   int rd_chunk[Agus][MaxWords];
   int st_next[Agus];
   int written[Agus];
-  int cur_chunk[Agus];
   int conflicts;
+  int passes_queued;
+  // An abort is held for abort_left cycles, and the aborted pass ends without its checks
+  int abort_left[Agus];
+  logic aborted[Agus];
+  int aborted_passes;
 
   function automatic int group_rows(input swr_mode_t mode);
     unique case (mode.op)
@@ -228,11 +233,20 @@ module tb_mk_agu_chunk;
         end
         st_ready[d] = ($urandom % 4 != 0);
 
+        // An abort flushes the switcher and stops the DMA
+        abort[d] = abort_left[d] > 0;
+        if (abort[d]) begin
+          abort_left[d]--;
+          wb_q[d].delete();
+          ld_valid[d]   = 2'b00;
+          ld_pending[d] = 1'b0;
+        end
+
         // Write-back in arrival order, blind to reads, so a clash would show
-        wr_done[d]  = wb_q[d].size() != 0 && wb_q[d][0].at <= cycle;
+        wr_done[d] = wb_q[d].size() != 0 && wb_q[d][0].at <= cycle;
 
         // DMA: chunk words one per cycle on slot 0, carry words in pairs by bank
-        if (!ld_pending[d]) begin
+        if (!ld_pending[d] && !abort[d] && !aborted[d]) begin
           ld_valid[d] = 2'b00;
           if (running[d].size() != 0 && !running[d][0].is_store && ld_next[d] < rows
               && ($urandom % 4 != 0)) begin
@@ -258,8 +272,11 @@ module tb_mk_agu_chunk;
     if (rst_n) begin
       cycle++;
       for (int d = 0; d < Agus; d++) begin
-        int chunk;
+        int   chunk;
+        // Reads and carry writes issued before the abort still show in its first cycle
+        logic was_aborted;
         chunk = running[d].size() ? running[d][0].chunk : -1;
+        was_aborted = aborted[d];
         if (cmd_valid[d] && cmd_ready[d]) begin
           running[d].push_back(queue[d].pop_front());
           if (running[d].size() == 1) chunk = running[d][0].chunk;
@@ -276,6 +293,7 @@ module tb_mk_agu_chunk;
         end
         if (tl_valid[d]) begin
           check(!carry, "carry word sent into the datapath");
+          check(!abort[d] && !aborted[d], "chunk word sent after an abort");
           check(tl_data[d] == point_ids(chunk, tl_next[d]), $sformatf(
                 "agu %0d chunk %0d load word %0d out of order", d, chunk, tl_next[d]));
           check(bu_mode[d] == exp_bu && swr_mode[d] == exp_swr && mm_sel[d] == MmOne,
@@ -313,6 +331,13 @@ module tb_mk_agu_chunk;
           end
         end
 
+        if (abort[d]) begin
+          aborted[d] = 1'b1;
+          line_at[d].delete();
+          line_row[d].delete();
+          group_fill[d] = 0;
+        end
+
         // Scratchpad writes: switcher write-back and carry load ports
         if (wr_done[d]) begin
           wb_t e;
@@ -325,6 +350,7 @@ module tb_mk_agu_chunk;
         for (int b = 0; b < 2; b++) begin
           if (ld_wr_valid[d][b]) begin
             loc_t loc;
+            check(!was_aborted, "carry write after an abort");
             loc = loc_of('{bank: 1'(b), addr: ld_wr_addr[d][b]});
             check(carry, "scratchpad load port outside the carry pass");
             check(int'(loc) < words && ld_wr_data[d][b] == point_ids(chunk, int'(loc)),
@@ -341,6 +367,7 @@ module tb_mk_agu_chunk;
           loc_t loc;
           loc = loc_of(st_loc[d]);
           check(running[d].size() != 0 && running[d][0].is_store, "store read outside a store");
+          check(!was_aborted, "store read after an abort");
           check(st_next[d] < exp_store.size() && loc == exp_store[st_next[d]], $sformatf(
                 "agu %0d chunk %0d store read %0d: loc %h", d, chunk, st_next[d], loc));
           check(wr_chunk[d][loc] == chunk, $sformatf("loc %h read before it was written", loc));
@@ -355,7 +382,17 @@ module tb_mk_agu_chunk;
           if (running[d].size() != 0) begin
             chunk_step_t j;
             j = running[d].pop_front();
-            if (j.is_store) begin
+            if (aborted[d]) begin
+              check(running[d].size() == 0 && wb_q[d].size() == 0, "passes left after an abort");
+              aborted[d] = 1'b0;
+              aborted_passes++;
+              st_next[d] = 0;
+              ld_next[d] = 0;
+              tl_next[d] = 0;
+              write_next[d] = 0;
+              written[d] = 0;
+              group_fill[d] = 0;
+            end else if (j.is_store) begin
               check(st_next[d] == words, $sformatf(
                     "store of chunk %0d read %0d of %0d words", j.chunk, st_next[d], words));
               st_next[d] = 0;
@@ -391,6 +428,7 @@ module tb_mk_agu_chunk;
     for (int c = 0; c < int'(Chunks); c++) begin
       queue[c%2].push_back('{is_store: 1'b0, chunk: c});
       queue[c%2].push_back('{is_store: 1'b1, chunk: c});
+      passes_queued += 2;
     end
     start = cycle;
     while ((queue[0].size() || queue[1].size() || running[0].size() || running[1].size())
@@ -398,6 +436,38 @@ module tb_mk_agu_chunk;
       @(posedge clk);
     end
     check(cycle - start < Timeout, $sformatf("%s did not finish", path));
+    repeat (4) @(posedge clk);
+  endtask
+
+  // A chunk aborted halfway through its load or its store, then a whole chunk on the same
+  // scratchpad. No command waits at the abort, as in the sequencer.
+  task automatic run_abort(input string path, input logic in_store);
+    int start;
+    read_pass(path);
+    for (int a = 0; a < MaxWords; a++) begin
+      wr_chunk[0][a] = -1;
+      rd_chunk[0][a] = -1;
+    end
+    queue[0].push_back('{is_store: 1'b0, chunk: Chunks});
+    if (in_store) queue[0].push_back('{is_store: 1'b1, chunk: Chunks});
+    start = cycle;
+    while (!(in_store ? st_next[0] >= words / 2 : ld_next[0] >= rows / 2)
+           && cycle - start < Timeout) begin
+      @(posedge clk);
+    end
+    check(queue[0].size() == 0, "command waiting at the abort");
+    abort_left[0] = $urandom_range(1, 4);
+    passes_queued += in_store ? 2 : 1;
+    while ((queue[0].size() || running[0].size() || aborted[0]) && cycle - start < Timeout) begin
+      @(posedge clk);
+    end
+    queue[0].push_back('{is_store: 1'b0, chunk: Chunks + 1});
+    queue[0].push_back('{is_store: 1'b1, chunk: Chunks + 1});
+    passes_queued += 2;
+    while ((queue[0].size() || running[0].size()) && cycle - start < Timeout) begin
+      @(posedge clk);
+    end
+    check(cycle - start < Timeout, $sformatf("aborted %s did not finish", path));
     repeat (4) @(posedge clk);
   endtask
 
@@ -410,8 +480,11 @@ module tb_mk_agu_chunk;
     cycle = 0;
     conflicts = 0;
     passes_run = 0;
+    passes_queued = 0;
+    aborted_passes = 0;
     rst_n = 1'b0;
     cmd_valid = '0;
+    abort = '0;
     ld_valid = '0;
     ld_index = '0;
     ld_data = '0;
@@ -425,6 +498,8 @@ module tb_mk_agu_chunk;
       write_next[d] = 0;
       st_next[d] = 0;
       written[d] = 0;
+      abort_left[d] = 0;
+      aborted[d] = 1'b0;
     end
     if (!$value$plusargs("chunk_vectors=%s", dir)) $fatal(1, "+chunk_vectors=DIR is required");
     repeat (4) @(posedge clk);
@@ -437,9 +512,16 @@ module tb_mk_agu_chunk;
       run_file({dir, "/", name});
     end
     $fclose(fd);
+    run_abort({dir, "/agu_cross_neg_12_2.txt"}, 1'b0);
+    run_abort({dir, "/agu_interleave_16_1.txt"}, 1'b0);
+    run_abort({dir, "/agu_carry_12_1.txt"}, 1'b0);
+    run_abort({dir, "/agu_cross_16_2.txt"}, 1'b1);
+    check(aborted_passes == 4, $sformatf("%0d of 4 chunk passes aborted", aborted_passes));
     check(conflicts == 0, $sformatf("%0d cycles read and wrote one bank", conflicts));
-    check(passes_run == 24 * 2 * int'(Chunks), $sformatf("%0d chunk passes ran", passes_run));
-    $display("agu chunks: %0d passes, %0d bank clashes", passes_run, conflicts);
+    check(passes_run == passes_queued, $sformatf(
+          "%0d of %0d chunk passes ran", passes_run, passes_queued));
+    $display("agu chunks: %0d passes, %0d of them aborted, %0d bank clashes", passes_run,
+             aborted_passes, conflicts);
     $display("agu chunks: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "agu chunks: failures");
     $finish;
