@@ -103,7 +103,8 @@ unit:
 # The address generator's testbench replays vectors from the schedule model
 # The address generator's testbench replays vectors from the schedule model.
 # They depend on the model alone, so AGU_VECTORS may name a folder made
-# earlier, as the mutation run does.
+# earlier, as the mutation run does. A second testbench replays the chunk
+# passes of large jobs from the four-step schedule model.
 AGU_VECTORS ?=
 agu_vectors = $(or $(AGU_VECTORS),$(abspath $(BUILD))/unit/agu/vec)
 
@@ -115,6 +116,11 @@ unit-agu: | $(BUILD)
 	mkdir -p $(COVERAGE_DIR)/unit
 	cd $(BUILD)/unit/agu && ./sim +vectors=$(agu_vectors) +seed=$(SEED) \
 	  +verilator+coverage+file+$(abspath $(COVERAGE_DIR))/unit/agu.dat
+	$(PYTHON) dv/unit/agu/chunk_vectors.py --agu $(abspath $(BUILD))/unit/agu-chunk/vec
+	$(VERILATOR_SIM) -f dv/unit/agu/files_chunk.f --top-module tb_mk_agu_chunk -Mdir $(BUILD)/unit/agu-chunk \
+	  -o sim >$(BUILD)/unit/agu-chunk.build.log 2>&1 || { tail -40 $(BUILD)/unit/agu-chunk.build.log; exit 1; }
+	cd $(BUILD)/unit/agu-chunk && ./sim +chunk_vectors=$(abspath $(BUILD))/unit/agu-chunk/vec +seed=$(SEED) \
+	  +verilator+coverage+file+$(abspath $(COVERAGE_DIR))/unit/agu-chunk.dat
 
 # The twiddle generator's testbench checks the large-job factor forms against
 # words that its vector generator computes from the four-step definitions
@@ -160,6 +166,16 @@ unit-fstep: | $(BUILD)
 	    +verilator+coverage+file+coverage.dat);)
 	verilator_coverage --write $(abspath $(COVERAGE_DIR))/unit/fstep.dat \
 	  $(foreach logn,$(FSTEP_LOG_NS),$(call fstep_dir,$(logn))/coverage.dat)
+# The switcher's testbench also replays the chunk loads of large jobs from
+# vectors of the four-step schedule model
+unit-swr: | $(BUILD)
+	mkdir -p $(BUILD)/unit/swr $(COVERAGE_DIR)/unit
+	$(PYTHON) dv/unit/agu/chunk_vectors.py --swr $(abspath $(BUILD))/unit/swr/chunk
+	$(VERILATOR_SIM) -f dv/unit/swr/files.f --top-module tb_mk_swr -Mdir $(BUILD)/unit/swr -o sim \
+	  >$(BUILD)/unit/swr.build.log 2>&1 || { tail -40 $(BUILD)/unit/swr.build.log; exit 1; }
+	cd $(BUILD)/unit/swr && ./sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	  +chunk_vectors=$(abspath $(BUILD))/unit/swr/chunk \
+	  +verilator+coverage+file+$(abspath $(COVERAGE_DIR))/unit/swr.dat
 
 unit-%: | $(BUILD)
 	mkdir -p $(BUILD)/unit/$* $(COVERAGE_DIR)/unit
