@@ -166,6 +166,7 @@ unit-fstep: | $(BUILD)
 	    +verilator+coverage+file+coverage.dat);)
 	verilator_coverage --write $(abspath $(COVERAGE_DIR))/unit/fstep.dat \
 	  $(foreach logn,$(FSTEP_LOG_NS),$(call fstep_dir,$(logn))/coverage.dat)
+
 # The switcher's testbench also replays the chunk loads of large jobs from
 # vectors of the four-step schedule model
 unit-swr: | $(BUILD)
