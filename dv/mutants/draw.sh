@@ -1,13 +1,20 @@
 #!/bin/bash
 # Draws mutant lines with shuf and writes dv/mutants/mutants.tsv.
-# Usage: draw.sh SEED [CONTROL DATAPATH] | --list. A table that exists is only added
-# to, with a seed of its own. Without counts, a draw fills the table to 30 rows, half
-# of them control as far as the rows already there allow.
+# Usage: draw.sh [--only NAME,...] SEED [CONTROL DATAPATH] | [--only NAME,...] --list.
+# A table that exists is only added to, with a seed of its own. Without counts, a draw
+# fills the table to 30 rows, half of them control as far as the rows already there
+# allow. --only draws from the named units (fstep) or files (rtl/mk_fstep.sv) alone.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 size=30
 cap=2 # lines per unit and class, so a draw spreads over the units
+
+only=""
+if [ "${1:-}" = --only ]; then
+  only=${2:?usage: draw.sh --only NAME,... SEED [CONTROL DATAPATH]}
+  shift 2
+fi
 
 # Control or datapath, from the code of a line without its comment
 classify() {
@@ -35,7 +42,8 @@ candidates() {
     (my $unit = $ARGV) =~ s{.*/mk_}{}; $unit =~ s/\.sv$//; $unit =~ s/_.*//; $unit = "spm" if $unit eq "secded";
     my $class = $code =~ /valid|ready|state|count|ptr|done|busy|flush|abort|last|empty|full|credit|issue|grant/i ? "control" : "datapath";
     print join("\t", $unit, $ARGV, $n{$ARGV}, $class, $text), "\n";
-  ' $(ls rtl/mk_*.sv | grep -v -e mk_pkg -e mk_fifo -e mk_ram_)
+  ' $(ls rtl/mk_*.sv | grep -v -e mk_pkg -e mk_fifo -e mk_ram_) |
+    awk -F'\t' -v only=",$only," 'only == ",," || index(only, "," $1 ",") || index(only, "," $2 ",")'
 }
 
 if [ "${1:-}" = --list ]; then
@@ -76,6 +84,11 @@ if [ $((control + datapath)) -eq 0 ]; then
   echo "nothing to draw: the table has $rows rows"
   exit 0
 fi
+# A draw from few units may take more lines of each than the cap
+units=$(candidates | cut -f1 | sort -u | grep -c . || true)
+[ "$units" -gt 0 ] || { echo "no candidate lines in $only" >&2; exit 1; }
+most=$((control > datapath ? control : datapath))
+[ $(((most + units - 1) / units)) -le $cap ] || cap=$(((most + units - 1) / units))
 next_id=$(($(grep -v '^#' "$table" | cut -f1 | sort -n | tail -1 || echo 0) + 1))
 
 # Lines already in the table are not drawn again
@@ -98,7 +111,7 @@ count=$(printf '%s' "$drawn" | grep -c . || true)
 last_id=$((next_id + count - 1))
 
 # Header line of this draw goes above the column names, the rows at the end
-note="# Draw of rows $next_id to $last_id: draw.sh with shuf seed $seed ($control control, $datapath datapath asked) on the RTL of commit $(git rev-parse --short HEAD)$(git diff --quiet HEAD -- rtl || echo ' with uncommitted changes')."
+note="# Draw of rows $next_id to $last_id: draw.sh with shuf seed $seed ($control control, $datapath datapath asked)${only:+ from ${only//,/ and }} on the RTL of commit $(git rev-parse --short HEAD)$(git diff --quiet HEAD -- rtl || echo ' with uncommitted changes')."
 NOTE=$note perl -i -pe 'print "$ENV{NOTE}\n" if /^#id\t/' "$table"
 printf '%s\n' "$drawn" >>"$table"
 echo "drew $count rows ($next_id to $last_id) with seed $seed; the table has $(grep -vc '^#' "$table") rows"
