@@ -192,5 +192,6 @@ count and flag worked out from the events seen. The tests are these.
 Throughout, the testbench checks that the sequencer never holds more than
 JobSlots items (and that the limit is reached), that no step follows a step's
 error or an abort, that the expander aborts a queue in the sequencer only
-after a step's error and always while that job's steps are still there, and
-that no record comes without a job.
+after a step's error and always while that job's steps are still there, that
+an ordinary job's record is taken from the sequencer at once while no record
+waits for the queues, and that no record comes without a job.

@@ -500,6 +500,14 @@ module tb_mk_fstep
       presenting = 1'b0;
       seq.delete();
     end else begin
+      // Records of ordinary jobs gain at most one cycle on the way back, so
+      // one offered while no record waits for the queues is taken at once
+      if (step_done_valid && !done_valid && !seq[0].item.step.internal) begin
+        check(step_done_ready, $sformatf(
+              "record of ordinary job %0d held back with no record waiting for the queues",
+              step_done.sq_index
+              ));
+      end
       if (step_done_valid && step_done_ready) begin
         seq_item_t head;
         int i;
