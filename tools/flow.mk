@@ -72,7 +72,7 @@ top-event-macros: $(BUILD)/venv/.done
 	  --seed $(SEED) --jobs $(TOP_JOBS) --files rtl/build_layout_macros.f $(TOP_TESTS)
 
 # The proof harnesses' properties as concurrent assertions, one run per harness
-FORMAL_SIMS := agu backlog jobq seq swr
+FORMAL_SIMS := agu backlog fstep jobq seq swr
 
 formal-sim: $(addprefix formal-sim-,$(FORMAL_SIMS))
 
