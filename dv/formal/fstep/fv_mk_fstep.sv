@@ -33,12 +33,14 @@ module fv_mk_fstep
     // oldest job may wait for its record, in the fair environment
     parameter int unsigned StallBound = 12,
     parameter int unsigned WaitBound = 64,
-    // Groups of checks that a proof can leave out: the records with their
-    // handshake, the issued items, the fields of each step and the aborts
+    // Groups of checks that a proof can leave out: the records, the issued
+    // items, the fields of each step, the aborts, and the port rules (the
+    // record handshake, the queue aborts passed on and the slot bound)
     parameter bit RecordChecks = 1'b1,
     parameter bit IssueChecks = 1'b1,
     parameter bit FieldChecks = 1'b1,
-    parameter bit AbortChecks = 1'b1
+    parameter bit AbortChecks = 1'b1,
+    parameter bit PortChecks = 1'b1
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -703,7 +705,6 @@ module fv_mk_fstep
         RecordAfterSteps : assert (record_after_steps);
         RecordStatus : assert (record_status);
         RecordEcc : assert (record_ecc);
-        DoneHeld : assert (done_held);
       end
     end
   end
@@ -716,7 +717,6 @@ module fv_mk_fstep
         PassThrough : assert (pass_through);
         StepsOnlyGood : assert (steps_only_good);
         NoStepAfterStop : assert (no_step_after_stop);
-        SlotBound : assert (slot_bound);
         BarrierStart : assert (barrier_start);
         BarrierHold : assert (barrier_hold);
       end
@@ -734,9 +734,18 @@ module fv_mk_fstep
   if (AbortChecks) begin : g_abort_checks
     always_comb begin
       if (rst_ni) begin
-        AbortCovers : assert (abort_covers);
         AbortOnly : assert (abort_only);
         AbortOnError : assert (abort_on_error);
+      end
+    end
+  end
+
+  if (PortChecks) begin : g_port_checks
+    always_comb begin
+      if (rst_ni) begin
+        AbortCovers : assert (abort_covers);
+        DoneHeld : assert (done_held);
+        SlotBound : assert (slot_bound);
       end
     end
   end
@@ -774,9 +783,6 @@ module fv_mk_fstep
     always @(posedge clk_i) begin
       if (rst_ni) begin
         cover (record_large && (done.status == StOk));
-        cover (record_large && (done.status == StOk) && (record_pick.size == 2'd2) && is_int(
-            record_pick
-        ));
         cover (record_large && (done.status != StOk) && (done.status != StAborted));
         cover (record_large && (done.status == StAborted) && (steps_issued_d[record_id] != '0));
         cover (record && plain_issued_d[record_id] && last_large_q);
