@@ -1,5 +1,6 @@
 # Reachability within 16 cycles in the directed environment: a large job that completes OK,
-# one with a step error, one aborted after a step, and a job passed through after a large one
+# one with a step error, one aborted after a step, a job passed through after a large one, and
+# the last of six steps
 [options]
 mode cover
 depth 16

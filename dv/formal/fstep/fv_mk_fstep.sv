@@ -786,6 +786,8 @@ module fv_mk_fstep
         cover (record_large && (done.status != StOk) && (done.status != StAborted));
         cover (record_large && (done.status == StAborted) && (steps_issued_d[record_id] != '0));
         cover (record && plain_issued_d[record_id] && last_large_q);
+        cover (step_valid && step.step.internal && step.step.last &&
+               (issue_steps == step_idx_t'(5)));
       end
     end
   end else begin : g_covers
