@@ -2,8 +2,8 @@
 // Ordinary jobs pass through in order with one register each way. A large job
 // (MaxLogN < log_n <= MaxLogN + 2) is checked, waits until the sequencer is
 // empty and every earlier record has gone out, and is then issued as its
-// steps, whose records are absorbed into one record of the large job. Jobs
-// behind it wait here until that record has been handed to the queues.
+// steps. Their records are absorbed into the one record of the large job, and
+// the jobs behind it wait here until that record has been handed over.
 
 `include "mk_assert.svh"
 
@@ -166,7 +166,7 @@ module mk_fstep
   assign stop_steps = (status_q != StOk) || step_bad || abort_now;
   assign slot_free = committed_q < count_t'(JobSlots);
   assign issue_step = (state_q == FsIssue) && !stop_steps && slot_free;
-  assign plan_start = (state_q == FsWait);
+  assign plan_start = take_large;
   assign plan_advance = issue_step && !plan_last;
 
   // Step register
@@ -214,7 +214,9 @@ module mk_fstep
   logic record_load;
 
   assign barrier_clear = (committed_q == '0) && !done_valid_q;
-  assign record_load   = (state_q == FsRecord) && (!done_valid_q || done_ready_i);
+  // The record register is empty here, because the barrier left it empty
+  // and records of steps never enter it
+  assign record_load   = state_q == FsRecord;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -246,17 +248,13 @@ module mk_fstep
             state_q <= FsRecord;
           end
         end
-        FsRecord: begin
-          if (record_load) begin
-            state_q <= FsHand;
-          end
-        end
+        FsRecord: state_q <= FsHand;
         FsHand: begin
           if (done_ready_i) begin
             state_q <= FsIdle;
           end
         end
-        default: state_q <= FsIdle;
+        default:  state_q <= FsIdle;
       endcase
     end
   end
@@ -289,10 +287,28 @@ module mk_fstep
     end
   end
 
-  // The corrected counts of the steps add up, saturating like a job's own count
+  // The corrected counts of the steps add up, saturating like a job's own
+  // count. A step's count is registered before the add, because the add
+  // through all 32 bits does not fit behind the input's own delay.
+  logic ecc_add_valid_q;
+  logic [EccCountWidth-1:0] ecc_add_q;
   logic [EccCountWidth:0] ecc_sum;
 
-  assign ecc_sum = {1'b0, ecc_q} + {1'b0, step_done_i.ecc_count};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_add_valid_q <= 1'b0;
+    end else begin
+      ecc_add_valid_q <= in_steps && step_done_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_steps && step_done_take) begin
+      ecc_add_q <= step_done_i.ecc_count;
+    end
+  end
+
+  assign ecc_sum = {1'b0, ecc_q} + {1'b0, ecc_add_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -310,7 +326,7 @@ module mk_fstep
         if (state_q == FsCheck && abort_now) begin
           abort_seen_q <= 1'b1;
         end
-        if (in_steps && step_done_take) begin
+        if (ecc_add_valid_q) begin
           ecc_q <= ecc_sum[EccCountWidth] ? '1 : ecc_sum[EccCountWidth-1:0];
         end
       end
@@ -334,7 +350,7 @@ module mk_fstep
     large_record.sq_index = large_q.sq_index;
     large_record.tag = large_q.desc.tag;
     large_record.irq = large_q.desc.flags[DescFlagIrq];
-    large_record.status = status_next;
+    large_record.status = status_q;
     large_record.ecc_count = ecc_q;
   end
 
@@ -396,6 +412,8 @@ module mk_fstep
   `MK_ASSERT(NoRecordDuringSteps, (state_q inside {FsIssue, FsDrain, FsRecord}) |-> !done_valid_o,
              clk_i, rst_ni)
   `MK_ASSERT(RecordOnceLoaded, record_load |=> (state_q == FsHand), clk_i, rst_ni)
+  `MK_ASSERT(RecordAfterLastCount, record_load |-> !ecc_add_valid_q, clk_i, rst_ni)
+  `MK_ASSERT(NoCountAtTake, take_large |-> !ecc_add_valid_q, clk_i, rst_ni)
   `MK_ASSERT(
       RecordIsLargeJob,
       (state_q == FsHand) |-> done_valid_o && (done_o.queue == large_q.queue) && (done_o.sq_index == large_q.sq_index),
