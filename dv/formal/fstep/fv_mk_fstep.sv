@@ -34,13 +34,15 @@ module fv_mk_fstep
     parameter int unsigned StallBound = 12,
     parameter int unsigned WaitBound = 64,
     // Groups of checks that a proof can leave out: the records, the issued
-    // items, the fields of each step, the aborts, and the port rules (the
-    // record handshake, the queue aborts passed on and the slot bound)
+    // items, the fields of each step, the aborts, the port rules (the record
+    // handshake, the queue aborts passed on and the slot bound) and the
+    // latency of jobs passed through
     parameter bit RecordChecks = 1'b1,
     parameter bit IssueChecks = 1'b1,
     parameter bit FieldChecks = 1'b1,
     parameter bit AbortChecks = 1'b1,
-    parameter bit PortChecks = 1'b1
+    parameter bit PortChecks = 1'b1,
+    parameter bit LatencyChecks = 1'b1
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -655,6 +657,58 @@ module fv_mk_fstep
     done_held = !held_q || (done_valid && (same == held_done_q));
   end
 
+  // Latency of jobs passed through
+  // A job up to MaxLogN goes out in the first cycle in which every older
+  // open job is one up to MaxLogN that went out before, or in the next,
+  // and a record that the sequencer offers for the oldest job reaches the
+  // queues in that cycle or the next
+  logic [Ids-1:0] pass_waited_q;
+  logic [Ids-1:0] pass_ready;
+  logic [Ids-1:0] pass_now;
+  logic [Ids-1:0] pass_late;
+  logic [Ids-1:0] issued_before;
+  logic return_pending_q;
+  logic return_pending;
+  logic pass_latency;
+  logic return_latency;
+
+  always_comb begin
+    issued_before = plain_issued_q & open_mask;
+    for (int i = 0; i < Ids; i++) begin
+      pass_now[i]   = step_valid && !step.step.internal && (issue_id == id_t'(i));
+      pass_ready[i] = open_now[i] && (pick_d[i].size == 2'd0) && !issued_before[i];
+      for (int j = 0; j < Ids; j++) begin
+        if (open_mask[j] && (id_t'(id_t'(j) - completed_q) < id_t'(id_t'(i) - completed_q)) &&
+            ((pick_q[j].size != 2'd0) || !issued_before[j])) begin
+          pass_ready[i] = 1'b0;
+        end
+      end
+      pass_late[i] = open_mask[i] && pass_ready[i] && pass_waited_q[i] && !pass_now[i];
+    end
+  end
+
+  assign return_pending = step_done_valid && seq_head.plain && (seq_head.id == completed_q) &&
+      (open_q != '0) && !done_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_waited_q <= '0;
+      return_pending_q <= 1'b0;
+    end else begin
+      for (int i = 0; i < Ids; i++) begin
+        if (job_valid && (id_t'(i) == accepted_q)) begin
+          pass_waited_q[i] <= pass_ready[i] && !pass_now[i];
+        end else if (pass_ready[i] && !pass_now[i]) begin
+          pass_waited_q[i] <= 1'b1;
+        end
+      end
+      return_pending_q <= return_pending;
+    end
+  end
+
+  assign pass_latency   = (pass_late == '0);
+  assign return_latency = !return_pending_q || done_valid;
+
   // Progress in the fair environment
   logic [StallWidth-1:0] stall_q;
   logic [WaitWidth-1:0] wait_q;
@@ -736,6 +790,15 @@ module fv_mk_fstep
       if (rst_ni) begin
         AbortOnly : assert (abort_only);
         AbortOnError : assert (abort_on_error);
+      end
+    end
+  end
+
+  if (LatencyChecks) begin : g_latency_checks
+    always_comb begin
+      if (rst_ni) begin
+        PassLatency : assert (pass_latency);
+        ReturnLatency : assert (return_latency);
       end
     end
   end
@@ -829,6 +892,8 @@ module fv_mk_fstep
   `FV_FSTEP_CHECK(AbortOnErrorSva, abort_on_error, "no abort after a step error")
   `FV_FSTEP_CHECK(DoneHeldSva, done_held, "record offer dropped or changed")
   `FV_FSTEP_CHECK(NoStallSva, no_stall, "no handshake for StallBound cycles")
+  `FV_FSTEP_CHECK(PassLatencySva, pass_latency, "job passed through late")
+  `FV_FSTEP_CHECK(ReturnLatencySva, return_latency, "record of a job passed through late")
   `FV_FSTEP_CHECK(RecordWaitSva, wait_bound, "oldest job waited WaitBound cycles")
 
   `undef FV_FSTEP_CHECK
