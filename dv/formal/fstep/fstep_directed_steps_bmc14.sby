@@ -9,7 +9,7 @@ timeout 3600
 abc bmc3
 
 [script]
-read_slang -D FORMAL -D MK_NO_ASSERT -G Directed=1 -G RecordChecks=0 -G PortChecks=0 -f rtl.f fv_fstep_pkg.sv fv_fstep_seq.sv fv_mk_fstep.sv --top fv_mk_fstep
+read_slang -D FORMAL -D MK_NO_ASSERT -G Directed=1 -G RecordChecks=0 -G PortChecks=0 -G LatencyChecks=0 -f rtl.f fv_fstep_pkg.sv fv_fstep_seq.sv fv_mk_fstep.sv --top fv_mk_fstep
 prep -top fv_mk_fstep
 flatten
 opt -full

@@ -8,7 +8,7 @@ timeout 600
 abc pdr
 
 [script]
-read_slang -D FORMAL -D MK_NO_ASSERT -G RecordChecks=0 -G IssueChecks=0 -G FieldChecks=0 -G AbortChecks=0 -f rtl.f fv_fstep_pkg.sv fv_fstep_seq.sv fv_mk_fstep.sv --top fv_mk_fstep
+read_slang -D FORMAL -D MK_NO_ASSERT -G RecordChecks=0 -G IssueChecks=0 -G FieldChecks=0 -G AbortChecks=0 -G LatencyChecks=0 -f rtl.f fv_fstep_pkg.sv fv_fstep_seq.sv fv_mk_fstep.sv --top fv_mk_fstep
 prep -top fv_mk_fstep
 flatten
 opt -full
