@@ -386,23 +386,22 @@ package mk_pkg;
 
   // Twiddle generator requests, one per word
   typedef enum logic [2:0] {
-    TwPower   = 3'd0,
-    TwRho     = 3'd1,
-    TwShift   = 3'd2,
-    TwCross   = 3'd3,
-    TwFinal   = 3'd4,
-    TwSegment = 3'd5
+    TwPower = 3'd0,
+    TwRho   = 3'd1,
+    TwShift = 3'd2,
+    TwCross = 3'd3,
+    TwFinal = 3'd4
   } tw_op_e;
 
   // Factors of large jobs
-  // The last three ops serve the passes of a large job with N2 = 2^split
-  // segments, and only the stage channel takes them. With b = psi'^exp, lane
-  // l = N2 g + k2 of a word and psi_m = 7^((p - 1) / 2m):
-  //   TwCross    cross twiddle b^k2 * omega_16^(g k2), or with negacyclic set
-  //              b^(2 k2 + 1) * psi_16^(g (2 k2 + 1))
-  //   TwFinal    sub-job final factor of segment k2 = segment,
-  //              b * 2^shift * psi_(16 N2)^(-l m), m = 2 segment + negacyclic
-  //   TwSegment  inverse cross output shift psi_N2^(-k2), exp ignored
+  // The last two ops serve the passes of a large job with N2 = 2^split
+  // segments, and only the stage channel takes them. Lane l gets psi'^x,
+  // with x taken mod 2^PsiExpWidth:
+  //   TwCross  x = m (exp + g 2^step) with m = l mod N2 and g = l div N2, or
+  //            when negacyclic m = l mod 2 N2 if that is odd (else 0) and
+  //            g = l div 2 N2. A step of PsiExpWidth or more leaves x = m exp.
+  //   TwFinal  final factor of sub-job k2 = segment, psi'^x 2^shift with
+  //            x = exp - l m 2^(PsiExpWidth - 5 - split), m = 2 k2 + negacyclic
   typedef struct packed {
     logic [SplitLogWidth-1:0] split;
     logic [SegmentWidth-1:0]  segment;

@@ -50,58 +50,42 @@ module mk_twg
   // Lane forms of the large-job ops, indexed by {split, negacyclic}
   localparam int unsigned LargeModes = 2 ** (SplitLogWidth + 1);
   localparam int unsigned PowerIdxWidth = 3;
-  localparam int unsigned FieldPeriod = ExtendedWidth;
-  // omega_16 = 2^156 and psi_16 = 2^78
-  localparam int unsigned Omega16Shift = 156;
-  localparam int unsigned Psi16Shift = 78;
-  // psi_(16 N2) = psi'^(2^(FinalRampLsb - split))
+  localparam int unsigned GroupTermWidth = 4;
+  // psi_(16 N2) = psi'^(2^(FinalRampLsb - split)), so a TwFinal ramp has no
+  // bit below RampLsb
   localparam int unsigned FinalRampLsb = PsiExpWidth - 5;
+  localparam int unsigned RampLsb = FinalRampLsb - MaxSplitLog;
+  localparam int unsigned RampWidth = PsiExpWidth - RampLsb;
 
   typedef logic [LargeModes-1:0][PowerIdxWidth-1:0] cross_powers_t;
-  typedef logic [LargeModes-1:0][ShiftWidth-1:0] large_shifts_t;
+  typedef logic [LargeModes-1:0][GroupTermWidth-1:0] cross_terms_t;
 
-  // Base power of TwCross lane l = N2 g + k2: k2, or 2 k2 + 1 when negacyclic
+  // TwCross lane l = N2 g + k takes m = k. A negacyclic lane l = 2 N2 g + i
+  // takes m = i when i is odd and m = 0 when it is even, because the even
+  // outputs of its radix-2 N2 butterfly are dropped.
   function automatic cross_powers_t cross_powers(input int unsigned lane);
     cross_powers_t powers;
-    int unsigned   k2;
+    int unsigned   index;
     powers = '0;
     for (int unsigned split = 0; split <= MaxSplitLog; split++) begin
-      k2 = lane % (1 << split);
-      powers[2*split] = PowerIdxWidth'(k2);
-      powers[2*split+1] = PowerIdxWidth'(2 * k2 + 1);
+      powers[2*split] = PowerIdxWidth'(lane % (1 << split));
+      index = lane % (2 << split);
+      powers[2*split+1] = (index % 2 == 1) ? PowerIdxWidth'(index) : '0;
     end
     return powers;
   endfunction
 
-  // Shift of TwCross lane l: 156 g k2, or 78 g (2 k2 + 1) when negacyclic
-  function automatic large_shifts_t cross_shifts(input int unsigned lane);
-    large_shifts_t shifts;
-    int unsigned   k2;
-    int unsigned   group;
-    shifts = '0;
+  // TwCross group term m g of lane l, in units of D
+  function automatic cross_terms_t cross_terms(input int unsigned lane);
+    cross_terms_t  terms;
+    cross_powers_t powers;
+    powers = cross_powers(lane);
+    terms  = '0;
     for (int unsigned split = 0; split <= MaxSplitLog; split++) begin
-      k2 = lane % (1 << split);
-      group = lane / (1 << split);
-      shifts[2*split] = ShiftWidth'((Omega16Shift * group * k2) % FieldPeriod);
-      shifts[2*split+1] = ShiftWidth'((Psi16Shift * group * (2 * k2 + 1)) % FieldPeriod);
+      terms[2*split]   = GroupTermWidth'(powers[2*split] * (lane >> split));
+      terms[2*split+1] = GroupTermWidth'(powers[2*split+1] * (lane >> (split + 1)));
     end
-    return shifts;
-  endfunction
-
-  // Shift of TwSegment lane l, psi_N2^(-k2) with psi_1 = 2^96, psi_2 = 2^48
-  // and psi_4 = 2^120, at both entries of a split
-  function automatic large_shifts_t segment_shifts(input int unsigned lane);
-    large_shifts_t shifts;
-    int unsigned   root_shift[3] = '{96, 48, 120};
-    int unsigned   k2;
-    shifts = '0;
-    for (int unsigned split = 0; split <= MaxSplitLog; split++) begin
-      k2 = lane % (1 << split);
-      shifts[2*split] = ShiftWidth'((FieldPeriod - (root_shift[split] * k2) % FieldPeriod) %
-                                    FieldPeriod);
-      shifts[2*split+1] = shifts[2*split];
-    end
-    return shifts;
+    return terms;
   endfunction
 
   // Exponent offset of TwRho lane l in units of psi'^2048 = omega_256:
@@ -137,14 +121,70 @@ module mk_twg
   endfunction
 
   // Request register
+  // Every lane exponent is exp i + b, with the lane's power index i (one-hot)
+  // and offset b formed as the request is taken. Decoded after the register
+  // instead, the op reached the exponent adders too late for the clock. The
+  // one-hot index lets synthesis drop the powers that a lane never picks.
   logic accept;
-  tw_req_t req_q;
+  tw_op_e req_op_q;
+  logic [PsiExpWidth-1:0] req_exp_q;
+  logic [ShiftWidth-1:0] req_shift_q, req_step_q;
   logic req_valid_q;
+  logic [$clog2(LargeModes)-1:0] large_mode;
+  logic [PowerIdxWidth-1:0] ramp_factor;
+  logic [Lanes-1:0][Lanes-1:0] power_pick, power_pick_q;
+  logic [Lanes-1:0][PsiExpWidth-1:0] offset, offset_q;
+
+  assign large_mode  = {req_i.large_job.split, req_i.large_job.negacyclic};
+  assign ramp_factor = {req_i.large_job.segment, req_i.large_job.negacyclic};
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_offset
+    localparam cross_powers_t CrossPowers = cross_powers(lane);
+    localparam cross_terms_t CrossTerms = cross_terms(lane);
+
+    logic [LaneIdxWidth-1:0] power_idx;
+    logic [RampWidth-1:0] ramp;
+
+    // TwFinal lane l steps by psi_(16 N2)^(-m) from the base, m = 2 k2 + negacyclic
+    assign ramp = RampWidth'(RampWidth'(ramp_factor) * RampWidth'(lane)) <<
+        (MaxSplitLog - 32'(req_i.large_job.split));
+
+    // TwCross group term m g D with D = 2^step, zero once step reaches the exponent width
+    always_comb begin
+      power_idx = LaneIdxWidth'(1);
+      offset[lane] = '0;
+      unique case (req_i.op)
+        TwPower: power_idx = LaneIdxWidth'(lane);
+        TwRho: begin
+          offset[lane][PsiExpWidth-1:RootExpLsb] =
+              rho_offset(req_i.k, req_i.radix, LaneIdxWidth'(lane));
+        end
+        TwCross: begin
+          power_idx = LaneIdxWidth'(CrossPowers[large_mode]);
+          offset[lane] = PsiExpWidth'(CrossTerms[large_mode]) << req_i.step;
+        end
+        TwFinal: offset[lane][PsiExpWidth-1:RampLsb] = -ramp;
+        default: ;
+      endcase
+    end
+
+    assign power_pick[lane] = Lanes'(1) << power_idx;
+  end
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      req_q <= req_i;
+      req_op_q <= req_i.op;
+      req_exp_q <= req_i.exp;
+      req_shift_q <= req_i.shift;
+      req_step_q <= req_i.step;
     end
+  end
+
+  // Only the cycle after an accept reads these, so they load in every cycle,
+  // which keeps the accept (and the flush behind it) off their inputs.
+  always_ff @(posedge clk_i) begin
+    power_pick_q <= power_pick;
+    offset_q <= offset;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -157,58 +197,28 @@ module mk_twg
 
   // Lane exponents and shifts
   logic [ShiftWidth-1:0] step, step_q;
-  logic [$clog2(LargeModes)-1:0] large_mode;
-  logic [PowerIdxWidth-1:0] ramp_factor;
   logic [Lanes-1:0][PsiExpWidth-1:0] power, lane_exp, lane_exp_q;
   amounts_t lane_shift, lane_shift_q;
   logic base_valid_q;
 
-  assign step = (req_q.op == TwShift) ? req_q.step : '0;
-  assign large_mode = {req_q.large_job.split, req_q.large_job.negacyclic};
-  assign ramp_factor = {req_q.large_job.segment, req_q.large_job.negacyclic};
+  assign step = (req_op_q == TwShift) ? req_step_q : '0;
 
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_power
-    assign power[lane] = PsiExpWidth'(req_q.exp * PsiExpWidth'(lane));
+  for (genvar index = 0; index < Lanes; index++) begin : g_power
+    assign power[index] = PsiExpWidth'(req_exp_q * PsiExpWidth'(index));
   end
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_exp
-    localparam cross_powers_t CrossPowers = cross_powers(lane);
-    localparam large_shifts_t CrossShifts = cross_shifts(lane);
-    localparam large_shifts_t SegmentShifts = segment_shifts(lane);
-
-    logic [PsiExpWidth-1:0] ramp;
-
-    // TwFinal lane l steps by psi_(16 N2)^(-m) from the base, m = 2 k2 + negacyclic
-    assign ramp = PsiExpWidth'(PsiExpWidth'(ramp_factor) * PsiExpWidth'(lane)) <<
-        (FinalRampLsb - 32'(req_q.large_job.split));
+    logic [PsiExpWidth-1:0] lane_power;
 
     always_comb begin
-      lane_shift[lane] = '0;
-      unique case (req_q.op)
-        TwPower: lane_exp[lane] = power[lane];
-        TwRho: begin
-          lane_exp[lane] = req_q.exp;
-          lane_exp[lane][PsiExpWidth-1:RootExpLsb] = req_q.exp[PsiExpWidth-1:RootExpLsb] +
-              rho_offset(req_q.k, req_q.radix, LaneIdxWidth'(lane));
-        end
-        TwCross: begin
-          lane_exp[lane]   = power[CrossPowers[large_mode]];
-          lane_shift[lane] = CrossShifts[large_mode];
-        end
-        TwFinal: begin
-          lane_exp[lane]   = req_q.exp - ramp;
-          lane_shift[lane] = req_q.shift;
-        end
-        TwSegment: begin
-          lane_exp[lane]   = '0;
-          lane_shift[lane] = SegmentShifts[large_mode];
-        end
-        default: begin
-          lane_exp[lane]   = req_q.exp;
-          lane_shift[lane] = req_q.shift;
-        end
-      endcase
+      lane_power = '0;
+      for (int unsigned index = 0; index < Lanes; index++) begin
+        lane_power |= power_pick_q[lane][index] ? power[index] : '0;
+      end
     end
+
+    assign lane_exp[lane]   = lane_power + offset_q[lane];
+    assign lane_shift[lane] = (req_op_q inside {TwShift, TwFinal}) ? req_shift_q : '0;
   end
 
   always_ff @(posedge clk_i) begin
@@ -315,8 +325,7 @@ module mk_twg
     );
   end
 
-  `MK_ASSERT(OpKnown,
-             req_valid_i |-> req_i.op inside {TwPower, TwRho, TwShift, TwCross, TwFinal, TwSegment},
+  `MK_ASSERT(OpKnown, req_valid_i |-> req_i.op inside {TwPower, TwRho, TwShift, TwCross, TwFinal},
              clk_i, rst_ni)
   `MK_ASSERT(ShiftAmountsInRange,
              req_valid_i && req_i.op inside {TwShift, TwFinal} |-> 32'(req_i.shift) < ExtendedWidth,
@@ -328,7 +337,7 @@ module mk_twg
   logic large_op;
   logic segment_in_range;
 
-  assign large_op = req_i.op inside {TwCross, TwFinal, TwSegment};
+  assign large_op = req_i.op inside {TwCross, TwFinal};
   assign segment_in_range = 32'(req_i.large_job.segment) < (32'd1 << req_i.large_job.split);
 
   `MK_ASSERT(SplitInRange, req_valid_i && large_op |-> 32'(req_i.large_job.split) <= MaxSplitLog,
