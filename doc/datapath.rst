@@ -369,38 +369,56 @@ digit is adjusted by its incoming carry. That leaves a value in
 synthesis tool turns a choice between digit sums by the carry of the digit
 below back into one 66-bit adder.
 
-Three more requests serve the passes of the four-step jobs, and only the
-stage channel takes them. A request names N2 = 2^split, the count of
-segments, and a word's lane l stands for l = N2·g + k2, with g its quarter
-and k2 its segment. With b = ψ'^exp and ψ_m = 7^((p−1)/2m), the lanes get:
+Two more requests serve the passes of the four-step jobs, and only the stage
+channel takes them. A request names N2 = 2^split, the count of segments, and
+every lane gets ψ'^x with x taken mod 2^19:
 
 .. list-table::
    :header-rows: 1
 
    * - Request
-     - Factor of lane l
+     - Exponent of lane l
      - Fields used
    * - ``TwCross``
-     - b^k2·2^(156·g·k2), or b^(2k2+1)·2^(78·g·(2k2+1)) when negacyclic
-     - exp, split, negacyclic
+     - x = m·(exp + g·2^step), with m = l mod N2 and g = l div N2, or when
+       negacyclic m = l mod 2·N2 where that is odd (and 0 where it is even)
+       and g = l div 2·N2
+     - exp, step, split, negacyclic
    * - ``TwFinal``
-     - b·2^shift·ψ_(16·N2)^(−l·m), with m = 2·segment + negacyclic
+     - x = exp − l·m·2^(14−split), with m = 2·segment + negacyclic, and the
+       factor times 2^shift
      - exp, shift, split, segment, negacyclic
-   * - ``TwSegment``
-     - ψ_N2^(−k2), which is 2^(−48·k2) for N2 = 2 and 2^(−120·k2) for N2 = 4
-     - split
 
-``TwCross`` takes its lane powers b^0 to b^7 from the products E·l that
-``TwPower`` forms, and its lane shifts are constants picked by split and
-negacyclic. ``TwFinal`` gives each lane its own exponent, exp − l·m·2^(14−split).
-At N2 = 4 the negacyclic lane ratio ψ_64^(−m) has order 128 and is not a
-power of two, so a base times a lane shift cannot form it. The lane tables take it like any other exponent, and the same
-request serves the cyclic factor and N2 = 2, whose ratios are shifts. For
-example, sub-job k2 = 1 of a POLY_NEGACYCLIC job at N = 2^18 (N1 = 2^16,
-N2 = 4) asks in word j of its last inverse stage for ``TwFinal`` with
-exp = −3j, shift 174, split 2, segment 1 and negacyclic set, and lane l gets
-N^−1·ψ_N^(−3·(4,096·l + j)), since ψ_N = ψ' at this size. ``TwSegment``
-ignores exp.
+``TwCross`` is the cross twiddle of a chunk load word, with exp = E and
+step = log2 D of the table "Lane factors" below. For example, word j of
+chunk c of a cyclic forward cross at N = 2^18 (u = 2, R = 1,024) asks for
+exp = 2·(4,096·c + j) and step 11, and lane 6 (g = 1, m = 2) gets
+ω_N^(2·(4,096·c + 1,024 + j)). The even lanes of a negacyclic word get one,
+since the switcher drops what they hold. A step of 19 or more makes the
+group term vanish, which gives the inverse cross shift of a negacyclic job,
+ψ_N^(−N1·(l mod N2)), from exp = −2^(18−split) and step 19.
+
+``TwFinal`` is the final factor x = E + F·l of a sub-job, with
+F = −m·2^(14−split), and it serves every final factor of the table. Those of
+the cyclic and NTT_INV sub-jobs, and the negacyclic ones at N2 = 2, have
+lane ratios that are shifts, so they can also go as ``TwShift``. At N2 = 4
+the negacyclic lane ratio ψ_64^(−m) has order 128 and is not a power of two,
+so only ``TwFinal`` forms it. For example, sub-job k2 = 1 of a
+POLY_NEGACYCLIC job at N = 2^18 (N1 = 2^16, N2 = 4) asks in word j of its
+last inverse stage for ``TwFinal`` with exp = −3j, shift 174, split 2,
+segment 1 and negacyclic set, and lane l gets N^−1·ψ_N^(−3·(4,096·l + j)),
+since ψ_N = ψ' at this size.
+
+Every request gives lane l the exponent x = exp·i + b, with a power index i
+and an offset b that are formed as the request is taken: i = l for
+``TwPower`` and m for ``TwCross`` (1 otherwise), and b the ``TwRho``
+offset, the ``TwCross`` group term or the ``TwFinal`` ramp (0 otherwise).
+The next cycle picks exp·i from the sixteen shared products by a one-hot
+index and adds b, in one adder per lane. We moved the decode in front of
+the request register because, decoded behind it, the op's selects reached
+the adders that synthesis shares between the ops 290 ps too late. The index
+and offset registers load in every cycle, since only the cycle after an
+accept reads them, which keeps the flush and credit logic off their inputs.
 
 The factor words wait in a 64-word FIFO built on a two-port register-file
 macro. Requests are accepted only while the FIFO has room for every request
@@ -717,7 +735,7 @@ word, and l = 2·N2·g + 2·k + 1 for a negacyclic one.
      - base times lane shift (TwShift)
    * - final factor, negacyclic, N2 = 4
      - x = −(u/2)·(2k2 + 1)·(base + l·N1/16), s = 192 − log2 N
-     - per-lane exponents (new request TwLinear, x = E + F·l)
+     - per-lane exponents (TwFinal, x = E + F·l)
 
 The cross twiddle is never a base times lane shifts, because k changes from
 lane to lane inside a group. D is a power of two, so each lane forms its
@@ -1058,7 +1076,7 @@ New modes per unit
      - Chunk loads tag word j with loc = j. Four store maps of the store
        table. The TwCross request of each chunk load word. In a sub-job's
        last pass, the final factor request: TwShift with the exponent from
-       base(loc) and k2, or TwLinear, with base the digit-reversed loc after
+       base(loc) and k2, or TwFinal, with base the digit-reversed loc after
        NTT_INV.
    * - ``mk_bu``
      - Forward radix 2, 4 and 8 and inverse radix 2 and 4 on load words
@@ -1073,7 +1091,7 @@ New modes per unit
        its generator, and the existing requests scale their ψ exponents by
        4. The layout build's area and the lookup stage's timing are to be
        checked again. TwCross, x = m_l·(E + g_l·D) with m_l = l mod N2 (or
-       2k + 1 on odd lanes) and D a power of two. TwLinear, x = E + F·l, for
+       2k + 1 on odd lanes) and D a power of two. TwFinal, x = E + F·l, for
        the negacyclic final factor at N2 = 4. Chunk factors come from the
        per-lane path into the stage FIFO of datapath 0, because the load
        channels form only a base times lane shifts.
