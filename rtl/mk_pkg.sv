@@ -418,6 +418,28 @@ package mk_pkg;
     log_n_t                    log_n;
   } store_cmd_t;
 
+  // Chunk plans of the passes of a large job. A zero plan is the ordinary load or store.
+  // Offsets and strides are in bytes and stay below the 8 * 2^MaxJobLogNLimit bytes of one
+  // scratch region.
+  localparam int unsigned PassOffsetWidth = MaxJobLogNLimit + 3;
+
+  // With split_log = 0 the ordinary lanes. Otherwise N2 = 2^split_log, and lane or run l
+  // starts at addr + (l mod N2) * segment_stride + (l div N2) * quarter_stride + offset.
+  typedef struct packed {
+    logic [SplitLogWidth-1:0]   split_log;
+    logic [PassOffsetWidth-1:0] segment_stride;
+    logic [PassOffsetWidth-1:0] quarter_stride;
+    logic [PassOffsetWidth-1:0] offset;
+  } chunk_plan_t;
+
+  // Operand load beside load_cmd_t. A chunk load gives all sixteen lanes 2^(log_n-4) points or
+  // digits, integers included. A linear load reads the operand as consecutive beats, two to a
+  // word, and ignores the chunk plan.
+  typedef struct packed {
+    logic        linear;
+    chunk_plan_t chunk;
+  } load_plan_t;
+
   // Largest legal digit width for 2^log_n points: N/2 * (2^b - 1)^2 < p
   function automatic digit_bits_t max_digit_bits(input log_n_t log_n);
     unique case (log_n)
