@@ -3,6 +3,7 @@
 // The read engine serves descriptor fetches and the operand bursts of both scratchpads, each
 // load planned and issued by its own control and unpacked by its own unpacker. The write
 // engine packs result bytes into beats and interleaves completion records between bursts.
+// The passes of a large job use the same paths with a chunk plan beside each command.
 
 `include "mk_assert.svh"
 
@@ -64,12 +65,13 @@ module mk_dma
     output logic                     cpl_rsp_error_o,
 
     // Operand loads
-    input  logic      [MaxDatapaths-1:0] load_valid_i,
-    output logic      [MaxDatapaths-1:0] load_ready_o,
-    input  load_cmd_t [MaxDatapaths-1:0] load_cmd_i,
-    input  logic      [MaxDatapaths-1:0] load_abort_i,
-    output logic      [MaxDatapaths-1:0] load_done_o,
-    output status_e   [MaxDatapaths-1:0] load_status_o,
+    input  logic       [MaxDatapaths-1:0] load_valid_i,
+    output logic       [MaxDatapaths-1:0] load_ready_o,
+    input  load_cmd_t  [MaxDatapaths-1:0] load_cmd_i,
+    input  load_plan_t [MaxDatapaths-1:0] load_plan_i,
+    input  logic       [MaxDatapaths-1:0] load_abort_i,
+    output logic       [MaxDatapaths-1:0] load_done_o,
+    output status_e    [MaxDatapaths-1:0] load_status_o,
 
     // Load words to the address generators
     output logic  [MaxDatapaths-1:0][LoadSlots-1:0] ld_valid_o,
@@ -78,12 +80,13 @@ module mk_dma
     output word_t [MaxDatapaths-1:0][LoadSlots-1:0] ld_data_o,
 
     // Result store
-    input  logic       store_valid_i,
-    output logic       store_ready_o,
-    input  store_cmd_t store_cmd_i,
-    input  logic       store_abort_i,
-    output logic       store_done_o,
-    output status_e    store_status_o,
+    input  logic        store_valid_i,
+    output logic        store_ready_o,
+    input  store_cmd_t  store_cmd_i,
+    input  chunk_plan_t store_runs_i,
+    input  logic        store_abort_i,
+    output logic        store_done_o,
+    output status_e     store_status_o,
 
     input  logic                       pts_issue_i,
     input  logic                       pts_valid_i,
@@ -109,7 +112,7 @@ module mk_dma
   logic [MaxDatapaths-1:0][ LaneIdxWidth-1:0] burst_lane;
   logic [MaxDatapaths-1:0][SlotAddrWidth-1:0] burst_addr;
   logic [MaxDatapaths-1:0] read_error, drained;
-  logic [MaxDatapaths-1:0] plan_clear, plan_start, plan_is_int, halt;
+  logic [MaxDatapaths-1:0] plan_clear, plan_start, plan_is_int, plan_wide, plan_linear, halt;
   digit_bits_t [MaxDatapaths-1:0] plan_digit_bits;
   log_n_t [MaxDatapaths-1:0] plan_log_n;
   logic [MaxDatapaths-1:0][RoundCountWidth-1:0] plan_rounds;
@@ -184,12 +187,15 @@ module mk_dma
         .load_valid_i         (load_valid_i[s]),
         .load_ready_o         (load_ready_o[s]),
         .load_cmd_i           (load_cmd_i[s]),
+        .load_plan_i          (load_plan_i[s]),
         .load_abort_i         (load_abort_i[s]),
         .load_done_o          (load_done_o[s]),
         .load_status_o        (load_status_o[s]),
         .plan_clear_o         (plan_clear[s]),
         .plan_start_o         (plan_start[s]),
         .plan_is_int_o        (plan_is_int[s]),
+        .plan_wide_o          (plan_wide[s]),
+        .plan_linear_o        (plan_linear[s]),
         .plan_digit_bits_o    (plan_digit_bits[s]),
         .plan_log_n_o         (plan_log_n[s]),
         .plan_rounds_o        (plan_rounds[s]),
@@ -220,6 +226,8 @@ module mk_dma
         .plan_clear_i     (plan_clear[s]),
         .plan_start_i     (plan_start[s]),
         .plan_is_int_i    (plan_is_int[s]),
+        .plan_wide_i      (plan_wide[s]),
+        .plan_linear_i    (plan_linear[s]),
         .plan_digit_bits_i(plan_digit_bits[s]),
         .plan_log_n_i     (plan_log_n[s]),
         .plan_rounds_i    (plan_rounds[s]),
@@ -276,6 +284,7 @@ module mk_dma
       .store_valid_i  (store_valid_i),
       .store_ready_o  (store_ready_o),
       .store_cmd_i    (store_cmd_i),
+      .store_runs_i   (store_runs_i),
       .store_abort_i  (store_abort_i),
       .store_done_o   (store_done_o),
       .store_status_o (store_status_o),
@@ -297,11 +306,12 @@ module mk_dma
 
   // Interface checks
   for (genvar s = 0; s < 2; s++) begin : g_load_checks
-    `MK_ASSERT_HANDSHAKE(LoadRequest, load_valid_i[s], load_ready_o[s], load_cmd_i[s], clk_i,
-                         rst_ni)
+    `MK_ASSERT_HANDSHAKE(LoadRequest, load_valid_i[s], load_ready_o[s], {
+                         load_cmd_i[s], load_plan_i[s]}, clk_i, rst_ni)
     `MK_ASSERT(LoadSlotsBoth, ld_valid_o[s][0] == ld_valid_o[s][1], clk_i, rst_ni)
   end
-  `MK_ASSERT_HANDSHAKE(StoreRequest, store_valid_i, store_ready_o, store_cmd_i, clk_i, rst_ni)
+  `MK_ASSERT_HANDSHAKE(StoreRequest, store_valid_i, store_ready_o, {store_cmd_i, store_runs_i},
+                       clk_i, rst_ni)
   `MK_ASSERT_HANDSHAKE(DescRequest, desc_req_valid_i, desc_req_ready_o, desc_req_addr_i, clk_i,
                        rst_ni)
   `MK_ASSERT_HANDSHAKE(CplRequest, cpl_req_valid_i, cpl_req_ready_o, {

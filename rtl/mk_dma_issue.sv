@@ -5,7 +5,8 @@
 // rounds, one round slot of the gather buffer per round. A point round is 16 beats of each of
 // the 16 lanes. An integer load has 8 lanes, so its rounds are 32 beats deep to fill the slot.
 // Errors, noncanonical points and aborts stop the issue, and the load ends once its reads have
-// drained.
+// drained. Chunk loads of a large job place their lanes by the chunk plan, with integers on all
+// 16 lanes, and a linear load reads round r of lane l from beat 256r + 16l of the operand.
 
 `include "mk_assert.svh"
 
@@ -23,17 +24,20 @@ module mk_dma_issue
     input logic rst_ni,
 
     // Load command
-    input  logic      load_valid_i,
-    output logic      load_ready_o,
-    input  load_cmd_t load_cmd_i,
-    input  logic      load_abort_i,
-    output logic      load_done_o,
-    output status_e   load_status_o,
+    input  logic       load_valid_i,
+    output logic       load_ready_o,
+    input  load_cmd_t  load_cmd_i,
+    input  load_plan_t load_plan_i,
+    input  logic       load_abort_i,
+    output logic       load_done_o,
+    output status_e    load_status_o,
 
     // Lane plan for the unpacker
     output logic                                                    plan_clear_o,
     output logic                                                    plan_start_o,
     output logic                                                    plan_is_int_o,
+    output logic                                                    plan_wide_o,
+    output logic                                                    plan_linear_o,
     output digit_bits_t                                             plan_digit_bits_o,
     output log_n_t                                                  plan_log_n_o,
     output logic        [RoundCountWidth-1:0]                       plan_rounds_o,
@@ -71,10 +75,10 @@ module mk_dma_issue
     LoadDrain
   } load_state_e;
 
-  // Lane positions are kept relative to the operand's first beat. They stay below 2^(MaxLogN+4)
-  // bytes, so the plan needs no address-wide sums. A carry into the upper address bits is
-  // selected from a precomputed increment.
-  localparam int unsigned RelWidth = MaxLogN + 4;
+  // Lane positions are kept relative to the operand's first beat. They stay below
+  // 2^(MaxLogN+MaxSplitLog+4) bytes, so the plan needs no address-wide sums. A carry into the
+  // upper address bits is selected from a precomputed increment.
+  localparam int unsigned RelWidth = MaxLogN + MaxSplitLog + 4;
   localparam int unsigned RelBeatWidth = RelWidth - AxiBeatBytesLog2;
   localparam int unsigned BaseHighWidth = BeatAddrWidth - RelBeatWidth;
   localparam int unsigned TotalWidth = BeatCountWidth + LaneIdxWidth;
@@ -85,16 +89,24 @@ module mk_dma_issue
   localparam int unsigned PointIssuedWidth = $clog2(PointRoundBeats);
   localparam int unsigned RoundPosWidth = IssuedWidth + 1;
   localparam int unsigned PagePosWidth = PageBeatWidth + 1;
+  // A linear load's virtual lane steps one round of all lanes, 256 beats, between its rounds
+  localparam int unsigned LinearRoundBeats = Lanes * PointRoundBeats;
+  localparam int unsigned LinearJumpWidth = $clog2(LinearRoundBeats) + 1;
 
   load_state_e state_q, state_d;
   status_e status_q, status_d;
   // verilator lint_off UNUSEDSIGNAL  // the address above AxiAddrWidth and the twist flag
-  load_cmd_t cmd_q;
+  load_cmd_t  cmd_q;
+  load_plan_t layout_q;
   // verilator lint_on UNUSEDSIGNAL
+  logic wide, narrow;
 
   // Plan walk
   logic [LaneIdxWidth:0] plan_lane_q;
-  logic [RelWidth-1:0] rel_start_q, rel_end_q, op_end_q, lane_bytes_q;
+  logic [RelWidth-1:0] rel_start_q, rel_end_q, op_end_q;
+  logic [RelWidth-1:0] row_start_q, row_end_q, quarter_q, segment_q;
+  logic [SegmentWidth-1:0] group_lane_q, group_last_q;
+  logic [BeatCountWidth-1:0] linear_fetch_q;
   logic [BaseHighWidth-1:0] base_high_inc_q;
   logic plan_b_valid_q;
   logic [LaneIdxWidth-1:0] plan_b_lane_q;
@@ -117,11 +129,17 @@ module mk_dma_issue
   assign stop   = (status_q != StOk);
   assign accept = (state_q == LoadIdle) && load_valid_i;
 
+  // Chunk loads put integers on all 16 lanes, in point rounds
+  assign wide   = (layout_q.chunk.split_log != '0) && !layout_q.linear;
+  assign narrow = cmd_q.is_int && !wide;
+
   // Lane geometry
   // verilator lint_off UNUSEDSIGNAL  // only the size fields matter here
-  function automatic logic [RelWidth-1:0] lane_bytes(input load_cmd_t cmd);
+  function automatic logic [RelWidth-1:0] lane_bytes(input load_cmd_t cmd, input load_plan_t plan);
     logic [RelWidth-1:0] bytes;
-    if (cmd.is_int) begin
+    if (plan.linear) begin
+      bytes = RelWidth'(LinearRoundBeats / Lanes) << AxiBeatBytesLog2;
+    end else if (cmd.is_int) begin
       bytes = RelWidth'(cmd.digit_bits) << (cmd.log_n - log_n_t'(7));
     end else begin
       bytes = RelWidth'(1) << (cmd.log_n - log_n_t'(1));
@@ -129,6 +147,13 @@ module mk_dma_issue
     return bytes;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
+
+  // Chunk lanes start past the chunk offset and step by segment within a group of N2 lanes
+  logic [RelWidth-1:0] first_start;
+
+  assign first_start = wide ?
+      RelWidth'(cmd_q.addr[AxiBeatBytesLog2-1:0]) + RelWidth'(layout_q.chunk.offset) :
+      RelWidth'(cmd_q.addr[AxiBeatBytesLog2-1:0]);
 
   // Operand end relative to its first beat, held at all ones when it lies past every lane
   logic [RelWidth:0] op_end_sum;
@@ -163,25 +188,49 @@ module mk_dma_issue
   always_ff @(posedge clk_i) begin
     if (accept) begin
       cmd_q <= load_cmd_i;
+      layout_q <= load_plan_i;
     end
     if (setup_q) begin
-      lane_bytes_q <= lane_bytes(cmd_q);
       op_end_q <= op_end_far ? '1 : op_end_sum[RelWidth-1:0];
       base_high_inc_q <= cmd_q.addr[AxiAddrWidth-1-:BaseHighWidth] + 1'b1;
+      quarter_q <= wide ? RelWidth'(layout_q.chunk.quarter_stride) : lane_bytes(cmd_q, layout_q);
+      segment_q <= RelWidth'(layout_q.chunk.segment_stride);
+      group_last_q <= wide ? SegmentWidth'((1 << layout_q.chunk.split_log) - 1) : '0;
+      // A linear lane reads 16 beats a round, over as many rounds as the operand fills
+      linear_fetch_q <= (cmd_q.log_n < log_n_t'(11)) ? BeatCountWidth'(PointRoundBeats)
+                      : BeatCountWidth'(1) << (cmd_q.log_n - log_n_t'(7));
     end
   end
 
+  // Lane walk. Lane l = N2 * g + n2 of a chunk starts at row g plus n2 segments, and an ordinary
+  // load is the case N2 = 1 with the lane size as the row step.
+  logic group_wrap;
+
+  assign group_wrap = (group_lane_q == group_last_q);
+
   always_ff @(posedge clk_i) begin
     if (setup_q) begin
-      rel_start_q <= RelWidth'(cmd_q.addr[AxiBeatBytesLog2-1:0]);
-      rel_end_q   <= RelWidth'(cmd_q.addr[AxiBeatBytesLog2-1:0]) + lane_bytes(cmd_q);
+      rel_start_q <= first_start;
+      rel_end_q <= first_start + lane_bytes(cmd_q, layout_q);
+      row_start_q <= first_start;
+      row_end_q <= first_start + lane_bytes(cmd_q, layout_q);
+      group_lane_q <= '0;
     end else if (state_q == LoadPlan && !plan_lane_q[LaneIdxWidth]) begin
-      rel_start_q <= rel_end_q;
-      rel_end_q <= rel_end_q + lane_bytes_q;
+      if (group_wrap) begin
+        rel_start_q <= row_start_q + quarter_q;
+        rel_end_q <= row_end_q + quarter_q;
+        row_start_q <= row_start_q + quarter_q;
+        row_end_q <= row_end_q + quarter_q;
+        group_lane_q <= '0;
+      end else begin
+        rel_start_q <= rel_start_q + segment_q;
+        rel_end_q <= rel_end_q + segment_q;
+        group_lane_q <= group_lane_q + 1'b1;
+      end
       plan_b_lane_q <= plan_lane_q[LaneIdxWidth-1:0];
       plan_b_first_q <= rel_start_q[RelWidth-1:AxiBeatBytesLog2];
       plan_b_end_q <= (rel_end_q < op_end_q) ? rel_end_q : op_end_q;
-      plan_b_empty_q <= (rel_start_q >= op_end_q) || (cmd_q.is_int && plan_lane_q[LaneIdxWidth-1]);
+      plan_b_empty_q <= (rel_start_q >= op_end_q) || (narrow && plan_lane_q[LaneIdxWidth-1]);
       offset_q[plan_lane_q[LaneIdxWidth-1:0]] <= rel_start_q[AxiBeatBytesLog2-1:0];
     end
   end
@@ -195,6 +244,7 @@ module mk_dma_issue
   assign plan_b_end_beat = (RelBeatWidth + 1)'(plan_b_end_q[RelWidth-1:AxiBeatBytesLog2]) +
       (RelBeatWidth + 1)'(plan_b_end_q[AxiBeatBytesLog2-1:0] != '0);
   assign plan_b_fetch = plan_b_empty_q ? '0
+                      : layout_q.linear ? linear_fetch_q
                       : BeatCountWidth'(plan_b_end_beat - (RelBeatWidth + 1)'(plan_b_first_q));
   assign plan_b_low_sum = (RelBeatWidth + 1)'(cmd_q.addr[AxiBeatBytesLog2+:RelBeatWidth]) +
       (RelBeatWidth + 1)'(plan_b_first_q);
@@ -215,7 +265,7 @@ module mk_dma_issue
   logic [LaneIdxWidth-1:0] out_lane_q;
   logic [IssuedWidth-1:0] out_issued_q;
   logic [BeatCountWidth-1:0] out_left_q;
-  logic out_lane_end_q, out_round_end_q, out_page_end_q;
+  logic out_lane_end_q, out_round_end_q, out_page_end_q, out_jump_q;
   logic burst_fire;
   logic round_reset;
   logic round_end;
@@ -234,13 +284,13 @@ module mk_dma_issue
   assign lane_issued = issued_q[issue_lane_q];
   assign lane_page_beat = next_beat_q[issue_lane_q][PageBeatWidth-1:0];
   assign lane_has_beats = (lane_left != '0);
-  assign round_beats = cmd_q.is_int ? RoundPosWidth'(IntRoundBeats) : RoundPosWidth'(PointRoundBeats);
-  assign round_pos = cmd_q.is_int ? RoundPosWidth'(lane_issued[IssuedWidth-1:0])
-                                   : RoundPosWidth'(lane_issued[PointIssuedWidth-1:0]);
+  assign round_beats = narrow ? RoundPosWidth'(IntRoundBeats) : RoundPosWidth'(PointRoundBeats);
+  assign round_pos = narrow ? RoundPosWidth'(lane_issued[IssuedWidth-1:0])
+                            : RoundPosWidth'(lane_issued[PointIssuedWidth-1:0]);
   assign to_round_end = round_beats - round_pos;
   assign to_page_end = PagePosWidth'(2 ** PageBeatWidth) - PagePosWidth'(lane_page_beat);
-  assign last_lane = cmd_q.is_int ? (issue_lane_q == LaneIdxWidth'(Lanes / 2 - 1))
-                                  : (issue_lane_q == LaneIdxWidth'(Lanes - 1));
+  assign last_lane = narrow ? (issue_lane_q == LaneIdxWidth'(Lanes / 2 - 1))
+                            : (issue_lane_q == LaneIdxWidth'(Lanes - 1));
 
   always_comb begin
     len = BurstLenWidth'(MaxBurstBeats);
@@ -303,6 +353,7 @@ module mk_dma_issue
       out_lane_end_q <= lane_end;
       out_round_end_q <= lane_end && last_lane;
       out_page_end_q <= (PagePosWidth'(len) == to_page_end);
+      out_jump_q <= layout_q.linear && (RoundPosWidth'(len) == to_round_end);
     end
   end
 
@@ -311,13 +362,19 @@ module mk_dma_issue
   assign burst_beat_o = out_beat_q;
   assign burst_len_o = out_len_q;
   assign burst_lane_o = out_lane_q;
-  assign burst_addr_o = cmd_q.is_int ? {out_lane_q[LaneIdxWidth-2:0], out_issued_q[IssuedWidth-1:0]}
-                                     : {out_lane_q, out_issued_q[PointIssuedWidth-1:0]};
+  assign burst_addr_o = narrow ? {out_lane_q[LaneIdxWidth-2:0], out_issued_q[IssuedWidth-1:0]}
+                               : {out_lane_q, out_issued_q[PointIssuedWidth-1:0]};
 
-  // Lane updates: bursts never cross 4 KiB, so the page number only steps at a page's end
-  logic [BeatAddrWidth-1:0] out_next_beat;
+  // Lane updates: bursts never cross 4 KiB, so the page number only steps at a page's end. A
+  // linear lane that ends its round jumps to its part of the next round, 256 beats past the
+  // start of this one.
+  logic [  BeatAddrWidth-1:0] out_next_beat;
+  logic [LinearJumpWidth-1:0] out_jump;
 
-  assign out_next_beat = out_page_end_q ?
+  assign out_jump = LinearJumpWidth'(LinearRoundBeats) -
+      LinearJumpWidth'(out_issued_q[PointIssuedWidth-1:0]);
+  assign out_next_beat = out_jump_q ? out_beat_q + BeatAddrWidth'(out_jump) :
+      out_page_end_q ?
       {out_beat_q[BeatAddrWidth-1:PageBeatWidth] + 1'b1, PageBeatWidth'(0)} :
       {out_beat_q[BeatAddrWidth-1:PageBeatWidth],
        out_beat_q[PageBeatWidth-1:0] + PageBeatWidth'(out_len_q)};
@@ -433,10 +490,12 @@ module mk_dma_issue
   assign plan_clear_o = accept;
   assign plan_start_o = (state_q == LoadPlan) && plan_done;
   assign plan_is_int_o = cmd_q.is_int;
+  assign plan_wide_o = wide;
+  assign plan_linear_o = layout_q.linear;
   assign plan_digit_bits_o = cmd_q.digit_bits;
   assign plan_log_n_o = cmd_q.log_n;
-  assign plan_rounds_o = cmd_q.is_int ? RoundCountWidth'((max_fetch_q + BeatCountWidth'(31)) >> 5)
-                                      : RoundCountWidth'((max_fetch_q + BeatCountWidth'(15)) >> 4);
+  assign plan_rounds_o = narrow ? RoundCountWidth'((max_fetch_q + BeatCountWidth'(31)) >> 5)
+                                : RoundCountWidth'((max_fetch_q + BeatCountWidth'(15)) >> 4);
   assign plan_offset_o = offset_q;
   assign plan_end_offset_o = end_offset_q;
   assign plan_fetch_o = fetch_q;
@@ -454,8 +513,7 @@ module mk_dma_issue
       clk_i, rst_ni)
   `MK_ASSERT(BurstInLane, burst_valid_o |-> BeatCountWidth'(burst_len_o) <= out_left_q, clk_i,
              rst_ni)
-  `MK_ASSERT(IntLanesOnly, burst_valid_o && cmd_q.is_int |-> 32'(burst_lane_o) < Lanes / 2, clk_i,
-             rst_ni)
+  `MK_ASSERT(IntLanesOnly, burst_valid_o && narrow |-> 32'(burst_lane_o) < Lanes / 2, clk_i, rst_ni)
   `MK_ASSERT(LeftWithinFetch, state_q == LoadIssue |-> lane_left <= fetch_q[issue_lane_q], clk_i,
              rst_ni)
   `MK_ASSERT(SelectAfterUpdate, select |-> !(out_valid_q && out_lane_q == issue_lane_q), clk_i,
@@ -466,6 +524,16 @@ module mk_dma_issue
       LoadSizeRange,
       load_valid_i |-> load_cmd_i.log_n >= log_n_t'(MinLogN) && 32'(load_cmd_i.log_n) <= MaxLogN && (!load_cmd_i.is_int || 32'(load_cmd_i.digit_bits) <= MaxDigitBits),
       clk_i, rst_ni)
+  // Chunk lanes lie inside one scratch region, and a linear load is a whole aligned point operand
+  `MK_ASSERT(
+      ChunkPlanRange,
+      load_valid_i && load_plan_i.chunk.split_log != '0 && !load_plan_i.linear |-> 32'(load_plan_i.chunk.split_log) <= MaxSplitLog && ((load_plan_i.chunk.offset | load_plan_i.chunk.segment_stride | load_plan_i.chunk.quarter_stride) >> (RelWidth - 2)) == '0,
+      clk_i, rst_ni)
+  `MK_ASSERT(
+      LinearOperand,
+      load_valid_i && load_plan_i.linear |-> !load_cmd_i.is_int && load_cmd_i.addr[AxiBeatBytesLog2-1:0] == '0 && load_cmd_i.len == OperandLenWidth'(8) << load_cmd_i.log_n,
+      clk_i, rst_ni)
+  `MK_ASSERT(LinearJumpAtRoundEnd, burst_fire && out_jump_q |-> out_lane_end_q, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(LoadValidKnown, load_valid_i, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(AbortKnown, load_abort_i, clk_i, rst_ni)
 

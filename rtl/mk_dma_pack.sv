@@ -3,7 +3,9 @@
 // Chunks of up to 64 bytes are rotated to the destination's byte offset and merged into the
 // partial beat held in lo_q. A full beat goes to the write buffer, and the chunk's overflow
 // becomes the next partial beat. Beats are grouped into bursts that end on 1 KiB boundaries,
-// so no burst is longer than 16 beats or crosses 4 KiB.
+// so no burst is longer than 16 beats or crosses 4 KiB. A run store of a large job's pass cuts
+// the points into 16 runs, each ended and flushed like a store of its own before the next
+// run starts at its own address.
 
 `include "mk_assert.svh"
 
@@ -17,13 +19,14 @@ module mk_dma_pack
     input logic rst_ni,
 
     // Store control
-    input  logic       start_i,
-    // verilator lint_off UNUSEDSIGNAL  // log_n is implied by the length
-    input  store_cmd_t cmd_i,
+    input  logic        start_i,
+    // verilator lint_off UNUSEDSIGNAL  // the address above AxiAddrWidth
+    input  store_cmd_t  cmd_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic       discard_i,
-    input  logic       finish_i,
-    output logic       packed_o,
+    input  chunk_plan_t runs_i,
+    input  logic        discard_i,
+    input  logic        finish_i,
+    output logic        packed_o,
 
     // Point words and result bytes
     input  logic                       pts_issue_i,
@@ -63,6 +66,24 @@ module mk_dma_pack
   logic [BeatAddrWidth-1:0] beat_addr_q, burst_addr_q;
   logic [BurstBeatWidth-1:0] burst_len_q;
   logic half_q;
+
+  // Runs: 2^(log_n-7) chunks of 64 bytes each, run r at addr + (r mod N2) * segment_stride +
+  // (r div N2) * quarter_stride + offset
+  localparam int unsigned RunChunkWidth = MaxLogNLimit - 7;
+  logic split_q;
+  logic [RunChunkWidth-1:0] run_chunk_q, run_last_chunk_q;
+  logic [SegmentWidth-1:0] group_run_q, group_last_q;
+  logic [AxiAddrWidth-1:0] run_addr_q, row_addr_q;
+  logic [PassOffsetWidth-1:0] segment_q, quarter_q;
+  logic [AxiAddrWidth-1:0] first_addr, next_addr;
+  logic run_last, piece_last, next_run;
+  logic group_wrap;
+
+  assign first_addr = (runs_i.split_log != '0) ? cmd_i.addr[AxiAddrWidth-1:0] +
+      AxiAddrWidth'(runs_i.offset) : cmd_i.addr[AxiAddrWidth-1:0];
+  assign group_wrap = (group_run_q == group_last_q);
+  assign next_addr = group_wrap ? row_addr_q + AxiAddrWidth'(quarter_q) :
+      run_addr_q + AxiAddrWidth'(segment_q);
 
   // Point words
   word_t point_word;
@@ -133,6 +154,9 @@ module mk_dma_pack
     chunk_last = (remaining_q == ResultLenWidth'(chunk_bytes));
   end
 
+  assign run_last   = split_q && (run_chunk_q == run_last_chunk_q);
+  assign piece_last = chunk_last || run_last;
+
   // The count steps by at most 64 bytes, so only its low bits wait for the chunk size
   logic [BeatBytesWidth:0] remaining_low;
   logic [ResultLenWidth-1:BeatBytesWidth] remaining_high_less;
@@ -179,7 +203,7 @@ module mk_dma_pack
   logic emit;
   logic final_beat;
   assign emit = (take && chunk_emit) || (run_q && !discard_i && flush_q && beat_ready_i);
-  assign final_beat = flush_q || (chunk_last && over_part == '0);
+  assign final_beat = flush_q || (piece_last && over_part == '0);
 
   assign beat_valid_o = emit;
   assign beat_data_o = flush_q ? lo_q : merged;
@@ -204,7 +228,7 @@ module mk_dma_pack
       flush_q <= 1'b0;
       packed_q <= 1'b0;
       half_q <= 1'b0;
-      fill_q <= cmd_i.addr[AxiBeatBytesLog2-1:0];
+      fill_q <= first_addr[AxiBeatBytesLog2-1:0];
       lo_strb_q <= '0;
       burst_len_q <= '0;
     end else if (finish_i) begin
@@ -214,16 +238,21 @@ module mk_dma_pack
         half_q <= !half_q;
         fill_q <= fill_sum[AxiBeatBytesLog2-1:0];
         lo_strb_q <= chunk_emit ? over_part : merged_strb;
-        if (chunk_last) begin
+        if (piece_last) begin
           if (chunk_emit && over_part == '0) begin
-            packed_q <= 1'b1;
+            packed_q <= chunk_last;
           end else begin
             flush_q <= 1'b1;
           end
         end
       end else if (emit) begin
         flush_q   <= 1'b0;
-        packed_q  <= 1'b1;
+        packed_q  <= (remaining_q == '0);
+        lo_strb_q <= '0;
+      end
+      // The next run starts on an empty beat at its own offset
+      if (next_run) begin
+        fill_q <= next_addr[AxiBeatBytesLog2-1:0];
         lo_strb_q <= '0;
       end
       if (emit) begin
@@ -232,11 +261,48 @@ module mk_dma_pack
     end
   end
 
+  // A run ends with its last chunk when that fills the beat exactly, else with its flush beat
+  assign next_run = run_q && !discard_i && split_q &&
+      ((take && run_last && !chunk_last && over_part == '0) || (emit && flush_q && remaining_q != '0));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_q <= 1'b0;
+      run_chunk_q <= '0;
+      group_run_q <= '0;
+    end else if (start_i) begin
+      split_q <= (runs_i.split_log != '0);
+      run_chunk_q <= '0;
+      group_run_q <= '0;
+    end else if (next_run) begin
+      run_chunk_q <= '0;
+      group_run_q <= group_wrap ? '0 : group_run_q + 1'b1;
+    end else if (take && !discard_i) begin
+      run_chunk_q <= run_chunk_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      run_addr_q <= first_addr;
+      row_addr_q <= first_addr;
+      segment_q <= runs_i.segment_stride;
+      quarter_q <= runs_i.quarter_stride;
+      group_last_q <= SegmentWidth'((1 << runs_i.split_log) - 1);
+      run_last_chunk_q <= RunChunkWidth'((1 << (cmd_i.log_n - log_n_t'(7))) - 1);
+    end else if (next_run) begin
+      run_addr_q <= next_addr;
+      if (group_wrap) begin
+        row_addr_q <= next_addr;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       remaining_q <= cmd_i.len;
       is_int_q <= cmd_i.is_int;
-      beat_addr_q <= cmd_i.addr[AxiAddrWidth-1:AxiBeatBytesLog2];
+      beat_addr_q <= first_addr[AxiAddrWidth-1:AxiBeatBytesLog2];
     end else if (!discard_i) begin
       if (take) begin
         remaining_q <= {
@@ -250,6 +316,9 @@ module mk_dma_pack
         if (burst_len_q == '0) begin
           burst_addr_q <= beat_addr_q;
         end
+      end
+      if (next_run) begin
+        beat_addr_q <= next_addr[AxiAddrWidth-1:AxiBeatBytesLog2];
       end
     end
   end
@@ -279,6 +348,13 @@ module mk_dma_pack
       BurstWithinKiB,
       beat_valid_o |-> beat_addr_q[BeatAddrWidth-1:BurstBeatWidth] == beat_burst_addr_o[BeatAddrWidth-1:BurstBeatWidth],
       clk_i, rst_ni)
+  // Runs are whole words of points and fill the store exactly
+  `MK_ASSERT(
+      RunStoreShape,
+      start_i && runs_i.split_log != '0 |-> !cmd_i.is_int && 32'(runs_i.split_log) <= MaxSplitLog && cmd_i.log_n >= log_n_t'(MinLogN) && cmd_i.len == ResultLenWidth'(8) << cmd_i.log_n,
+      clk_i, rst_ni)
+  `MK_ASSERT(RunEndsWithWord, take && run_last |-> half_q, clk_i, rst_ni)
+  `MK_ASSERT(RunsFillStore, take && chunk_last && split_q |-> run_last, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(PointValidKnown, pts_valid_i, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(ResultValidKnown, res_valid_i, clk_i, rst_ni)
 

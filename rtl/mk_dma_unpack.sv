@@ -4,6 +4,8 @@
 // buffer. Once every lane holds the bits of words j and j+1 (j even), we take one b-bit digit
 // or 64-bit point per lane and word, and hand both words to the scratchpad in one cycle, word j
 // on the slot of its bank parity. Lanes past the operand's end are filled with zero beats.
+// A linear load skips the windows: its beats are read in memory order, and every four of them
+// make the two words of one step, the fourth going straight into the output stage.
 
 `include "mk_assert.svh"
 
@@ -22,6 +24,8 @@ module mk_dma_unpack
     input logic                                                    plan_clear_i,
     input logic                                                    plan_start_i,
     input logic                                                    plan_is_int_i,
+    input logic                                                    plan_wide_i,
+    input logic                                                    plan_linear_i,
     input digit_bits_t                                             plan_digit_bits_i,
     input log_n_t                                                  plan_log_n_i,
     input logic        [RoundCountWidth-1:0]                       plan_rounds_i,
@@ -77,12 +81,28 @@ module mk_dma_unpack
   logic [Lanes-1:0] pop;
   logic [Lanes-1:0][PosWidth-1:0] pos_next;
 
+  // Linear reads: beat t of the operand is beat 16 * (t div 256) + t mod 16 of lane t[7:4]. The
+  // last beat of a group of four waits until the output stage is empty, so it can land there.
+  localparam int unsigned RoundBeatBits = $clog2(MaxBurstBeats);
+  localparam int unsigned LinearCountWidth = BeatCountWidth + LaneIdxWidth;
+  logic [LinearCountWidth-1:0] linear_requested_q, linear_returned_q;
+  logic [LaneIdxWidth-1:0] linear_lane;
+  logic [Lanes-1:0] linear_pick;
+  logic linear_fourth, linear_land;
+  logic s2_valid_q;
+
+  assign linear_lane   = linear_requested_q[RoundBeatBits+:LaneIdxWidth];
+  assign linear_fourth = (linear_requested_q[1:0] == 2'd3);
+  assign linear_pick   = (!linear_fourth || !s2_valid_q) ? Lanes'(1) << linear_lane : '0;
+
   logic [9:0] step_bits;
+  logic narrow;
   logic step;
   logic enable;
   logic [PairWidth:0] pairs_total;
   logic [PairWidth:0] pairs_issued_q, pairs_done_q;
 
+  assign narrow      = plan_is_int_i && !plan_wide_i;
   assign step_bits   = plan_is_int_i ? 10'(plan_digit_bits_i) << 1 : 10'(2 * PointWidth);
   assign pairs_total = (PairWidth + 1)'(1) << (plan_log_n_i - log_n_t'(5));
 
@@ -95,11 +115,12 @@ module mk_dma_unpack
       logic [1:0] held;
       logic [PosWidth:0] reach;
       held = fill_count(fill_q[l]);
-      active[l] = !plan_is_int_i || (l < Lanes / 2);
+      active[l] = !narrow || (l < Lanes / 2);
       eligible[l] = run_q && active[l] && (held + inflight_q[l] < 2'd2) &&
-          (requested_q[l] < plan_fetch_i[l]) && (requested_q[l] < arrived_q[l]);
+          (requested_q[l] < plan_fetch_i[l]) && (requested_q[l] < arrived_q[l]) &&
+          (!plan_linear_i || linear_pick[l]);
       zero_fill[l] = run_q && active[l] && (requested_q[l] == plan_fetch_i[l]) &&
-          (inflight_q[l] == '0) && (held < 2'd2);
+          (inflight_q[l] == '0) && (held < 2'd2) && !plan_linear_i;
       reach = (PosWidth + 1)'(pos_q[l]) + (PosWidth + 1)'(step_bits);
       lane_ready[l] = !active[l] || (fill_q[l][head_q[l]] &&
           (reach <= (PosWidth + 1)'(BeatBits) || fill_q[l][!head_q[l]]));
@@ -143,9 +164,8 @@ module mk_dma_unpack
 
   assign pick_beat = requested_q[pick][6:0];
   assign gather_req_o = pick_valid;
-  assign gather_round_o = plan_is_int_i ? pick_beat[6:5] : pick_beat[5:4];
-  assign gather_addr_o = plan_is_int_i ? {pick[LaneIdxWidth-2:0], pick_beat[4:0]}
-                                       : {pick, pick_beat[3:0]};
+  assign gather_round_o = narrow ? pick_beat[6:5] : pick_beat[5:4];
+  assign gather_addr_o = narrow ? {pick[LaneIdxWidth-2:0], pick_beat[4:0]} : {pick, pick_beat[3:0]};
 
   // Returned beats, with the operand's tail bytes cleared
   logic [LaneIdxWidth-1:0] return_lane_q;
@@ -204,7 +224,7 @@ module mk_dma_unpack
         logic granted, returned, pushed;
         granted  = gather_req_o && gather_gnt_i && (pick == LaneIdxWidth'(l));
         returned = gather_valid_i && (return_lane_q == LaneIdxWidth'(l));
-        pushed   = returned || zero_fill[l];
+        pushed   = (returned && !plan_linear_i) || zero_fill[l];
         if (arrive_valid_i && arrive_lane_i == LaneIdxWidth'(l)) begin
           arrived_q[l] <= arrived_q[l] + 1'b1;
         end
@@ -245,7 +265,7 @@ module mk_dma_unpack
 
   always_comb begin
     logic [BeatCountWidth:0] limit;
-    limit = (BeatCountWidth + 1)'(head_round_q + 1'b1) << (plan_is_int_i ? 5 : 4);
+    limit = (BeatCountWidth + 1)'(head_round_q + 1'b1) << (narrow ? 5 : 4);
     round_left = run_q && (head_round_q < plan_rounds_i);
     for (int unsigned l = 0; l < Lanes; l++) begin
       logic [BeatCountWidth:0] need;
@@ -270,7 +290,7 @@ module mk_dma_unpack
   assign release_o = round_left;
 
   // Pair issue and the two-stage extract pipeline
-  logic s1_valid_q, s2_valid_q, s2_bad_q;
+  logic s1_valid_q, s2_bad_q;
   logic [PairWidth-1:0] s1_pair_q, s2_pair_q;
   logic [Lanes-1:0][2*ChunkBits-1:0] s1_bits_q;
   logic [Lanes-1:0][5:0] s1_shift_q;
@@ -279,7 +299,16 @@ module mk_dma_unpack
   logic s2_bad;
 
   assign enable = !s2_valid_q || (ld_ready_i && !s2_bad_q);
-  assign step   = run_q && !halt_i && enable && (pairs_issued_q != pairs_total) && (&lane_ready);
+  assign step   = run_q && !halt_i && enable && (pairs_issued_q != pairs_total) && (&lane_ready) &&
+      !plan_linear_i;
+
+  // Linear groups: the first three beats of a group wait in the extract registers
+  logic linear_return;
+  logic [1:0] linear_beat;
+
+  assign linear_return = plan_linear_i && gather_valid_i;
+  assign linear_beat   = linear_returned_q[1:0];
+  assign linear_land   = linear_return && (linear_beat == 2'd3);
 
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < Lanes; l++) begin
@@ -290,6 +319,11 @@ module mk_dma_unpack
       if (step) begin
         s1_bits_q[l]  <= {chunks[chunk+1'b1], chunks[chunk]};
         s1_shift_q[l] <= pos_q[l][5:0];
+      end
+      // Beat k of a linear group holds points 8 * (k mod 2) to 8 * (k mod 2) + 7 of word k div 2
+      if (linear_return && linear_beat != 2'd3 && linear_beat[0] == 1'(l / (Lanes / 2))) begin
+        s1_bits_q[l][linear_beat[1]*ChunkBits+:ChunkBits] <=
+            return_data[(l%(Lanes/2))*ChunkBits+:ChunkBits];
       end
     end
     if (step) begin
@@ -310,7 +344,7 @@ module mk_dma_unpack
       aligned = '0;
       upper   = '0;
       if (plan_is_int_i) begin
-        if (l < Lanes / 2) begin
+        if (active[l]) begin
           aligned = s1_bits_q[l] >> s1_shift_q[l];
           upper = (2 * MaxDigitBits)'(aligned) >> plan_digit_bits_i;
           s2_word[0][l] = PointWidth'(aligned[MaxDigitBits-1:0] & digit_mask);
@@ -319,6 +353,9 @@ module mk_dma_unpack
       end else begin
         s2_word[0][l] = s1_bits_q[l][ChunkBits-1:0];
         s2_word[1][l] = s1_bits_q[l][2*ChunkBits-1:ChunkBits];
+        if (plan_linear_i && l >= Lanes / 2) begin
+          s2_word[1][l] = return_data[(l-Lanes/2)*ChunkBits+:ChunkBits];
+        end
         if (!canonical(s2_word[0][l]) || !canonical(s2_word[1][l])) begin
           s2_bad = 1'b1;
         end
@@ -327,9 +364,9 @@ module mk_dma_unpack
   end
 
   always_ff @(posedge clk_i) begin
-    if (enable && s1_valid_q) begin
+    if ((enable && s1_valid_q) || linear_land) begin
       s2_word_q <= s2_word;
-      s2_pair_q <= s1_pair_q;
+      s2_pair_q <= linear_land ? PairWidth'(linear_returned_q >> 2) : s1_pair_q;
     end
   end
 
@@ -345,6 +382,8 @@ module mk_dma_unpack
       s2_bad_q <= 1'b0;
       pairs_issued_q <= '0;
       pairs_done_q <= '0;
+      linear_requested_q <= '0;
+      linear_returned_q <= '0;
     end else if (plan_clear_i) begin
       run_q <= 1'b0;
       finished_q <= 1'b0;
@@ -353,6 +392,8 @@ module mk_dma_unpack
       s2_bad_q <= 1'b0;
       pairs_issued_q <= '0;
       pairs_done_q <= '0;
+      linear_requested_q <= '0;
+      linear_returned_q <= '0;
     end else begin
       if (plan_start_i) begin
         run_q <= 1'b1;
@@ -364,8 +405,18 @@ module mk_dma_unpack
         s2_valid_q <= s1_valid_q;
         s2_bad_q   <= s1_valid_q && s2_bad;
       end
-      if (step) begin
+      if (linear_land) begin
+        s2_valid_q <= 1'b1;
+        s2_bad_q   <= s2_bad;
+      end
+      if (step || linear_land) begin
         pairs_issued_q <= pairs_issued_q + 1'b1;
+      end
+      if (plan_linear_i && gather_req_o && gather_gnt_i) begin
+        linear_requested_q <= linear_requested_q + 1'b1;
+      end
+      if (linear_return) begin
+        linear_returned_q <= linear_returned_q + 1'b1;
       end
       if (delivered) begin
         pairs_done_q <= pairs_done_q + 1'b1;
@@ -410,6 +461,8 @@ module mk_dma_unpack
   `MK_ASSERT(PairsInRange,
              run_q |-> pairs_done_q <= pairs_issued_q && pairs_issued_q <= pairs_total, clk_i,
              rst_ni)
+  `MK_ASSERT(LinearLandsEmpty, linear_land |-> !s2_valid_q, clk_i, rst_ni)
+  `MK_ASSERT(LinearInOrder, plan_linear_i && gather_req_o |-> pick == linear_lane, clk_i, rst_ni)
   `MK_ASSERT(ReturnMatchesRequest, gather_valid_i |-> $past(gather_req_o && gather_gnt_i), clk_i,
              rst_ni)
 

@@ -48,12 +48,13 @@ module mk_dma_wr
     output logic                     cpl_rsp_error_o,
 
     // Result store
-    input  logic       store_valid_i,
-    output logic       store_ready_o,
-    input  store_cmd_t store_cmd_i,
-    input  logic       store_abort_i,
-    output logic       store_done_o,
-    output status_e    store_status_o,
+    input  logic        store_valid_i,
+    output logic        store_ready_o,
+    input  store_cmd_t  store_cmd_i,
+    input  chunk_plan_t store_runs_i,
+    input  logic        store_abort_i,
+    output logic        store_done_o,
+    output status_e     store_status_o,
 
     input  logic                       pts_issue_i,
     input  logic                       pts_valid_i,
@@ -125,6 +126,7 @@ module mk_dma_wr
       .rst_ni           (rst_ni),
       .start_i          (pack_start),
       .cmd_i            (store_cmd_i),
+      .runs_i           (store_runs_i),
       .discard_i        (stopping),
       .finish_i         (store_done_o),
       .packed_o         (pack_done),
