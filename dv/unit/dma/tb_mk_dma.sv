@@ -33,6 +33,8 @@ module tb_mk_dma;
   cpl_t cpl_req_data;
   logic [1:0] load_valid, load_ready, load_abort, load_done;
   load_cmd_t [1:0] load_cmd;
+  load_plan_t [1:0] load_plan;
+  chunk_plan_t store_runs;
   status_e [1:0] load_status;
   logic [1:0][1:0] ld_valid;
   logic [1:0] ld_ready;
@@ -98,6 +100,7 @@ module tb_mk_dma;
       .load_valid_i    (load_valid),
       .load_ready_o    (load_ready),
       .load_cmd_i      (load_cmd),
+      .load_plan_i     (load_plan),
       .load_abort_i    (load_abort),
       .load_done_o     (load_done),
       .load_status_o   (load_status),
@@ -108,6 +111,7 @@ module tb_mk_dma;
       .store_valid_i   (store_valid),
       .store_ready_o   (store_ready),
       .store_cmd_i     (store_cmd),
+      .store_runs_i    (store_runs),
       .store_abort_i   (store_abort),
       .store_done_o    (store_done),
       .store_status_o  (store_status),
@@ -353,11 +357,43 @@ module tb_mk_dma;
     return v;
   endfunction
 
-  function automatic word_t expected_word(input load_cmd_t c, input int unsigned j);
+  // Lane l of a chunk load starts (l mod N2) segments and (l div N2) quarters past the offset
+  function automatic longint unsigned chunk_lane_start(input load_plan_t p, input int l);
+    int unsigned n2_count = 1 << p.chunk.split_log;
+    return longint'(l % n2_count) * p.chunk.segment_stride +
+        longint'(l / n2_count) * p.chunk.quarter_stride + p.chunk.offset;
+  endfunction
+
+  function automatic logic [63:0] chunk_value(input load_cmd_t c, input load_plan_t p, input int l,
+                                              input longint unsigned j);
+    logic [63:0] v = '0;
+    longint unsigned rel = chunk_lane_start(p, l);
+    if (c.is_int) begin
+      for (int k = 0; k < int'(c.digit_bits); k++) begin
+        longint unsigned bitpos = 8 * rel + j * c.digit_bits + k;
+        if (bitpos / 8 < c.len) begin
+          byte unsigned by = get_byte(c.addr + bitpos / 8);
+          v[k] = by[bitpos%8];
+        end
+      end
+    end else begin
+      for (int k = 0; k < 8; k++) begin
+        if (rel + 8 * j + k < c.len) v[8*k+:8] = get_byte(c.addr + rel + 8 * j + k);
+      end
+    end
+    return v;
+  endfunction
+
+  function automatic word_t expected_word(input load_cmd_t c, input load_plan_t p,
+                                          input int unsigned j);
     word_t w = '0;
     longint unsigned lane_points = 64'(1) << (c.log_n - 4);
     for (int l = 0; l < 16; l++) begin
-      if (c.is_int) begin
+      if (p.linear) begin
+        w[l] = operand_point(c, 16 * j + l);
+      end else if (p.chunk.split_log != 0) begin
+        w[l] = chunk_value(c, p, l, j);
+      end else if (c.is_int) begin
         if (l < 8) w[l] = operand_digit(c, l * lane_points + j);
       end else begin
         w[l] = operand_point(c, l * lane_points + j);
@@ -371,6 +407,7 @@ module tb_mk_dma;
   int unsigned words_got[2];
   int unsigned ld_stall[2];
   load_cmd_t active_cmd[2];
+  load_plan_t active_plan[2];
   int unsigned word_errors[2];
 
   for (genvar s = 0; s < 2; s++) begin : g_mon
@@ -384,10 +421,10 @@ module tb_mk_dma;
             if (j < seen[s].size()) begin
               check(!seen[s][j], $sformatf("load %0d word %0d delivered twice", s, j));
               seen[s][j] = 1;
-              if (ld_data[s][k] !== expected_word(active_cmd[s], j)) begin
+              if (ld_data[s][k] !== expected_word(active_cmd[s], active_plan[s], j)) begin
                 if (word_errors[s] < 4) begin
                   $display("load %0d word %0d: got %h exp %h", s, j, ld_data[s][k], expected_word(
-                           active_cmd[s], j));
+                           active_cmd[s], active_plan[s], j));
                 end
                 word_errors[s]++;
               end
@@ -402,8 +439,9 @@ module tb_mk_dma;
     end
   end
 
-  task automatic start_load(input int s, input load_cmd_t c);
+  task automatic start_load(input int s, input load_cmd_t c, input load_plan_t p = '0);
     active_cmd[s] = c;
+    active_plan[s] = p;
     seen[s] = new[1 << (c.log_n - 4)];
     words_got[s] = 0;
     word_errors[s] = 0;
@@ -412,6 +450,7 @@ module tb_mk_dma;
     op_check[s] = 1;
     @(posedge clk);
     load_cmd[s]   <= c;
+    load_plan[s]  <= p;
     load_valid[s] <= 1'b1;
     do @(negedge clk); while (!(load_ready[s]));
     @(posedge clk);
@@ -729,7 +768,163 @@ module tb_mk_dma;
     end
   end
 
+  // Passes of a large job at N = N2 * 2^MaxLogN. A chunk of 16 * R points takes R consecutive
+  // points or digits from each lane, chunk c starting c * R into every quarter.
+  localparam int unsigned SegmentPoints = 1 << MaxLogN;
+
+  function automatic int unsigned log2_of(input longint unsigned v);
+    int unsigned r = 0;
+    while ((64'(1) << r) < v) r++;
+    return r;
+  endfunction
+
+  function automatic load_plan_t chunk_plan(
+      input bit is_int, input int unsigned b, input int unsigned r_points,
+      input int unsigned split_log, input int unsigned chunk_index);
+    load_plan_t p = '0;
+    longint unsigned n = longint'(SegmentPoints) << split_log;
+    p.chunk.split_log = 2'(split_log);
+    if (is_int) begin
+      p.chunk.segment_stride = PassOffsetWidth'(b * SegmentPoints / 8);
+      p.chunk.quarter_stride = PassOffsetWidth'(b * n / 128);
+      p.chunk.offset = PassOffsetWidth'(b * chunk_index * r_points / 8);
+    end else begin
+      p.chunk.segment_stride = PassOffsetWidth'(8 * SegmentPoints);
+      p.chunk.quarter_stride = PassOffsetWidth'(8 * n / 16);
+      p.chunk.offset = PassOffsetWidth'(8 * chunk_index * r_points);
+    end
+    return p;
+  endfunction
+
+  task automatic chunk_load(
+      input int s, input bit is_int, input int unsigned b, input int unsigned r_points,
+      input int unsigned split_log, input longint unsigned addr, input int unsigned len,
+      input int unsigned chunk_index, input status_e exp_status, input string name);
+    load_cmd_t  c;
+    load_plan_t p;
+    p = chunk_plan(is_int, b, r_points, split_log, chunk_index);
+    c = is_int ? int_cmd(addr, len, b, log2_of(16 * r_points)) :
+        point_cmd(addr, len, log2_of(16 * r_points));
+    // Canonical points on every run the lanes read, inside the operand
+    if (!is_int) begin
+      for (int l = 0; l < 16; l++) begin
+        longint unsigned rel = chunk_lane_start(p, l);
+        if (rel < len)
+          fill_points(addr + rel, (len - rel) / 8 < r_points ? (len - rel) / 8 : r_points);
+      end
+    end
+    start_load(s, c, p);
+    wait_load(s, exp_status, $sformatf(
+              "%s chunk load R=%0d N2=%0d chunk %0d len=%0d addr=%0h%s",
+              is_int ? $sformatf(
+                  "integer b=%0d", b
+              ) : "point",
+              r_points,
+              1 << split_log,
+              chunk_index,
+              len,
+              addr,
+              name
+              ));
+  endtask
+
+  task automatic linear_load(input int s, input longint unsigned addr, input int unsigned m,
+                             input status_e exp_status, input string name);
+    load_plan_t p = '0;
+    p.linear = 1'b1;
+    start_load(s, point_cmd(addr, 8 << m, m), p);
+    wait_load(s, exp_status, $sformatf("linear load N=%0d addr=%0h%s", 1 << m, addr, name));
+  endtask
+
+  // Run store of a chunk: run r of R points lands at its own address, in the order the points
+  // arrive
+  longint unsigned w_first_aw = 0, w_last = 0, w_beats = 0;
+  bit w_measuring = 0;
+  longint unsigned store_cycles;
+
+  always @(posedge clk) begin
+    if (w_measuring && awvalid && awready && awid == 0 && w_first_aw == 0) w_first_aw = cycle;
+    if (w_measuring && wvalid && wready) begin
+      w_beats++;
+      w_last = cycle;
+    end
+  end
+
+  task automatic run_store_runs(input longint unsigned addr, input int unsigned r_points,
+                                input int unsigned split_log, input int unsigned chunk_index,
+                                input status_e exp_status, input string name);
+    int unsigned m = log2_of(16 * r_points);
+    int unsigned run_bytes = 8 * r_points;
+    load_plan_t p;
+    longint unsigned run_addr[16];
+    byte unsigned want[longint unsigned];
+    store_cmd_t c = '0;
+    bit ok = 1;
+    p = chunk_plan(0, 0, r_points, split_log, chunk_index);
+    for (int r = 0; r < 16; r++) begin
+      run_addr[r] = addr + chunk_lane_start(p, r);
+      for (longint unsigned a = run_addr[r] - 64; a < run_addr[r] + run_bytes + 64; a++) begin
+        if (!want.exists(a)) want[a] = get_byte(a);
+      end
+    end
+    store_bytes = new[16 * run_bytes];
+    foreach (store_bytes[i]) store_bytes[i] = 8'($urandom);
+    for (int r = 0; r < 16; r++) begin
+      for (int unsigned i = 0; i < run_bytes; i++) want[run_addr[r]+i] = store_bytes[r*run_bytes+i];
+    end
+    c.addr  = addr;
+    c.len   = 33'(16 * run_bytes);
+    c.log_n = 5'(m);
+    @(posedge clk);
+    store_cmd   <= c;
+    store_runs  <= p.chunk;
+    store_valid <= 1'b1;
+    do @(negedge clk); while (!(store_ready));
+    store_cycles = cycle;
+    @(posedge clk);
+    store_valid <= 1'b0;
+    store_running = 1;
+    pts_sent = 0;
+    pts_on = 1;
+    do @(negedge clk); while (!(store_done));
+    store_cycles  = cycle - store_cycles + 1;
+    store_running = 0;
+    @(posedge clk);
+    while (pts_due.size() > 0) @(posedge clk);
+    pts_on = 0;
+    pts_due.delete();
+    pts_pipe.delete();
+    if (exp_status == StOk) begin
+      foreach (want[a]) begin
+        if (get_byte(a) != want[a]) begin
+          if (ok) $display("%s: byte 0x%0h got %02h exp %02h", name, a, get_byte(a), want[a]);
+          ok = 0;
+        end
+      end
+    end
+    ok = ok && (store_status == exp_status);
+    check(ok, $sformatf("%s: status %0d", name, store_status));
+    if (ok) begin
+      passed++;
+      $display("%0d pass: run store R=%0d N2=%0d chunk %0d addr=%0h%s", cycle, r_points,
+               1 << split_log, chunk_index, addr, name);
+    end
+    store_runs <= '0;
+    repeat (4) @(posedge clk);
+  endtask
+
   int unsigned round_bits[4] = '{8, 13, 24, 28};
+  int unsigned chunk_rs  [3] = '{64, 256, 1024};
+  typedef struct {
+    int unsigned r_points;
+    longint unsigned addr;
+  } bus_run_t;
+  bus_run_t bus_runs[3] = '{'{64, 64'hDA00_0000}, '{1024, 64'hDB00_0000}, '{1024, 64'hDC00_0008}};
+  typedef struct {
+    bit is_int;
+    longint unsigned addr;
+  } bus_chunk_t;
+  bus_chunk_t bus_chunks[3] = '{'{0, 64'hA000_0000}, '{0, 64'hA000_0008}, '{1, 64'hB000_0003}};
   // Test sequence
   initial begin
     int unsigned seed;
@@ -738,6 +933,8 @@ module tb_mk_dma;
     load_valid = '0;
     load_abort = '0;
     load_cmd = '0;
+    load_plan = '0;
+    store_runs = '0;
     store_valid = 0;
     store_abort = 0;
     store_cmd = '0;
@@ -939,6 +1136,157 @@ module tb_mk_dma;
     set_random_stalls(1);
     latency = 200;
     int_load(1, 64'h1009_0003, 98304, 24, 16);
+
+    // Chunk loads of cross passes at R = 64, 256 and 1,024 and N2 = 2 and 4, with stalls and
+    // 200-cycle reads. Integer operands hold at most N/2 digits, so their upper segments read
+    // nothing, and the point operands of some runs end inside a lane.
+    foreach (chunk_rs[i]) begin
+      for (int unsigned split_log = 1; split_log <= 2; split_log++) begin
+        int unsigned r_points, chunks, b;
+        longint unsigned n;
+        r_points = chunk_rs[i];
+        n = longint'(SegmentPoints) << split_log;
+        chunks = n / (16 * r_points);
+        b = split_log == 1 ? 24 : 23;
+        chunk_load(i % 2, 0, 0, r_points, split_log, 64'hA000_0000 + 64'(8 * i), 8 * n,
+                   $urandom_range(chunks - 1), StOk, "");
+        chunk_load((i + 1) % 2, 0, 0, r_points, split_log, 64'hA800_0040,
+                   8 * (n - SegmentPoints / 2 - r_points / 2), chunks / 2 - 1, StOk,
+                   ", operand ends inside a lane");
+        chunk_load(i % 2, 1, b, r_points, split_log, 64'hB000_0003 + 64'(i), b * n / 16 - 5,
+                   $urandom_range(chunks - 1), StOk, "");
+      end
+    end
+
+    // Linear loads, off the 1 KiB grid so that lanes split at 4 KiB
+    fill_points(64'hC000_0fc0, 65536);
+    linear_load(0, 64'hC000_0fc0, 8, StOk, "");
+    linear_load(1, 64'hC000_0fc0, 11, StOk, "");
+    linear_load(0, 64'hC000_0fc0, 12, StOk, "");
+    linear_load(1, 64'hC000_0000 + 64'h2_0000, 14, StOk, "");
+
+    // A chunk load and a linear load side by side
+    fork
+      chunk_load(0, 0, 0, 256, 2, 64'hA000_0000, 8 * 4 * SegmentPoints, 5, StOk,
+                 ", beside a linear load");
+      linear_load(1, 64'hC000_0fc0, 12, StOk, ", beside a chunk load");
+    join
+
+    // Run stores
+    foreach (chunk_rs[i]) begin
+      for (int unsigned split_log = 1; split_log <= 2; split_log++) begin
+        int unsigned chunks;
+        chunks   = (SegmentPoints << split_log) / (16 * chunk_rs[i]);
+        pts_rate = (split_log == 1) ? 100 : 70;
+        run_store_runs(64'hD000_0000 + 64'(8 * (i + split_log)), chunk_rs[i], split_log,
+                       $urandom_range(chunks - 1), StOk, "");
+      end
+    end
+    pts_rate = 100;
+    run_store_runs(64'hD800_0000, 1024, 2, 3, StOk, ", on the beat grid");
+
+    // Error paths of the new modes
+    fill_points(64'hA000_0000 + 8 * SegmentPoints + 8 * 256 * 7, 256);
+    read_err_lo = 64'hA000_0000 + 8 * SegmentPoints + 8 * 256 * 7 + 64 * 9;
+    read_err_hi = read_err_lo + 64;
+    chunk_load(1, 0, 0, 256, 1, 64'hA000_0000, 8 * 2 * SegmentPoints, 7, StReadError,
+               ", read error in a lane");
+    read_err_lo = 64'hC000_0fc0 + 64 * 300;
+    read_err_hi = read_err_lo + 64;
+    linear_load(0, 64'hC000_0fc0, 12, StReadError, ", read error");
+    read_err_lo = 0;
+    read_err_hi = 0;
+    begin
+      load_plan_t p;
+      longint unsigned a;
+      p = chunk_plan(0, 0, 64, 2, 9);
+      fill_points(64'hA000_0000 + chunk_lane_start(p, 13), 64);
+      a = 64'hA000_0000 + chunk_lane_start(p, 13) + 8 * 40;
+      for (int k = 4; k < 8; k++) set_byte(a + k, 8'hff);
+      start_load(0, point_cmd(64'hA000_0000, 8 * 4 * SegmentPoints, 10), p);
+      wait_load(0, StNoncanonical, "noncanonical point in a chunk load");
+    end
+    set_byte(64'hC000_0fc0 + 8 * 1000 + 7, 8'hff);
+    set_byte(64'hC000_0fc0 + 8 * 1000 + 6, 8'hff);
+    set_byte(64'hC000_0fc0 + 8 * 1000 + 5, 8'hff);
+    set_byte(64'hC000_0fc0 + 8 * 1000 + 4, 8'hff);
+    linear_load(1, 64'hC000_0fc0, 12, StNoncanonical, ", noncanonical point");
+    write_err_lo = 64'hD900_0000 + 8 * SegmentPoints + 8 * 64 * 3 + 64;
+    write_err_hi = write_err_lo + 64;
+    run_store_runs(64'hD900_0008, 64, 1, 3, StWriteError, ", write error in a run");
+    write_err_lo = 0;
+    write_err_hi = 0;
+
+    // Bus use at 200-cycle latency on an always-ready memory. The bus bounds a load at its beats
+    // plus the latency, and the time must stay within 10% of that. Scratch regions are 64-byte
+    // aligned. An operand off the beat grid reads one beat more per lane, and its unpacker waits
+    // for the next beat of every lane at each beat edge, which costs about 2 cycles in 18.
+    set_random_stalls(0);
+    latency = 200;
+    foreach (bus_chunks[i]) begin
+      longint unsigned n, beats;
+      load_plan_t p;
+      load_cmd_t c;
+      string kind;
+      n = 4 * SegmentPoints;
+      kind = bus_chunks[i].is_int ? "integer b=23" : "point";
+      p = chunk_plan(bus_chunks[i].is_int, 23, 1024, 2, 6);
+      c = bus_chunks[i].is_int ? int_cmd(bus_chunks[i].addr, 23 * n / 16, 23, 14) :
+          point_cmd(bus_chunks[i].addr, 8 * n, 14);
+      beats = 0;
+      for (int l = 0; l < 16; l++) begin
+        longint unsigned lo, hi;
+        lo = c.addr + chunk_lane_start(p, l);
+        hi = lo + (c.is_int ? 23 * 1024 / 8 : 8 * 1024);
+        if (hi > c.addr + c.len) hi = c.addr + c.len;
+        if (hi > lo) beats += (hi + 63) / 64 - lo / 64;
+      end
+      measuring = 1;
+      first_ar  = 0;
+      r_beats   = 0;
+      chunk_load(i % 2, c.is_int, 23, 1024, 2, c.addr, c.len, 6, StOk, ", latency 200");
+      measuring = 0;
+      span = last_r - first_ar + 1;
+      $display(
+          "dma: throughput %0s chunk load C=16384 N2=4 at %0h, latency 200 %0d beats in %0d cycles (%0.1f%%)",
+          kind, c.addr, r_beats, span, 100.0 * r_beats / span);
+      check(r_beats == beats && span * 10 <= (beats + latency) * 11, $sformatf(
+            "chunk load at %0h: %0d beats in %0d cycles, bound %0d",
+            c.addr,
+            r_beats,
+            span,
+            (beats + latency) * 11 / 10
+            ));
+      if (r_beats == beats && span * 10 <= (beats + latency) * 11) passed++;
+    end
+    fill_points(64'hC100_0fc0, 65536);
+    measuring = 1;
+    first_ar  = 0;
+    r_beats   = 0;
+    linear_load(0, 64'hC100_0fc0, 16, StOk, ", latency 200");
+    measuring = 0;
+    span = last_r - first_ar + 1;
+    $display("dma: throughput linear load N=65536, latency 200 %0d beats in %0d cycles (%0.1f%%)",
+             r_beats, span, 100.0 * r_beats / span);
+    check(r_beats == 8192 && span * 10 <= (8192 + latency) * 11, "linear load, bus bound");
+    if (r_beats == 8192 && span * 10 <= (8192 + latency) * 11) passed++;
+    // Run stores: W beats from the first result AW to the last W beat, and the whole store from
+    // its command to its completion, which waits for the last B response
+    foreach (bus_runs[i]) begin
+      longint unsigned started;
+      w_measuring = 1;
+      w_first_aw = 0;
+      w_beats = 0;
+      started = cycle;
+      run_store_runs(bus_runs[i].addr, bus_runs[i].r_points, 2, 1, StOk, ", latency 200");
+      w_measuring = 0;
+      $display(
+          "dma: throughput run store R=%0d N2=4 at %0h, latency 200 %0d W beats in %0d cycles (%0.1f%%), store %0d cycles",
+          bus_runs[i].r_points, bus_runs[i].addr, w_beats, w_last - w_first_aw + 1,
+          100.0 * w_beats / (w_last - w_first_aw + 1), store_cycles);
+      check(w_beats * 10 >= (w_last - w_first_aw + 1) * 9, "run store, W beats at least 90%");
+      if (w_beats * 10 >= (w_last - w_first_aw + 1) * 9) passed++;
+    end
 
     $display("dma: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "dma: failures");
