@@ -112,7 +112,7 @@ module mk_dma
   logic [MaxDatapaths-1:0][ LaneIdxWidth-1:0] burst_lane;
   logic [MaxDatapaths-1:0][SlotAddrWidth-1:0] burst_addr;
   logic [MaxDatapaths-1:0] read_error, drained;
-  logic [MaxDatapaths-1:0] plan_clear, plan_start, plan_is_int, plan_wide, plan_linear, halt;
+  logic [MaxDatapaths-1:0] plan_clear, plan_start, plan_is_int, plan_narrow, plan_linear, halt;
   digit_bits_t [MaxDatapaths-1:0] plan_digit_bits;
   log_n_t [MaxDatapaths-1:0] plan_log_n;
   logic [MaxDatapaths-1:0][RoundCountWidth-1:0] plan_rounds;
@@ -194,7 +194,7 @@ module mk_dma
         .plan_clear_o         (plan_clear[s]),
         .plan_start_o         (plan_start[s]),
         .plan_is_int_o        (plan_is_int[s]),
-        .plan_wide_o          (plan_wide[s]),
+        .plan_narrow_o        (plan_narrow[s]),
         .plan_linear_o        (plan_linear[s]),
         .plan_digit_bits_o    (plan_digit_bits[s]),
         .plan_log_n_o         (plan_log_n[s]),
@@ -226,7 +226,7 @@ module mk_dma
         .plan_clear_i     (plan_clear[s]),
         .plan_start_i     (plan_start[s]),
         .plan_is_int_i    (plan_is_int[s]),
-        .plan_wide_i      (plan_wide[s]),
+        .plan_narrow_i    (plan_narrow[s]),
         .plan_linear_i    (plan_linear[s]),
         .plan_digit_bits_i(plan_digit_bits[s]),
         .plan_log_n_i     (plan_log_n[s]),

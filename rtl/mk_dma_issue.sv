@@ -36,7 +36,7 @@ module mk_dma_issue
     output logic                                                    plan_clear_o,
     output logic                                                    plan_start_o,
     output logic                                                    plan_is_int_o,
-    output logic                                                    plan_wide_o,
+    output logic                                                    plan_narrow_o,
     output logic                                                    plan_linear_o,
     output digit_bits_t                                             plan_digit_bits_o,
     output log_n_t                                                  plan_log_n_o,
@@ -490,7 +490,7 @@ module mk_dma_issue
   assign plan_clear_o = accept;
   assign plan_start_o = (state_q == LoadPlan) && plan_done;
   assign plan_is_int_o = cmd_q.is_int;
-  assign plan_wide_o = wide;
+  assign plan_narrow_o = narrow;
   assign plan_linear_o = layout_q.linear;
   assign plan_digit_bits_o = cmd_q.digit_bits;
   assign plan_log_n_o = cmd_q.log_n;

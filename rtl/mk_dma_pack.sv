@@ -74,16 +74,32 @@ module mk_dma_pack
   logic [RunChunkWidth-1:0] run_chunk_q, run_last_chunk_q;
   logic [SegmentWidth-1:0] group_run_q, group_last_q;
   logic [AxiAddrWidth-1:0] run_addr_q, row_addr_q;
-  logic [PassOffsetWidth-1:0] segment_q, quarter_q;
-  logic [AxiAddrWidth-1:0] first_addr, next_addr;
+  logic [PassOffsetWidth-1:0] segment_q, quarter_q, offset_q;
+  logic [AxiAddrWidth-1:0] row_next_q, segment_next_q, run_start;
   logic run_last, piece_last, next_run;
   logic group_wrap;
+  logic run_setup_q;
 
-  assign first_addr = (runs_i.split_log != '0) ? cmd_i.addr[AxiAddrWidth-1:0] +
-      AxiAddrWidth'(runs_i.offset) : cmd_i.addr[AxiAddrWidth-1:0];
+  // The cycle after the command adds the chunk offset, and no chunk is taken in it. The next
+  // run's address is formed a cycle ahead, because a run has at least two chunks.
   assign group_wrap = (group_run_q == group_last_q);
-  assign next_addr = group_wrap ? row_addr_q + AxiAddrWidth'(quarter_q) :
-      run_addr_q + AxiAddrWidth'(segment_q);
+  assign run_start = run_setup_q ? run_addr_q + AxiAddrWidth'(offset_q) :
+      group_wrap ? row_next_q : segment_next_q;
+
+  logic next_fresh_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_fresh_q <= 1'b0;
+    end else begin
+      next_fresh_q <= !(start_i || run_setup_q || next_run);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    row_next_q <= row_addr_q + AxiAddrWidth'(quarter_q);
+    segment_next_q <= run_addr_q + AxiAddrWidth'(segment_q);
+  end
 
   // Point words
   word_t point_word;
@@ -164,7 +180,8 @@ module mk_dma_pack
   assign remaining_low = {1'b0, remaining_q[BeatBytesWidth-1:0]} - {1'b0, chunk_bytes};
   assign remaining_high_less = remaining_q[ResultLenWidth-1:BeatBytesWidth] - 1'b1;
 
-  assign take = run_q && !discard_i && !flush_q && !packed_q && chunk_valid && beat_ready_i;
+  assign take = run_q && !discard_i && !flush_q && !packed_q && chunk_valid && beat_ready_i &&
+      !run_setup_q;
   assign point_pop = take && !is_int_q && half_q;
   assign res_ready_o = run_q && is_int_q && (discard_i || (!flush_q && !packed_q && beat_ready_i));
 
@@ -228,7 +245,7 @@ module mk_dma_pack
       flush_q <= 1'b0;
       packed_q <= 1'b0;
       half_q <= 1'b0;
-      fill_q <= first_addr[AxiBeatBytesLog2-1:0];
+      fill_q <= cmd_i.addr[AxiBeatBytesLog2-1:0];
       lo_strb_q <= '0;
       burst_len_q <= '0;
     end else if (finish_i) begin
@@ -250,10 +267,10 @@ module mk_dma_pack
         packed_q  <= (remaining_q == '0);
         lo_strb_q <= '0;
       end
-      // The next run starts on an empty beat at its own offset
-      if (next_run) begin
-        fill_q <= next_addr[AxiBeatBytesLog2-1:0];
-        lo_strb_q <= '0;
+      // The next run starts at its own offset. Its beat is already empty, as the last beat of a
+      // run carries no bytes over.
+      if (next_run || run_setup_q) begin
+        fill_q <= run_start[AxiBeatBytesLog2-1:0];
       end
       if (emit) begin
         burst_len_q <= beat_burst_end_o ? '0 : burst_len_q + 1'b1;
@@ -261,19 +278,25 @@ module mk_dma_pack
     end
   end
 
-  // A run ends with its last chunk when that fills the beat exactly, else with its flush beat
+  // A run ends with its last chunk when that fills the beat exactly, else with its flush beat.
+  // Runs hold points, so a chunk is 64 bytes and fills its beat exactly when the fill is zero.
   assign next_run = run_q && !discard_i && split_q &&
-      ((take && run_last && !chunk_last && over_part == '0) || (emit && flush_q && remaining_q != '0));
+      ((take && run_last && remaining_q != ResultLenWidth'(AxiStrbWidth) && fill_q == '0) ||
+       (flush_q && beat_ready_i && remaining_q != '0));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       split_q <= 1'b0;
+      run_setup_q <= 1'b0;
       run_chunk_q <= '0;
       group_run_q <= '0;
     end else if (start_i) begin
       split_q <= (runs_i.split_log != '0);
+      run_setup_q <= (runs_i.split_log != '0);
       run_chunk_q <= '0;
       group_run_q <= '0;
+    end else if (run_setup_q) begin
+      run_setup_q <= 1'b0;
     end else if (next_run) begin
       run_chunk_q <= '0;
       group_run_q <= group_wrap ? '0 : group_run_q + 1'b1;
@@ -284,16 +307,19 @@ module mk_dma_pack
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      run_addr_q <= first_addr;
-      row_addr_q <= first_addr;
+      run_addr_q <= cmd_i.addr[AxiAddrWidth-1:0];
       segment_q <= runs_i.segment_stride;
       quarter_q <= runs_i.quarter_stride;
+      offset_q <= runs_i.offset;
       group_last_q <= SegmentWidth'((1 << runs_i.split_log) - 1);
       run_last_chunk_q <= RunChunkWidth'((1 << (cmd_i.log_n - log_n_t'(7))) - 1);
+    end else if (run_setup_q) begin
+      run_addr_q <= run_start;
+      row_addr_q <= run_start;
     end else if (next_run) begin
-      run_addr_q <= next_addr;
+      run_addr_q <= run_start;
       if (group_wrap) begin
-        row_addr_q <= next_addr;
+        row_addr_q <= run_start;
       end
     end
   end
@@ -302,7 +328,7 @@ module mk_dma_pack
     if (start_i) begin
       remaining_q <= cmd_i.len;
       is_int_q <= cmd_i.is_int;
-      beat_addr_q <= first_addr[AxiAddrWidth-1:AxiBeatBytesLog2];
+      beat_addr_q <= cmd_i.addr[AxiAddrWidth-1:AxiBeatBytesLog2];
     end else if (!discard_i) begin
       if (take) begin
         remaining_q <= {
@@ -317,8 +343,8 @@ module mk_dma_pack
           burst_addr_q <= beat_addr_q;
         end
       end
-      if (next_run) begin
-        beat_addr_q <= next_addr[AxiAddrWidth-1:AxiBeatBytesLog2];
+      if (next_run || run_setup_q) begin
+        beat_addr_q <= run_start[AxiAddrWidth-1:AxiBeatBytesLog2];
       end
     end
   end
@@ -353,6 +379,7 @@ module mk_dma_pack
       RunStoreShape,
       start_i && runs_i.split_log != '0 |-> !cmd_i.is_int && 32'(runs_i.split_log) <= MaxSplitLog && cmd_i.log_n >= log_n_t'(MinLogN) && cmd_i.len == ResultLenWidth'(8) << cmd_i.log_n,
       clk_i, rst_ni)
+  `MK_ASSERT(NextRunFormed, next_run |-> next_fresh_q, clk_i, rst_ni)
   `MK_ASSERT(RunEndsWithWord, take && run_last |-> half_q, clk_i, rst_ni)
   `MK_ASSERT(RunsFillStore, take && chunk_last && split_q |-> run_last, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(PointValidKnown, pts_valid_i, clk_i, rst_ni)

@@ -4,8 +4,9 @@
 // buffer. Once every lane holds the bits of words j and j+1 (j even), we take one b-bit digit
 // or 64-bit point per lane and word, and hand both words to the scratchpad in one cycle, word j
 // on the slot of its bank parity. Lanes past the operand's end are filled with zero beats.
-// A linear load skips the windows: its beats are read in memory order, and every four of them
-// make the two words of one step, the fourth going straight into the output stage.
+// A linear load reads its beats in memory order, and every four of them make the two words of
+// one step: the first three wait in the windows of lanes 0 to 2, and the fourth goes straight
+// into the output stage with them.
 
 `include "mk_assert.svh"
 
@@ -24,7 +25,7 @@ module mk_dma_unpack
     input logic                                                    plan_clear_i,
     input logic                                                    plan_start_i,
     input logic                                                    plan_is_int_i,
-    input logic                                                    plan_wide_i,
+    input logic                                                    plan_narrow_i,
     input logic                                                    plan_linear_i,
     input digit_bits_t                                             plan_digit_bits_i,
     input log_n_t                                                  plan_log_n_i,
@@ -96,13 +97,11 @@ module mk_dma_unpack
   assign linear_pick   = (!linear_fourth || !s2_valid_q) ? Lanes'(1) << linear_lane : '0;
 
   logic [9:0] step_bits;
-  logic narrow;
   logic step;
   logic enable;
   logic [PairWidth:0] pairs_total;
   logic [PairWidth:0] pairs_issued_q, pairs_done_q;
 
-  assign narrow      = plan_is_int_i && !plan_wide_i;
   assign step_bits   = plan_is_int_i ? 10'(plan_digit_bits_i) << 1 : 10'(2 * PointWidth);
   assign pairs_total = (PairWidth + 1)'(1) << (plan_log_n_i - log_n_t'(5));
 
@@ -115,7 +114,7 @@ module mk_dma_unpack
       logic [1:0] held;
       logic [PosWidth:0] reach;
       held = fill_count(fill_q[l]);
-      active[l] = !narrow || (l < Lanes / 2);
+      active[l] = !plan_narrow_i || (l < Lanes / 2);
       eligible[l] = run_q && active[l] && (held + inflight_q[l] < 2'd2) &&
           (requested_q[l] < plan_fetch_i[l]) && (requested_q[l] < arrived_q[l]) &&
           (!plan_linear_i || linear_pick[l]);
@@ -164,8 +163,9 @@ module mk_dma_unpack
 
   assign pick_beat = requested_q[pick][6:0];
   assign gather_req_o = pick_valid;
-  assign gather_round_o = narrow ? pick_beat[6:5] : pick_beat[5:4];
-  assign gather_addr_o = narrow ? {pick[LaneIdxWidth-2:0], pick_beat[4:0]} : {pick, pick_beat[3:0]};
+  assign gather_round_o = plan_narrow_i ? pick_beat[6:5] : pick_beat[5:4];
+  assign gather_addr_o = plan_narrow_i ? {pick[LaneIdxWidth-2:0], pick_beat[4:0]}
+                                       : {pick, pick_beat[3:0]};
 
   // Returned beats, with the operand's tail bytes cleared
   logic [LaneIdxWidth-1:0] return_lane_q;
@@ -247,9 +247,21 @@ module mk_dma_unpack
     end
   end
 
+  // Beat k of a linear group, k below 3, waits in the first window slot of lane k
+  logic linear_return;
+  logic [1:0] linear_beat;
+
+  assign linear_return = plan_linear_i && gather_valid_i;
+  assign linear_beat   = linear_returned_q[1:0];
+  assign linear_land   = linear_return && (linear_beat == 2'd3);
+
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < Lanes; l++) begin
-      if (gather_valid_i && return_lane_q == LaneIdxWidth'(l)) begin
+      if (plan_linear_i) begin
+        if (linear_return && l < 3 && linear_beat == 2'(l)) begin
+          window_q[l][0] <= return_data;
+        end
+      end else if (gather_valid_i && return_lane_q == LaneIdxWidth'(l)) begin
         window_q[l][tail_q[l]] <= return_data;
       end else if (zero_fill[l]) begin
         window_q[l][tail_q[l]] <= '0;
@@ -265,7 +277,7 @@ module mk_dma_unpack
 
   always_comb begin
     logic [BeatCountWidth:0] limit;
-    limit = (BeatCountWidth + 1)'(head_round_q + 1'b1) << (narrow ? 5 : 4);
+    limit = (BeatCountWidth + 1)'(head_round_q + 1'b1) << (plan_narrow_i ? 5 : 4);
     round_left = run_q && (head_round_q < plan_rounds_i);
     for (int unsigned l = 0; l < Lanes; l++) begin
       logic [BeatCountWidth:0] need;
@@ -302,13 +314,6 @@ module mk_dma_unpack
   assign step   = run_q && !halt_i && enable && (pairs_issued_q != pairs_total) && (&lane_ready) &&
       !plan_linear_i;
 
-  // Linear groups: the first three beats of a group wait in the extract registers
-  logic linear_return;
-  logic [1:0] linear_beat;
-
-  assign linear_return = plan_linear_i && gather_valid_i;
-  assign linear_beat   = linear_returned_q[1:0];
-  assign linear_land   = linear_return && (linear_beat == 2'd3);
 
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < Lanes; l++) begin
@@ -319,11 +324,6 @@ module mk_dma_unpack
       if (step) begin
         s1_bits_q[l]  <= {chunks[chunk+1'b1], chunks[chunk]};
         s1_shift_q[l] <= pos_q[l][5:0];
-      end
-      // Beat k of a linear group holds points 8 * (k mod 2) to 8 * (k mod 2) + 7 of word k div 2
-      if (linear_return && linear_beat != 2'd3 && linear_beat[0] == 1'(l / (Lanes / 2))) begin
-        s1_bits_q[l][linear_beat[1]*ChunkBits+:ChunkBits] <=
-            return_data[(l%(Lanes/2))*ChunkBits+:ChunkBits];
       end
     end
     if (step) begin
@@ -353,8 +353,11 @@ module mk_dma_unpack
       end else begin
         s2_word[0][l] = s1_bits_q[l][ChunkBits-1:0];
         s2_word[1][l] = s1_bits_q[l][2*ChunkBits-1:ChunkBits];
-        if (plan_linear_i && l >= Lanes / 2) begin
-          s2_word[1][l] = return_data[(l-Lanes/2)*ChunkBits+:ChunkBits];
+        // Linear words: beats 0 and 1 of the group make word 0, beats 2 and 3 word 1
+        if (plan_linear_i) begin
+          s2_word[0][l] = window_q[l/(Lanes/2)][0][(l%(Lanes/2))*ChunkBits+:ChunkBits];
+          s2_word[1][l] = (l < Lanes / 2) ? window_q[2][0][l*ChunkBits+:ChunkBits]
+                        : return_data[(l-Lanes/2)*ChunkBits+:ChunkBits];
         end
         if (!canonical(s2_word[0][l]) || !canonical(s2_word[1][l])) begin
           s2_bad = 1'b1;
