@@ -852,7 +852,8 @@ module tb_mk_dma;
 
   task automatic run_store_runs(input longint unsigned addr, input int unsigned r_points,
                                 input int unsigned split_log, input int unsigned chunk_index,
-                                input status_e exp_status, input string name);
+                                input status_e exp_status, input string name,
+                                input int unsigned abort_after = 0);
     int unsigned m = log2_of(16 * r_points);
     int unsigned run_bytes = 8 * r_points;
     load_plan_t p;
@@ -886,6 +887,16 @@ module tb_mk_dma;
     store_running = 1;
     pts_sent = 0;
     pts_on = 1;
+    if (abort_after != 0) begin
+      fork
+        begin
+          repeat (abort_after) @(posedge clk);
+          store_abort <= 1'b1;
+          @(posedge clk);
+          store_abort <= 1'b0;
+        end
+      join_none
+    end
     do @(negedge clk); while (!(store_done));
     store_cycles  = cycle - store_cycles + 1;
     store_running = 0;
@@ -1216,6 +1227,30 @@ module tb_mk_dma;
     run_store_runs(64'hD900_0008, 64, 1, 3, StWriteError, ", write error in a run");
     write_err_lo = 0;
     write_err_hi = 0;
+
+    // Aborts in the middle of the new modes, each followed by a run of the same mode
+    run_store_runs(64'hD900_0008, 256, 2, 5, StAborted, ", aborted", 300);
+    run_store_runs(64'hD900_0010, 64, 2, 7, StOk, ", after an aborted one");
+    begin
+      load_plan_t p;
+      p = chunk_plan(0, 0, 1024, 2, 0);
+      for (int l = 0; l < 16; l++) fill_points(64'hA000_0000 + chunk_lane_start(p, l), 1024);
+      start_load(1, point_cmd(64'hA000_0000, 8 * 4 * SegmentPoints, 14), p);
+      repeat (400) @(posedge clk);
+      load_abort[1] <= 1'b1;
+      @(posedge clk);
+      load_abort[1] <= 1'b0;
+      wait_load(1, StAborted, "chunk load abort");
+      p = '0;
+      p.linear = 1'b1;
+      start_load(0, point_cmd(64'hC002_0000, 8 * 4096, 12), p);
+      repeat (350) @(posedge clk);
+      load_abort[0] <= 1'b1;
+      @(posedge clk);
+      load_abort[0] <= 1'b0;
+      wait_load(0, StAborted, "linear load abort");
+    end
+    linear_load(0, 64'hC000_0000 + 64'h2_0000, 12, StOk, ", after an aborted one");
 
     // Bus use at 200-cycle latency on an always-ready memory. The bus bounds a load at its beats
     // plus the latency, and the time must stay within 10% of that. Scratch regions are 64-byte
