@@ -1196,6 +1196,12 @@ module tb_mk_dma;
     pts_rate = 100;
     run_store_runs(64'hD800_0000, 1024, 2, 3, StOk, ", on the beat grid");
 
+    // The smallest chunk, 256 points: runs of two chunks of 64 bytes and lanes of 16 points
+    run_store_runs(64'hD880_0008, 16, 1, 100, StOk, "");
+    run_store_runs(64'hD8C0_0000, 16, 2, 1000, StOk, "");
+    chunk_load(0, 0, 0, 16, 2, 64'hA000_0008, 8 * 4 * SegmentPoints, 77, StOk, "");
+    chunk_load(1, 1, 24, 16, 1, 64'hB000_0001, 24 * 2 * SegmentPoints / 16 - 9, 300, StOk, "");
+
     // Error paths of the new modes
     fill_points(64'hA000_0000 + 8 * SegmentPoints + 8 * 256 * 7, 256);
     read_err_lo = 64'hA000_0000 + 8 * SegmentPoints + 8 * 256 * 7 + 64 * 9;
