@@ -91,7 +91,7 @@ module mk_dma_issue
   localparam int unsigned PagePosWidth = PageBeatWidth + 1;
   // A linear load's virtual lane steps one round of all lanes, 256 beats, between its rounds
   localparam int unsigned LinearRoundBeats = Lanes * PointRoundBeats;
-  localparam int unsigned LinearJumpWidth = $clog2(LinearRoundBeats) + 1;
+  localparam int unsigned LinearRoundBits = $clog2(LinearRoundBeats);
 
   load_state_e state_q, state_d;
   status_e status_q, status_d;
@@ -367,13 +367,19 @@ module mk_dma_issue
 
   // Lane updates: bursts never cross 4 KiB, so the page number only steps at a page's end. A
   // linear lane that ends its round jumps to its part of the next round, 256 beats past the
-  // start of this one.
-  logic [  BeatAddrWidth-1:0] out_next_beat;
-  logic [LinearJumpWidth-1:0] out_jump;
+  // start of this one. That start lies the issued count below this burst, so the low byte takes
+  // the count off and the bits above it step unless it borrowed.
+  logic [BeatAddrWidth-1:0] out_next_beat, out_jump_beat;
+  logic [LinearRoundBits:0] jump_low;
+  logic [BeatAddrWidth-1:LinearRoundBits] jump_high;
 
-  assign out_jump = LinearJumpWidth'(LinearRoundBeats) -
-      LinearJumpWidth'(out_issued_q[PointIssuedWidth-1:0]);
-  assign out_next_beat = out_jump_q ? out_beat_q + BeatAddrWidth'(out_jump) :
+  assign jump_low = (LinearRoundBits + 1)'(out_beat_q[LinearRoundBits-1:0]) -
+      (LinearRoundBits + 1)'(out_issued_q[PointIssuedWidth-1:0]);
+  assign jump_high = out_beat_q[BeatAddrWidth-1:LinearRoundBits];
+  assign out_jump_beat = {
+    jump_low[LinearRoundBits] ? jump_high : jump_high + 1'b1, jump_low[LinearRoundBits-1:0]
+  };
+  assign out_next_beat = out_jump_q ? out_jump_beat :
       out_page_end_q ?
       {out_beat_q[BeatAddrWidth-1:PageBeatWidth] + 1'b1, PageBeatWidth'(0)} :
       {out_beat_q[BeatAddrWidth-1:PageBeatWidth],

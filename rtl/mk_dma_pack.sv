@@ -68,23 +68,34 @@ module mk_dma_pack
   logic half_q;
 
   // Runs: 2^(log_n-7) chunks of 64 bytes each, run r at addr + (r mod N2) * segment_stride +
-  // (r div N2) * quarter_stride + offset
+  // (r div N2) * quarter_stride + offset. Run positions are kept relative to the store's
+  // address, below 2^(PassOffsetWidth+1) bytes, and a carry into the bits above is selected
+  // from a precomputed increment.
   localparam int unsigned RunChunkWidth = MaxLogNLimit - 7;
+  localparam int unsigned RunRelWidth = PassOffsetWidth + 1;
+  localparam int unsigned BaseHighWidth = AxiAddrWidth - RunRelWidth;
   logic split_q;
   logic [RunChunkWidth-1:0] run_chunk_q, run_last_chunk_q;
   logic [SegmentWidth-1:0] group_run_q, group_last_q;
-  logic [AxiAddrWidth-1:0] run_addr_q, row_addr_q;
   logic [PassOffsetWidth-1:0] segment_q, quarter_q, offset_q;
-  logic [AxiAddrWidth-1:0] row_next_q, segment_next_q, run_start;
+  logic [ AxiAddrWidth-1:0] base_q;
+  logic [BaseHighWidth-1:0] base_high_inc_q;
+  logic [RunRelWidth-1:0] run_rel_q, row_rel_q, row_next_q, segment_next_q, run_rel;
+  logic [RunRelWidth:0] run_low_sum;
+  logic [AxiAddrWidth-1:0] run_start;
   logic run_last, piece_last, next_run;
   logic group_wrap;
   logic run_setup_q;
 
-  // The cycle after the command adds the chunk offset, and no chunk is taken in it. The next
-  // run's address is formed a cycle ahead, because a run has at least two chunks.
+  // The cycle after the command places the first run, and no chunk is taken in it. The next
+  // run's position is formed a cycle ahead, because a run has at least two chunks.
   assign group_wrap = (group_run_q == group_last_q);
-  assign run_start = run_setup_q ? run_addr_q + AxiAddrWidth'(offset_q) :
-      group_wrap ? row_next_q : segment_next_q;
+  assign run_rel = run_setup_q ? RunRelWidth'(offset_q) : group_wrap ? row_next_q : segment_next_q;
+  assign run_low_sum = (RunRelWidth + 1)'(base_q[RunRelWidth-1:0]) + (RunRelWidth + 1)'(run_rel);
+  assign run_start = {
+    run_low_sum[RunRelWidth] ? base_high_inc_q : base_q[AxiAddrWidth-1:RunRelWidth],
+    run_low_sum[RunRelWidth-1:0]
+  };
 
   logic next_fresh_q;
 
@@ -97,8 +108,8 @@ module mk_dma_pack
   end
 
   always_ff @(posedge clk_i) begin
-    row_next_q <= row_addr_q + AxiAddrWidth'(quarter_q);
-    segment_next_q <= run_addr_q + AxiAddrWidth'(segment_q);
+    row_next_q <= row_rel_q + RunRelWidth'(quarter_q);
+    segment_next_q <= run_rel_q + RunRelWidth'(segment_q);
   end
 
   // Point words
@@ -307,19 +318,20 @@ module mk_dma_pack
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      run_addr_q <= cmd_i.addr[AxiAddrWidth-1:0];
+      base_q <= cmd_i.addr[AxiAddrWidth-1:0];
+      base_high_inc_q <= cmd_i.addr[AxiAddrWidth-1:RunRelWidth] + 1'b1;
       segment_q <= runs_i.segment_stride;
       quarter_q <= runs_i.quarter_stride;
       offset_q <= runs_i.offset;
       group_last_q <= SegmentWidth'((1 << runs_i.split_log) - 1);
       run_last_chunk_q <= RunChunkWidth'((1 << (cmd_i.log_n - log_n_t'(7))) - 1);
     end else if (run_setup_q) begin
-      run_addr_q <= run_start;
-      row_addr_q <= run_start;
+      run_rel_q <= run_rel;
+      row_rel_q <= run_rel;
     end else if (next_run) begin
-      run_addr_q <= run_start;
+      run_rel_q <= run_rel;
       if (group_wrap) begin
-        row_addr_q <= run_start;
+        row_rel_q <= run_rel;
       end
     end
   end
@@ -380,6 +392,7 @@ module mk_dma_pack
       start_i && runs_i.split_log != '0 |-> !cmd_i.is_int && 32'(runs_i.split_log) <= MaxSplitLog && cmd_i.log_n >= log_n_t'(MinLogN) && cmd_i.len == ResultLenWidth'(8) << cmd_i.log_n,
       clk_i, rst_ni)
   `MK_ASSERT(NextRunFormed, next_run |-> next_fresh_q, clk_i, rst_ni)
+  `MK_ASSERT(RunsInRange, next_run |-> run_rel < RunRelWidth'(1) << PassOffsetWidth, clk_i, rst_ni)
   `MK_ASSERT(RunEndsWithWord, take && run_last |-> half_q, clk_i, rst_ni)
   `MK_ASSERT(RunsFillStore, take && chunk_last && split_q |-> run_last, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(PointValidKnown, pts_valid_i, clk_i, rst_ni)
