@@ -4,6 +4,9 @@
 // buffer. Once every lane holds the bits of words j and j+1 (j even), we take one b-bit digit
 // or 64-bit point per lane and word, and hand both words to the scratchpad in one cycle, word j
 // on the slot of its bank parity. Lanes past the operand's end are filled with zero beats.
+// A linear load reads its beats in memory order, and every four of them make the two words of
+// one step: the first three wait in the windows of lanes 0 to 2, and the fourth goes straight
+// into the output stage with them.
 
 `include "mk_assert.svh"
 
@@ -22,6 +25,8 @@ module mk_dma_unpack
     input logic                                                    plan_clear_i,
     input logic                                                    plan_start_i,
     input logic                                                    plan_is_int_i,
+    input logic                                                    plan_narrow_i,
+    input logic                                                    plan_linear_i,
     input digit_bits_t                                             plan_digit_bits_i,
     input log_n_t                                                  plan_log_n_i,
     input logic        [RoundCountWidth-1:0]                       plan_rounds_i,
@@ -77,6 +82,20 @@ module mk_dma_unpack
   logic [Lanes-1:0] pop;
   logic [Lanes-1:0][PosWidth-1:0] pos_next;
 
+  // Linear reads: beat t of the operand is beat 16 * (t div 256) + t mod 16 of lane t[7:4]. The
+  // last beat of a group of four waits until the output stage is empty, so it can land there.
+  localparam int unsigned RoundBeatBits = $clog2(MaxBurstBeats);
+  localparam int unsigned LinearCountWidth = BeatCountWidth + LaneIdxWidth;
+  logic [LinearCountWidth-1:0] linear_requested_q, linear_returned_q;
+  logic [LaneIdxWidth-1:0] linear_lane;
+  logic [Lanes-1:0] linear_pick;
+  logic linear_fourth, linear_land;
+  logic s2_valid_q;
+
+  assign linear_lane   = linear_requested_q[RoundBeatBits+:LaneIdxWidth];
+  assign linear_fourth = (linear_requested_q[1:0] == 2'd3);
+  assign linear_pick   = (!linear_fourth || !s2_valid_q) ? Lanes'(1) << linear_lane : '0;
+
   logic [9:0] step_bits;
   logic step;
   logic enable;
@@ -95,11 +114,12 @@ module mk_dma_unpack
       logic [1:0] held;
       logic [PosWidth:0] reach;
       held = fill_count(fill_q[l]);
-      active[l] = !plan_is_int_i || (l < Lanes / 2);
+      active[l] = !plan_narrow_i || (l < Lanes / 2);
       eligible[l] = run_q && active[l] && (held + inflight_q[l] < 2'd2) &&
-          (requested_q[l] < plan_fetch_i[l]) && (requested_q[l] < arrived_q[l]);
+          (requested_q[l] < plan_fetch_i[l]) && (requested_q[l] < arrived_q[l]) &&
+          (!plan_linear_i || linear_pick[l]);
       zero_fill[l] = run_q && active[l] && (requested_q[l] == plan_fetch_i[l]) &&
-          (inflight_q[l] == '0) && (held < 2'd2);
+          (inflight_q[l] == '0) && (held < 2'd2) && !plan_linear_i;
       reach = (PosWidth + 1)'(pos_q[l]) + (PosWidth + 1)'(step_bits);
       lane_ready[l] = !active[l] || (fill_q[l][head_q[l]] &&
           (reach <= (PosWidth + 1)'(BeatBits) || fill_q[l][!head_q[l]]));
@@ -143,8 +163,8 @@ module mk_dma_unpack
 
   assign pick_beat = requested_q[pick][6:0];
   assign gather_req_o = pick_valid;
-  assign gather_round_o = plan_is_int_i ? pick_beat[6:5] : pick_beat[5:4];
-  assign gather_addr_o = plan_is_int_i ? {pick[LaneIdxWidth-2:0], pick_beat[4:0]}
+  assign gather_round_o = plan_narrow_i ? pick_beat[6:5] : pick_beat[5:4];
+  assign gather_addr_o = plan_narrow_i ? {pick[LaneIdxWidth-2:0], pick_beat[4:0]}
                                        : {pick, pick_beat[3:0]};
 
   // Returned beats, with the operand's tail bytes cleared
@@ -204,7 +224,7 @@ module mk_dma_unpack
         logic granted, returned, pushed;
         granted  = gather_req_o && gather_gnt_i && (pick == LaneIdxWidth'(l));
         returned = gather_valid_i && (return_lane_q == LaneIdxWidth'(l));
-        pushed   = returned || zero_fill[l];
+        pushed   = (returned && !plan_linear_i) || zero_fill[l];
         if (arrive_valid_i && arrive_lane_i == LaneIdxWidth'(l)) begin
           arrived_q[l] <= arrived_q[l] + 1'b1;
         end
@@ -227,9 +247,21 @@ module mk_dma_unpack
     end
   end
 
+  // Beat k of a linear group, k below 3, waits in the first window slot of lane k
+  logic linear_return;
+  logic [1:0] linear_beat;
+
+  assign linear_return = plan_linear_i && gather_valid_i;
+  assign linear_beat   = linear_returned_q[1:0];
+  assign linear_land   = linear_return && (linear_beat == 2'd3);
+
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < Lanes; l++) begin
-      if (gather_valid_i && return_lane_q == LaneIdxWidth'(l)) begin
+      if (plan_linear_i) begin
+        if (linear_return && l < 3 && linear_beat == 2'(l)) begin
+          window_q[l][0] <= return_data;
+        end
+      end else if (gather_valid_i && return_lane_q == LaneIdxWidth'(l)) begin
         window_q[l][tail_q[l]] <= return_data;
       end else if (zero_fill[l]) begin
         window_q[l][tail_q[l]] <= '0;
@@ -245,7 +277,7 @@ module mk_dma_unpack
 
   always_comb begin
     logic [BeatCountWidth:0] limit;
-    limit = (BeatCountWidth + 1)'(head_round_q + 1'b1) << (plan_is_int_i ? 5 : 4);
+    limit = (BeatCountWidth + 1)'(head_round_q + 1'b1) << (plan_narrow_i ? 5 : 4);
     round_left = run_q && (head_round_q < plan_rounds_i);
     for (int unsigned l = 0; l < Lanes; l++) begin
       logic [BeatCountWidth:0] need;
@@ -270,7 +302,7 @@ module mk_dma_unpack
   assign release_o = round_left;
 
   // Pair issue and the two-stage extract pipeline
-  logic s1_valid_q, s2_valid_q, s2_bad_q;
+  logic s1_valid_q, s2_bad_q;
   logic [PairWidth-1:0] s1_pair_q, s2_pair_q;
   logic [Lanes-1:0][2*ChunkBits-1:0] s1_bits_q;
   logic [Lanes-1:0][5:0] s1_shift_q;
@@ -279,7 +311,9 @@ module mk_dma_unpack
   logic s2_bad;
 
   assign enable = !s2_valid_q || (ld_ready_i && !s2_bad_q);
-  assign step   = run_q && !halt_i && enable && (pairs_issued_q != pairs_total) && (&lane_ready);
+  assign step   = run_q && !halt_i && enable && (pairs_issued_q != pairs_total) && (&lane_ready) &&
+      !plan_linear_i;
+
 
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < Lanes; l++) begin
@@ -310,7 +344,7 @@ module mk_dma_unpack
       aligned = '0;
       upper   = '0;
       if (plan_is_int_i) begin
-        if (l < Lanes / 2) begin
+        if (active[l]) begin
           aligned = s1_bits_q[l] >> s1_shift_q[l];
           upper = (2 * MaxDigitBits)'(aligned) >> plan_digit_bits_i;
           s2_word[0][l] = PointWidth'(aligned[MaxDigitBits-1:0] & digit_mask);
@@ -319,6 +353,12 @@ module mk_dma_unpack
       end else begin
         s2_word[0][l] = s1_bits_q[l][ChunkBits-1:0];
         s2_word[1][l] = s1_bits_q[l][2*ChunkBits-1:ChunkBits];
+        // Linear words: beats 0 and 1 of the group make word 0, beats 2 and 3 word 1
+        if (plan_linear_i) begin
+          s2_word[0][l] = window_q[l/(Lanes/2)][0][(l%(Lanes/2))*ChunkBits+:ChunkBits];
+          s2_word[1][l] = (l < Lanes / 2) ? window_q[2][0][l*ChunkBits+:ChunkBits]
+                        : return_data[(l-Lanes/2)*ChunkBits+:ChunkBits];
+        end
         if (!canonical(s2_word[0][l]) || !canonical(s2_word[1][l])) begin
           s2_bad = 1'b1;
         end
@@ -327,9 +367,9 @@ module mk_dma_unpack
   end
 
   always_ff @(posedge clk_i) begin
-    if (enable && s1_valid_q) begin
+    if ((enable && s1_valid_q) || linear_land) begin
       s2_word_q <= s2_word;
-      s2_pair_q <= s1_pair_q;
+      s2_pair_q <= linear_land ? PairWidth'(linear_returned_q >> 2) : s1_pair_q;
     end
   end
 
@@ -345,6 +385,8 @@ module mk_dma_unpack
       s2_bad_q <= 1'b0;
       pairs_issued_q <= '0;
       pairs_done_q <= '0;
+      linear_requested_q <= '0;
+      linear_returned_q <= '0;
     end else if (plan_clear_i) begin
       run_q <= 1'b0;
       finished_q <= 1'b0;
@@ -353,6 +395,8 @@ module mk_dma_unpack
       s2_bad_q <= 1'b0;
       pairs_issued_q <= '0;
       pairs_done_q <= '0;
+      linear_requested_q <= '0;
+      linear_returned_q <= '0;
     end else begin
       if (plan_start_i) begin
         run_q <= 1'b1;
@@ -364,8 +408,18 @@ module mk_dma_unpack
         s2_valid_q <= s1_valid_q;
         s2_bad_q   <= s1_valid_q && s2_bad;
       end
-      if (step) begin
+      if (linear_land) begin
+        s2_valid_q <= 1'b1;
+        s2_bad_q   <= s2_bad;
+      end
+      if (step || linear_land) begin
         pairs_issued_q <= pairs_issued_q + 1'b1;
+      end
+      if (plan_linear_i && gather_req_o && gather_gnt_i) begin
+        linear_requested_q <= linear_requested_q + 1'b1;
+      end
+      if (linear_return) begin
+        linear_returned_q <= linear_returned_q + 1'b1;
       end
       if (delivered) begin
         pairs_done_q <= pairs_done_q + 1'b1;
@@ -410,6 +464,8 @@ module mk_dma_unpack
   `MK_ASSERT(PairsInRange,
              run_q |-> pairs_done_q <= pairs_issued_q && pairs_issued_q <= pairs_total, clk_i,
              rst_ni)
+  `MK_ASSERT(LinearLandsEmpty, linear_land |-> !s2_valid_q, clk_i, rst_ni)
+  `MK_ASSERT(LinearInOrder, plan_linear_i && gather_req_o |-> pick == linear_lane, clk_i, rst_ni)
   `MK_ASSERT(ReturnMatchesRequest, gather_valid_i |-> $past(gather_req_o && gather_gnt_i), clk_i,
              rst_ni)
 
