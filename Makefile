@@ -102,17 +102,19 @@ unit-agu: | $(BUILD)
 	  +verilator+coverage+file+$(abspath $(COVERAGE_DIR))/unit/agu.dat
 
 # Carry resolution's testbench runs at the usual store read latency, then with
-# 3 and 17 more cycles and random jitter; the three coverage files are merged
+# 3 and 17 more cycles and random jitter; the three coverage files are merged.
+# Its products in chunks take their results from Python's integers.
 CRR_READ_DELAYS := 0:0 3:4 17:8
 
 unit-crr: | $(BUILD)
 	mkdir -p $(BUILD)/unit/crr $(COVERAGE_DIR)/unit
+	$(PYTHON) dv/unit/crr/chunked.py --seed $(SEED) --out $(abspath $(BUILD))/unit/crr/chunked.txt
 	$(VERILATOR_SIM) -f dv/unit/crr/files.f --top-module tb_mk_crr -Mdir $(BUILD)/unit/crr -o sim \
 	  >$(BUILD)/unit/crr.build.log 2>&1 || { tail -40 $(BUILD)/unit/crr.build.log; exit 1; }
 	set -e; cd $(BUILD)/unit/crr && for delay in $(CRR_READ_DELAYS); do \
 	  extra=$${delay%:*}; jitter=$${delay#*:}; \
 	  ./sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) +read_extra=$$extra \
-	    +read_jitter=$$jitter +verilator+coverage+file+coverage-$$extra.dat; \
+	    +read_jitter=$$jitter +chunk_vectors=chunked.txt +verilator+coverage+file+coverage-$$extra.dat; \
 	done
 	verilator_coverage --write $(abspath $(COVERAGE_DIR))/unit/crr.dat \
 	  $(foreach delay,$(CRR_READ_DELAYS),$(BUILD)/unit/crr/coverage-$(firstword $(subst :, ,$(delay))).dat)

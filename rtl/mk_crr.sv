@@ -7,8 +7,11 @@
 // pass the part above 16*b bits on to the next group, and resolve the single
 // carry bit left between groups in one cycle, so a word goes in every cycle.
 // A gearbox packs the 16*b result bits of each group into 64-byte chunks up to
-// the job's byte count, and every bit beyond that must be zero. An abort of
-// the store empties the pipeline and the chunk queue.
+// the job's byte count, and every bit beyond that must be zero. A long product
+// can come in chunks of 2^log_n coefficients: a chained start keeps the carry,
+// the high part and the gearbox of the chunk before, and the carry past the
+// result is checked at the end of the last chunk only. An abort of the store
+// empties the pipeline and the chunk queue.
 module mk_crr
   import mk_pkg::*;
 (
@@ -20,6 +23,8 @@ module mk_crr
     input  digit_bits_t                      digit_bits_i,
     input  log_n_t                           log_n_i,
     input  logic        [ResultLenWidth-1:0] out_bytes_i,
+    input  logic                             chain_i,
+    input  logic                             more_i,
     // Coefficient words
     input  logic                             in_issue_i,
     input  logic                             in_valid_i,
@@ -79,6 +84,7 @@ module mk_crr
   logic        [WordCountWidth-1:0] last_word_q;
   logic        [WordCountWidth-1:0] word_count_q;
   logic                             words_left_q;
+  logic                             more_q;
   logic                             job_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -90,6 +96,7 @@ module mk_crr
       last_word_q    <= '0;
       word_count_q   <= '0;
       words_left_q   <= 1'b0;
+      more_q         <= 1'b0;
     end else begin
       if (start_i) begin
         active_q       <= 1'b1;
@@ -99,9 +106,13 @@ module mk_crr
         last_word_q    <= (WordCountWidth'(1) << (log_n_i - log_n_t'(LaneIdxWidth))) - 1'b1;
         word_count_q   <= '0;
         words_left_q   <= 1'b1;
+        more_q         <= more_i;
       end else begin
         if (job_done || abort_i) begin
           active_q <= 1'b0;
+        end
+        if (abort_i) begin
+          more_q <= 1'b0;
         end
         if (in_valid_i) begin
           word_count_q <= word_count_q + 1'b1;
@@ -119,6 +130,10 @@ module mk_crr
   logic in_last;
   logic in_take;
   logic abort_q;
+  logic fresh_start;
+
+  // A chained start carries the state of the run over, a fresh one clears it
+  assign fresh_start = start_i && !chain_i;
 
   assign in_last = (word_count_q == last_word_q);
   assign in_take = in_valid_i && active_q && !abort_i;
@@ -200,16 +215,40 @@ module mk_crr
 
   assign group_live = group_valid && tree_live_q[TreeLatency-1] && !abort_i;
 
+  // Kogge-Stone add with its carry out
+  function automatic logic [HighWidth:0] prefix_add(input logic [HighWidth-1:0] a,
+                                                    input logic [HighWidth-1:0] b);
+    logic [HighWidth-1:0] half;
+    logic [HighWidth-1:0] gen;
+    logic [HighWidth-1:0] prop;
+    logic [HighWidth-1:0] gen_next;
+    logic [HighWidth-1:0] prop_next;
+    half = a ^ b;
+    gen  = a & b;
+    prop = half;
+    for (int distance = 1; distance < int'(HighWidth); distance = distance * 2) begin
+      for (int i = 0; i < int'(HighWidth); i++) begin
+        if (i >= distance) begin
+          gen_next[i]  = gen[i] | (prop[i] & gen[i-distance]);
+          prop_next[i] = prop[i] & prop[i-distance];
+        end else begin
+          gen_next[i]  = gen[i];
+          prop_next[i] = prop[i];
+        end
+      end
+      gen  = gen_next;
+      prop = prop_next;
+    end
+    return {gen[HighWidth-1], half ^ {gen[HighWidth-2:0], 1'b0}};
+  endfunction
+
   // Split at 16*b and add the previous group's high part
-  logic [         HighWidth-1:0] high;
-  sum_t                          low_part;
-  logic [         HighWidth-1:0] low_sum;
-  logic                          low_carry;
-  logic                          low_half_carry;
-  logic [HighWidth-ChunkWidth:0] upper_plain;
-  logic [HighWidth-ChunkWidth:0] upper_carried;
-  logic [         SumChunks-3:0] upper_ones;
-  logic [         HighWidth-1:0] high_prev_q;
+  logic [HighWidth-1:0] high;
+  sum_t                 low_part;
+  logic [HighWidth-1:0] low_sum;
+  logic                 low_carry;
+  logic [SumChunks-3:0] upper_ones;
+  logic [HighWidth-1:0] high_prev_q;
 
   always_comb begin
     logic [GroupWidth-1:0] shifted;
@@ -222,16 +261,9 @@ module mk_crr
     high = shifted[HighWidth-1:0];
     low_part = group_sum[SumWidth-1:0] & split_mask;
     // The split is at 16*b >= 128 bits, so the low add takes the group sum
-    // unmasked and keeps the mask's compare off its carry chain. Its upper
-    // half is added for both carries in, so no carry ripples through all
-    // 64 bits.
-    {low_half_carry, low_sum[ChunkWidth-1:0]} =
-        {1'b0, group_sum[ChunkWidth-1:0]} + {1'b0, high_prev_q[ChunkWidth-1:0]};
-    upper_plain = {1'b0, group_sum[HighWidth-1:ChunkWidth]}
-                + {1'b0, high_prev_q[HighWidth-1:ChunkWidth]};
-    upper_carried = {1'b0, group_sum[HighWidth-1:ChunkWidth]}
-                  + {1'b0, high_prev_q[HighWidth-1:ChunkWidth]} + (HighWidth - ChunkWidth + 1)'(1);
-    {low_carry, low_sum[HighWidth-1:ChunkWidth]} = low_half_carry ? upper_carried : upper_plain;
+    // unmasked and keeps the mask's compare off its carry chain. It is a
+    // prefix add, because synthesis maps a plain + to a ripple adder.
+    {low_carry, low_sum} = prefix_add(group_sum[HighWidth-1:0], high_prev_q);
     for (int j = 2; j < int'(SumChunks); j++) begin
       upper_ones[j-2] = &low_part[j*ChunkWidth+:ChunkWidth];
     end
@@ -253,7 +285,7 @@ module mk_crr
     end else begin
       add_valid_q <= group_live;
       add_last_q  <= group_live && tree_last_q[TreeLatency-1];
-      if (start_i) begin
+      if (fresh_start) begin
         high_prev_q <= '0;
       end else if (group_live) begin
         high_prev_q <= high;
@@ -374,10 +406,15 @@ module mk_crr
 
   assign carry_next = resolve_generate_q || (resolve_propagate_q && carry_q);
 
+  // Only the last chunk of a run checks for a carry past the result
+  logic carry_past_end;
+
+  assign carry_past_end = !more_q && (carry_next || resolve_high_nonzero_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       carry_q <= 1'b0;
-    end else if (start_i) begin
+    end else if (fresh_start) begin
       carry_q <= 1'b0;
     end else if (resolve_valid_q) begin
       carry_q <= carry_next;
@@ -409,7 +446,7 @@ module mk_crr
     end else begin
       digits_valid_q         <= resolve_valid_q;
       digits_last_q          <= resolve_last_q;
-      digits_final_nonzero_q <= resolve_last_q && (carry_next || resolve_high_nonzero_q);
+      digits_final_nonzero_q <= resolve_last_q && carry_past_end;
     end
   end
 
@@ -470,7 +507,7 @@ module mk_crr
       pack_push_q  <= digits_valid_q && keep_push;
       pack_final_q <= digits_valid_q && keep_final;
       pack_last_q  <= digits_valid_q && digits_last_q;
-      if (start_i) begin
+      if (fresh_start) begin
         remain_q   <= remain_t'(out_bytes_i) << 3;
         overflow_q <= 1'b0;
       end else if (digits_valid_q) begin
@@ -534,7 +571,7 @@ module mk_crr
       flush_q       <= 1'b0;
       bytes_left_q  <= '0;
       groups_done_q <= 1'b0;
-    end else if (start_i) begin
+    end else if (fresh_start) begin
       fill_q        <= '0;
       flush_q       <= 1'b0;
       bytes_left_q  <= out_bytes_i;
@@ -550,7 +587,9 @@ module mk_crr
         fill_q  <= fill_total[SlotIdxWidth-1:0];
         flush_q <= pack_final_q && chunk_full && (bytes_left_q > ResultLenWidth'(AxiStrbWidth));
       end
-      if (pack_last_q) begin
+      if (start_i) begin
+        groups_done_q <= 1'b0;
+      end else if (pack_last_q) begin
         groups_done_q <= 1'b1;
       end
     end
@@ -558,7 +597,7 @@ module mk_crr
 
   // The stash is ORed in whole, so it must be empty when the fill is zero
   always_ff @(posedge clk_i) begin
-    if (start_i || abort_i || flush_q) begin
+    if (fresh_start || abort_i || flush_q) begin
       stash_q <= '0;
     end else if (pack_push_q) begin
       stash_q <= chunk_full ? AxiDataWidth'(merged[2*AxiDataWidth-SlotWidth-1:AxiDataWidth])
@@ -660,11 +699,18 @@ module mk_crr
   assign in_ready_o = active_q && words_left_q && (committed <= units_t'(OutDepth * ChunkSlots));
 
   // Job end
-  assign job_done = active_q && groups_done_q && !flush_q && out_empty;
+  // A chunk with more to come ends once its last group is in the gearbox, and
+  // its chunks may still be in the queue when the next one starts.
+  assign job_done = active_q && groups_done_q && !flush_q && (more_q || out_empty);
   assign done_o = job_done;
   assign overflow_o = overflow_q;
 
   // Assertions
+  // A chunk's byte count is that of the whole product, so only a product in one chunk is checked
+  logic start_whole;
+
+  assign start_whole = start_i && !chain_i && !more_i;
+
   `MK_ASSERT(StartIdle, start_i |-> !active_q, clk_i, rst_ni)
   `MK_ASSERT(
       StartDigits,
@@ -673,9 +719,15 @@ module mk_crr
   `MK_ASSERT(StartSize,
              start_i |-> log_n_i >= log_n_t'(MinLogN) && log_n_i <= log_n_t'(MaxLogNLimit), clk_i,
              rst_ni)
-  `MK_ASSERT(StartBytesFit,
-             start_i |-> ((remain_t'(out_bytes_i) << 3) <= (remain_t'(digit_bits_i) << log_n_i)),
-             clk_i, rst_ni)
+  `MK_ASSERT(
+      StartBytesFit,
+      start_whole |-> ((remain_t'(out_bytes_i) << 3) <= (remain_t'(digit_bits_i) << log_n_i)),
+      clk_i, rst_ni)
+  // A chunked run goes on with the same digit width until its last chunk,
+  // unless an abort ends it
+  `MK_ASSERT(ChainAfterMore, start_i && chain_i |-> more_q && digit_bits_i == digit_bits_q, clk_i,
+             rst_ni)
+  `MK_ASSERT(FreshAfterLast, start_i && !chain_i |-> !more_q, clk_i, rst_ni)
   // Store reads issued before an abort still land while it is held
   `MK_ASSERT(InputExpected, in_valid_i && !abort_i |-> active_q && words_left_q && !start_i, clk_i,
              rst_ni)
@@ -705,6 +757,7 @@ module mk_crr
   `MK_ASSERT_KNOWN(InValidKnown, in_valid_i, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(OutReadyKnown, out_ready_i, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(StartKnown, start_i, clk_i, rst_ni)
+  `MK_ASSERT(ChainKnown, start_i |-> !$isunknown({chain_i, more_i}), clk_i, rst_ni)
   `MK_ASSERT_KNOWN(AbortKnown, abort_i, clk_i, rst_ni)
 
 endmodule

@@ -651,6 +651,8 @@ module mk_engine
         .digit_bits_i(crr_digit_bits),
         .log_n_i     (crr_log_n),
         .out_bytes_i (crr_out_bytes),
+        .chain_i     (1'b0),
+        .more_i      (1'b0),
         .in_issue_i  (crr_in_issue),
         .in_valid_i  (crr_in_valid),
         .in_data_i   (spm_st_data[0]),

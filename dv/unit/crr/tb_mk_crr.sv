@@ -1,4 +1,5 @@
-// Unit testbench of mk_crr against a bit-serial big-integer model
+// Unit testbench of mk_crr against a bit-serial big-integer model and, for
+// products resolved in chunks, against Python's integers
 
 `include "mk_assert.svh"
 
@@ -29,6 +30,8 @@ module tb_mk_crr
   digit_bits_t         digit_bits;
   log_n_t              log_n;
   logic        [ 32:0] out_bytes;
+  logic                chain;
+  logic                more;
   logic                in_issue;
   logic                in_valid;
   word_t               in_data;
@@ -50,6 +53,8 @@ module tb_mk_crr
       .digit_bits_i(digit_bits),
       .log_n_i     (log_n),
       .out_bytes_i (out_bytes),
+      .chain_i     (chain),
+      .more_i      (more),
       .in_issue_i  (in_issue),
       .in_valid_i  (in_valid),
       .in_data_i   (in_data),
@@ -86,6 +91,8 @@ module tb_mk_crr
   bit              running = 1'b0;
   int unsigned     issue_percent = 100;
   int unsigned     ready_percent = 100;
+  // Words the producer may read so far, the end of the current chunk
+  int unsigned     issue_limit;
 
   // R = sum c_i * 2^(b*i), one bit at a time
   function automatic void model_result();
@@ -242,7 +249,7 @@ module tb_mk_crr
     end else begin
       logic  grant;
       read_t read;
-      grant = running && in_ready && (issued < case_words) && ($urandom_range(99) < issue_percent);
+      grant = running && in_ready && (issued < issue_limit) && ($urandom_range(99) < issue_percent);
       if (grant) begin
         for (int l = 0; l < int'(Lanes); l++) begin
           read.word[l] = coeffs[issued*Lanes+l];
@@ -254,7 +261,7 @@ module tb_mk_crr
         reads.push_back(read);
         issued <= issued + 1;
       end
-      if (start) begin
+      if (start && !chain) begin
         issued <= 0;
       end
       in_issue <= grant;
@@ -270,10 +277,11 @@ module tb_mk_crr
   end
 
   // Consumer
-  longint unsigned received;
-  int unsigned     chunks;
-  bit              last_seen;
-  bit              discarding;
+  longint unsigned       received;
+  int unsigned           chunks;
+  bit                    last_seen;
+  bit                    discarding;
+  logic            [7:0] got_bytes  [$];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -303,6 +311,9 @@ module tb_mk_crr
           end
         end
         check(match, $sformatf("chunk %0d data differs", chunks));
+        for (int k = 0; k < int'(want); k++) begin
+          got_bytes.push_back(out_data[8*k+:8]);
+        end
         received  <= received + want;
         chunks    <= chunks + 1;
         last_seen <= out_last;
@@ -319,6 +330,7 @@ module tb_mk_crr
     make_case(mode, bits, 1 << log2n);
     issue_percent = issue_pct;
     ready_percent = ready_pct;
+    issue_limit   = case_words;
     received      = 0;
     chunks        = 0;
     last_seen     = 1'b0;
@@ -377,6 +389,7 @@ module tb_mk_crr
     make_case(ModeProduct, bits, 1 << log2n);
     issue_percent = 90;
     ready_percent = 60;
+    issue_limit   = case_words;
     received      = 0;
     chunks        = 0;
     last_seen     = 1'b0;
@@ -406,8 +419,167 @@ module tb_mk_crr
     repeat ($urandom_range(3)) @(posedge clk);
   endtask
 
+  // One product in count chained chunks of 2^chunk_log coefficients, a single
+  // run when count is 1. Every chunk but the first starts gap cycles at most
+  // after the one before ends, and at once when gap is 0.
+  task automatic run_chunks(input int unsigned chunk_log, input int unsigned count,
+                            input int unsigned issue_pct, input int unsigned ready_pct,
+                            input int unsigned gap);
+    int unsigned cycles;
+    int unsigned chunk_words;
+    string       name;
+    name          = $sformatf("b %0d N %0d in %0d chunks", case_bits, count << chunk_log, count);
+    chunk_words   = (1 << chunk_log) / Lanes;
+    issue_percent = issue_pct;
+    ready_percent = ready_pct;
+    received      = 0;
+    chunks        = 0;
+    last_seen     = 1'b0;
+    got_bytes.delete();
+    cycles = 0;
+    @(posedge clk);
+    for (int unsigned chunk = 0; chunk < count; chunk++) begin
+      issue_limit = (chunk + 1) * chunk_words;
+      start      <= 1'b1;
+      chain      <= (chunk != 0);
+      more       <= (chunk + 1 < count);
+      digit_bits <= digit_bits_t'(case_bits);
+      log_n      <= log_n_t'(chunk_log);
+      out_bytes  <= 33'(case_bytes);
+      @(posedge clk);
+      start   <= 1'b0;
+      chain   <= 1'b0;
+      more    <= 1'b0;
+      running <= 1'b1;
+      cycles++;
+      while (!done && cycles < TimeoutCycles) begin
+        @(posedge clk);
+        cycles++;
+      end
+      check(done, $sformatf("%s: chunk %0d timed out", name, chunk));
+      check(issued == issue_limit, $sformatf("%s: chunk %0d read %0d words", name, chunk, issued));
+      if (chunk + 1 < count && gap != 0) begin
+        repeat ($urandom_range(
+            gap
+        )) begin
+          @(posedge clk);
+          cycles++;
+        end
+      end
+    end
+    check(overflow == expect_overflow, $sformatf(
+          "%s: overflow %0b, want %0b", name, overflow, expect_overflow));
+    @(posedge clk);
+    running <= 1'b0;
+    check(received == case_bytes && last_seen == (case_bytes != 0), $sformatf(
+          "%s: got %0d of %0d bytes", name, received, case_bytes));
+    if (issue_pct == 100 && ready_pct == 100 && gap == 0 && read_extra == 0 && read_jitter == 0)
+    begin
+      check(cycles <= case_words + case_words / 8 + 32 * count, $sformatf(
+            "%s: %0d cycles for %0d words", name, cycles, case_words));
+    end
+    repeat ($urandom_range(3)) @(posedge clk);
+  endtask
+
+  // A chunked product aborted in a later chunk, its chunks dropped as the DMA does
+  task automatic run_chunks_abort(input int unsigned bits, input int unsigned chunk_log,
+                                  input int unsigned count, input int unsigned abort_chunk,
+                                  input int unsigned run_cycles);
+    int unsigned chunk_words;
+    make_case(ModeProduct, bits, count << chunk_log);
+    chunk_words   = (1 << chunk_log) / Lanes;
+    issue_percent = 90;
+    ready_percent = 60;
+    received      = 0;
+    chunks        = 0;
+    last_seen     = 1'b0;
+    @(posedge clk);
+    for (int unsigned chunk = 0; chunk <= abort_chunk; chunk++) begin
+      issue_limit = (chunk + 1) * chunk_words;
+      start      <= 1'b1;
+      chain      <= (chunk != 0);
+      more       <= (chunk + 1 < count);
+      digit_bits <= digit_bits_t'(bits);
+      log_n      <= log_n_t'(chunk_log);
+      out_bytes  <= 33'(case_bytes);
+      @(posedge clk);
+      start   <= 1'b0;
+      chain   <= 1'b0;
+      more    <= 1'b0;
+      running <= 1'b1;
+      if (chunk < abort_chunk) begin
+        while (!done) @(posedge clk);
+      end
+    end
+    repeat (run_cycles) @(posedge clk);
+    running    <= 1'b0;
+    discarding <= 1'b1;
+    abort      <= 1'b1;
+    @(posedge clk);
+    while (in_issue || reads.size() != 0) begin
+      @(posedge clk);
+    end
+    repeat (1 + $urandom_range(4)) @(posedge clk);
+    abort <= 1'b0;
+    @(posedge clk);
+    discarding <= 1'b0;
+    check(!out_valid && !done && !in_ready, $sformatf(
+          "b %0d: not empty after an abort in chunk %0d", bits, abort_chunk));
+    repeat ($urandom_range(3)) @(posedge clk);
+  endtask
+
+  // Cases of the file that chunked.py writes. Python's result must match the
+  // bit-serial model before the design is run on it, in chunks and in one run,
+  // and both runs must give the same bytes.
+  task automatic run_vectors(input string path);
+    int                    fd;
+    int unsigned           log_n1;
+    int unsigned           count;
+    int unsigned           python_overflow;
+    longint unsigned       length;
+    logic            [7:0] python_bytes    [];
+    logic            [7:0] chunked_bytes   [$ ];
+    int unsigned           cases;
+    fd = $fopen(path, "r");
+    check(fd != 0, $sformatf("cannot open %s", path));
+    if (fd == 0) return;
+    cases = 0;
+    while ($fscanf(
+        fd, "%d %d %d %d %d", case_bits, log_n1, count, length, python_overflow
+    ) == 5) begin
+      bit same;
+      int unsigned log_count;
+      case_words = (count << log_n1) / Lanes;
+      case_bytes = length;
+      coeffs = new[count << log_n1];
+      foreach (coeffs[i]) check($fscanf(fd, "%h", coeffs[i]) == 1, "coefficient missing");
+      python_bytes = new[length];
+      foreach (python_bytes[i]) check($fscanf(fd, "%h", python_bytes[i]) == 1, "byte missing");
+      model_result();
+      expect_overflow = model_overflow();
+      check(expect_overflow == python_overflow, $sformatf(
+            "case %0d: the model's overflow differs from Python's", cases));
+      same = 1'b1;
+      foreach (python_bytes[i]) same &= (result_byte(i) == python_bytes[i]);
+      check(same, $sformatf("case %0d: the model's bytes differ from Python's", cases));
+      log_count = $clog2(count);
+      run_chunks(log_n1, count, 100, 100, 0);
+      chunked_bytes = got_bytes;
+      run_chunks(log_n1, count, 50 + $urandom_range(50), 40 + $urandom_range(60), 6);
+      check(got_bytes == chunked_bytes, $sformatf("case %0d: stalled chunked run differs", cases));
+      run_chunks(log_n1 + log_count, 1, 100, 100, 0);
+      check(got_bytes == chunked_bytes, $sformatf(
+            "case %0d: the single run differs from the chunked one", cases));
+      cases++;
+    end
+    $fclose(fd);
+    check(cases != 0, $sformatf("no cases in %s", path));
+    $display("crr: %0d cases of %s run in chunks and whole", cases, path);
+  endtask
+
   // Stimulus
   initial begin
+    string vectors;
     int seed;
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
@@ -420,6 +592,8 @@ module tb_mk_crr
     digit_bits = '0;
     log_n      = '0;
     out_bytes  = '0;
+    chain      = 1'b0;
+    more       = 1'b0;
     abort      = 1'b0;
     discarding = 1'b0;
     repeat (3) @(posedge clk);
@@ -458,6 +632,26 @@ module tb_mk_crr
     end
     run_abort(26, 12, 150);
     run_case(ModeMaxLegal, 26, 12, 100, 70);
+
+    // Products in chunks, against Python's integers
+    if ($value$plusargs("chunk_vectors=%s", vectors)) begin
+      run_vectors(vectors);
+    end else begin
+      check(1'b0, "no chunk_vectors file given");
+    end
+
+    // Chunks at every digit width, with stalls, and aborts in a later chunk
+    for (int unsigned bits = MinDigitBits; bits <= MaxDigitBits; bits++) begin
+      make_case(ModeCarryChain, bits, 2 << 8);
+      run_chunks(8, 2, 100, 100, 0);
+      make_case(ModeRandom, bits, 4 << 8);
+      run_chunks(8, 4, 70, 70, 3);
+    end
+    for (int unsigned run_cycles = 0; run_cycles < 30; run_cycles += 5) begin
+      run_chunks_abort(20 + run_cycles % 7, 8, 4, 1 + run_cycles % 3, run_cycles);
+      make_case(ModeModulus, 25, 4 << 8);
+      run_chunks(8, 4, 100, 100, 0);
+    end
 
     $display("crr: %0d passed, %0d failed", passed, failed);
     $finish;
