@@ -22,6 +22,13 @@ test-poppy: $(addprefix poppy-unit-,$(UNITS))
 poppy-unit-%: | $(BUILD)
 	$(POPPY) sim -f dv/unit/$*/files.f --top tb_mk_$* --seed $(SEED) +seed=$(SEED)
 
+# Carry resolution's chunked products take their results from a file of Python's
+poppy-unit-crr: | $(BUILD)
+	mkdir -p $(BUILD)/unit/crr-poppy
+	$(PYTHON) dv/unit/crr/chunked.py --seed $(SEED) --out $(abspath $(BUILD))/unit/crr-poppy/chunked.txt
+	$(POPPY) sim -f dv/unit/crr/files.f --top tb_mk_crr --seed $(SEED) +seed=$(SEED) \
+	  +chunk_vectors=$(abspath $(BUILD))/unit/crr-poppy/chunked.txt
+
 # Top-level tests in the event simulator, one compile and run per test. The
 # engine starts from a random two-state value on the run's seed.
 EVENT_SIM := $(POPPY) sim -Irtl -f {files} -f dv/tb/files.f --top tb_top --seed {seed} \
