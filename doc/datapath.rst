@@ -476,3 +476,38 @@ load can start on address generator 0 while the store still waits for its B
 responses. A store that drains after an error therefore aborts its pass only
 while that pass is running.
 
+
+Carry resolution of long products
+---------------------------------
+
+An ``INT_MUL`` past 2^MaxLogN points has N2 = 2 or 4 times 2^MaxLogN
+coefficients, more than one store pass reads. Carry resolution takes them as
+N2 chunks of 2^MaxLogN coefficients each, read in order, and treats them as
+one product. Each chunk is started with ``start_i`` as usual, with these two
+flags beside it:
+
+.. list-table:: Chunk flags of ``mk_crr``
+   :header-rows: 1
+
+   * - Input
+     - Meaning at ``start_i``
+   * - ``chain_i``
+     - this chunk goes on from the one before: the carry bit, the high part
+       passed between groups, the byte count and the gearbox are kept, and
+       ``out_bytes_i`` is not read
+   * - ``more_i``
+     - another chunk follows, so no carry past the result is checked at the
+       end of this one
+
+Ordinary jobs tie both to zero. A chunk with ``more_i`` set ends (``done_o``)
+as soon as its last group is in the gearbox, without waiting for its output
+queue to empty, and the next chunk can start in the following cycle. A chunk of
+2^MaxLogN digits of b bits is a whole number of bytes, so the gearbox needs
+nothing at the boundary. The byte count is that of the whole product
+(len_a + len_b), so the result can end in any chunk, and the later chunks then
+write nothing and only check that their digits are zero. ``overflow_o`` is
+valid at the end of the last chunk, where it covers the whole product. For
+example, coefficients that are all 2^b − 1, with one more added to the first,
+carry through every chunk boundary, and with a byte count of b·N/8 they set
+``overflow_o`` only at the end of the last chunk. An abort ends the whole chain,
+and the next start must not be chained.
