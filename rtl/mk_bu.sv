@@ -4,7 +4,8 @@
 // x_n * 2^(12*n*P mod 192) and reduces it mod p. Radix r' < 16 reuses the trees: slot n of
 // tree P takes x[(P & -r') + n*r'/16] when 16/r' divides n and zero otherwise, so tree P
 // gives output P mod r' of butterfly P / r'. The root order, the inverse and bypass (slot 0
-// alone) are then only a choice of tree per output lane.
+// alone) are then only a choice of tree per output lane. Load words may take the radix-2 and
+// radix-4 butterflies too, for the cross passes of large jobs.
 module mk_bu
   import mk_pkg::*;
 (
@@ -153,7 +154,9 @@ module mk_bu
 
   `MK_ASSERT_KNOWN(ValidKnown_A, {rd_valid_i, ld_valid_i}, clk_i, rst_ni)
   `MK_ASSERT(OneValid_A, !(rd_valid_i && ld_valid_i), clk_i, rst_ni)
-  `MK_ASSERT(LoadBypass_A, ld_valid_i |-> mode_i.op == BuBypass, clk_i, rst_ni)
+  `MK_ASSERT(LoadRadix_A,
+             ld_valid_i |-> mode_i.op == BuBypass || mode_i.radix inside {Radix2, Radix4}, clk_i,
+             rst_ni)
   `MK_ASSERT(ModeLegal_A, in_valid |-> mode_i.op inside {BuBypass, BuForward, BuInverse}, clk_i,
              rst_ni)
 

@@ -220,9 +220,14 @@ module tb_mk_bu;
     if (u_reduce_narrow.difference[1][ReduceSignBit]) narrow_above_p++;
   end
 
+  // Load words take bypass and, for the cross passes, both butterflies at radix 2 and 4
   task automatic drive_all_modes(word_t word);
     foreach (all_modes[index]) drive(1, all_modes[index], word);
     drive(2, '{op: BuBypass, radix: Radix16}, word);
+    for (int radix = 0; radix < 2; radix++) begin
+      drive(2, '{op: BuForward, radix: radix_e'(radix)}, word);
+      drive(2, '{op: BuInverse, radix: radix_e'(radix)}, word);
+    end
   endtask
 
   initial begin
@@ -319,6 +324,9 @@ module tb_mk_bu;
       random_mode = all_modes[$urandom_range(0, all_modes.size()-1)];
       kind = ($urandom_range(0, 9) == 0) ? 0 : 1;
       if (kind == 1 && random_mode.op == BuBypass && $urandom_range(0, 1) == 1) kind = 2;
+      if (kind == 1 && random_mode.radix inside {Radix2, Radix4} && $urandom_range(0, 2) == 0) begin
+        kind = 2;
+      end
       if (kind == 0) begin
         random_mode = bu_mode_t'($urandom_range(0, 15));
       end
