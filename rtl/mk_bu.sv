@@ -5,7 +5,7 @@
 // tree P takes x[(P & -r') + n*r'/16] when 16/r' divides n and zero otherwise, so tree P
 // gives output P mod r' of butterfly P / r'. The root order, the inverse and bypass (slot 0
 // alone) are then only a choice of tree per output lane. Load words may take the radix-2 and
-// radix-4 butterflies too, for the cross passes of large jobs.
+// radix-4 butterflies too, and the forward radix-8 one, for the cross passes of large jobs.
 module mk_bu
   import mk_pkg::*;
 (
@@ -155,8 +155,9 @@ module mk_bu
   `MK_ASSERT_KNOWN(ValidKnown_A, {rd_valid_i, ld_valid_i}, clk_i, rst_ni)
   `MK_ASSERT(OneValid_A, !(rd_valid_i && ld_valid_i), clk_i, rst_ni)
   `MK_ASSERT(LoadRadix_A,
-             ld_valid_i |-> mode_i.op == BuBypass || mode_i.radix inside {Radix2, Radix4}, clk_i,
-             rst_ni)
+             ld_valid_i |-> mode_i.op == BuBypass || mode_i.radix inside {Radix2, Radix4} ||
+                 (mode_i.op == BuForward && mode_i.radix == Radix8),
+             clk_i, rst_ni)
   `MK_ASSERT(ModeLegal_A, in_valid |-> mode_i.op inside {BuBypass, BuForward, BuInverse}, clk_i,
              rst_ni)
 

@@ -220,7 +220,8 @@ module tb_mk_bu;
     if (u_reduce_narrow.difference[1][ReduceSignBit]) narrow_above_p++;
   end
 
-  // Load words take bypass and, for the cross passes, both butterflies at radix 2 and 4
+  // Load words take bypass and, for the cross passes, both butterflies at radix 2 and 4 and
+  // the forward one at radix 8
   task automatic drive_all_modes(word_t word);
     foreach (all_modes[index]) drive(1, all_modes[index], word);
     drive(2, '{op: BuBypass, radix: Radix16}, word);
@@ -228,6 +229,7 @@ module tb_mk_bu;
       drive(2, '{op: BuForward, radix: radix_e'(radix)}, word);
       drive(2, '{op: BuInverse, radix: radix_e'(radix)}, word);
     end
+    drive(2, '{op: BuForward, radix: Radix8}, word);
   endtask
 
   initial begin
@@ -324,7 +326,9 @@ module tb_mk_bu;
       random_mode = all_modes[$urandom_range(0, all_modes.size()-1)];
       kind = ($urandom_range(0, 9) == 0) ? 0 : 1;
       if (kind == 1 && random_mode.op == BuBypass && $urandom_range(0, 1) == 1) kind = 2;
-      if (kind == 1 && random_mode.radix inside {Radix2, Radix4} && $urandom_range(0, 2) == 0) begin
+      if (kind == 1 && (random_mode.radix inside {Radix2, Radix4} ||
+                        (random_mode.op == BuForward && random_mode.radix == Radix8)) &&
+          $urandom_range(0, 2) == 0) begin
         kind = 2;
       end
       if (kind == 0) begin
