@@ -72,7 +72,7 @@ test: model fstep-model-quick
 	touch $(COVERAGE_DIR)/tests.done
 
 event-tests:
-	$(MAKE) top-event top-event-dp1 top-event-nocarry perf-event TOP_JOBS=$(EVENT_JOBS) \
+	$(MAKE) top-event top-event-dp1 top-event-nocarry top-event-fstep perf-event TOP_JOBS=$(EVENT_JOBS) \
 	  PERF_EVENT_TESTS="$(filter-out $(LARGE_TESTS),$(PERF_TESTS))"
 
 $(BUILD)/venv/.done:

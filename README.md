@@ -10,10 +10,18 @@ completion record. The arithmetic and memory scheme follow "Low-Complexity
 VLSI Design of Large Integer Multipliers for Fully Homomorphic Encryption"
 (Ye and Shieh), sections II to IV.
 
-This is not yet release 1.0. Every feature is in and the sign-off runs were
-made on the final RTL (commit 1e056b7), but one deep proof is undecided. The
-section "Known issues" marks what stands between main and the release with
-(release).
+This is not yet release 1.0. Every feature of 1.0 is in and its sign-off
+runs were made on the RTL of commit 1e056b7, but one deep proof is
+undecided. Since then main has taken the first parts of large jobs, the
+four-step transforms of 2^(MaxLogN+1) and 2^(MaxLogN+2) points through
+memory that doc/interface.rst specifies (section "Large jobs"): their
+schedule model, the step expander `mk_fstep`, and new modes of the twiddle
+generator, the address generator, the switcher, the DMA, carry resolution,
+the butterfly and the descriptor checks. Nothing connects them to a job yet,
+so the engine still refuses a large descriptor. The section "Known issues"
+marks what stands between main and release 1.0 with (release), and what
+stands between main and release 1.1, which adds large jobs, with (1.1). Each
+figure under "Measured results" names the commit whose RTL it was taken on.
 
 ```
    AXI4-Lite ──► mk_jobq ──jobs──► mk_seq ──passes──► mk_agu[0], mk_agu[1]
@@ -67,7 +75,7 @@ map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 |---|---|
 | `make lint` | Verilator -Wall and slang on each of the four builds and on the step expander mk_fstep, which no build instantiates yet (waivers with reasons in dv/lint/) |
 | `make elab` | the synthesis tool reads each build whole and refuses latches, loops, undriven and multiply driven nets |
-| `make test` | reference model self-check, the quick run of the four-step schedule model, the ten unit testbenches, the top-level tests of dv/tests/top_tests.txt on the default, one-datapath and no-carry builds in the event simulator, the same tests under Verilator for coverage (the whole list on the default build, dv/tests/reduced_tests.txt on the two reduced builds, which reaches the code only they have), each from a random initial state, and the performance tests of dv/tests/perf_tests.txt, which check the cycle and bus targets. One job of each type at N = 16,384, 32,768 and 65,536 (dv/tests/large_tests.txt) runs under Verilator on the default build so that coverage counts it, and the performance tests of that list run only there |
+| `make test` | reference model self-check, the quick run of the four-step schedule model, the ten unit testbenches, the top-level tests of dv/tests/top_tests.txt on the default, one-datapath and no-carry builds in the event simulator, the large-job list of dv/tests/fstep_tests.txt on the layout build in the event simulator, the same tests under Verilator for coverage (the whole list on the default build, dv/tests/reduced_tests.txt on the two reduced builds, which reaches the code only they have), each from a random initial state, and the performance tests of dv/tests/perf_tests.txt, which check the cycle and bus targets. One job of each type at N = 16,384, 32,768 and 65,536 (dv/tests/large_tests.txt) runs under Verilator on the default build so that coverage counts it, and the performance tests of that list run only there |
 | `make coverage` | line and branch coverage of rtl/ per unit and the test plan's cover points, merged from the coverage files that `make test` leaves (dv/tests/README.rst) |
 | `make formal` | the CI set of proofs of dv/formal/, three at a time, each with its own time limit |
 | `make mutants` | the mutation table of dv/mutants/ |
@@ -75,6 +83,7 @@ map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 | `make top-event-dp1`, `make top-event-nocarry` | the top-level tests on a reduced build in the event simulator, or those named in `TOP_TESTS` |
 | `make unit-spm-macros`, `make unit-dma-macros`, `make top-event-macros` | the scratchpad's and the DMA's unit tests, and the top-level tests of the layout build, on the simulation models of the RAM macros |
 | `make random-long` | the longer list (dv/tests/random_long.txt): seeds of the random, chained and stress job mixes, the compute-phase abort sweep and the full register, ring and round robin tests |
+| `make top-event-fstep`, `make perf-large` | the top-level tests of large jobs on the layout build (dv/tests/fstep_tests.txt), and the performance tests of large jobs at 2^18 points on the default build (dv/tests/perf_large_tests.txt), which report cycles and bus use beside the plan's estimate |
 | `make fstep-model` | the four-step chunk schedule model of later work: every large job type against direct results at N1 = 256 and at 4,096 with chunks of N1 and of N1/4, and the cycle model of its passes (doc/datapath.rst, section "Four-step transforms"), in about a minute. `make test` runs its quick form (`make fstep-model-quick`, N1 = 256 only, a few seconds) |
 | `make edge-long` | the arithmetic edge tests at every N from 256 to 65,536 (dv/tests/edge_long.txt) |
 | `make random-long-dp1`, `make random-long-nocarry`, `make edge-long-dp1`, `make edge-long-nocarry` | the same two lists on a reduced build |
@@ -85,7 +94,11 @@ map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 
 Top-level tests that fail as known issues are listed with their reasons in
 dv/tests/known_failures.txt; the runner reports them and does not count them.
-The list is empty at present.
+At present these are the tests of large jobs, which are not built yet: the
+list dv/tests/fstep_tests.txt on the layout build (`make top-event-fstep`,
+part of `make test`), `mixed_8192` on the layout build, where 8,192 points is
+a large size, and the performance list dv/tests/perf_large_tests.txt at
+2^18 points on the default build (`make perf-large`, outside `make test`).
 
 CI runs `bash .ci/run`, which installs what it uses and then runs
 `make lint elab test coverage formal mutants`, with lint, elab and formal
@@ -189,7 +202,46 @@ no bank FIFO is written when full, which the backlog proofs show.
 
 ## Known issues
 
-What stands between main and release 1.0 is marked (release).
+What stands between main and release 1.0 is marked (release), and what
+stands between main and release 1.1, which adds large jobs, is marked (1.1).
+
+- (1.1) Large jobs are not built. The sequencer runs no step and no build
+  instantiates the step expander `mk_fstep`, so a descriptor with `log_n` of
+  MaxLogN + 1 or MaxLogN + 2 completes with `BAD_SIZE`, or with
+  `BAD_RESERVED` when its scratch address is not zero. `mk_fstep` is linted,
+  unit-tested at MaxLogN 16 and 12 (`make unit-fstep`), proved to 10 cycles
+  in `make formal` and to 12 to 30 cycles in `make formal-deep` (whole large
+  jobs only in a directed setup, dv/formal/README.rst), and has rows 35 to 40
+  of the mutation table. Still to be built: the sequencer's chunk passes and
+  sub-jobs, the route from datapath 0 to scratchpad 1 and the store from
+  either scratchpad in every build (design review R33), `mk_fstep` in the
+  engine, the cover points of the new sizes, and the top-level and
+  performance runs of dv/tests/fstep_tests.txt and perf_large_tests.txt,
+  which fail today for this reason. The schedule model gives 345,801 cycles
+  for an `INT_MUL` of two 1,179,648-bit operands at 2^18 in the default
+  build, against the plan's estimate of about 345,000 (`make fstep-model`);
+  no RTL figure exists yet.
+- (1.1) The RTL of the twiddle generator, the address generator, the
+  switcher, the DMA, carry resolution, the butterfly and the descriptor
+  checks has changed since commit 1e056b7. Each changed unit passed its unit
+  synthesis at 2,500 ps (`make synth-unit-<unit>`: `mk_twg` +453.8 ps,
+  `mk_agu` +332.0 ps, `mk_swr` +314.6 ps, `mk_crr` +173.7 ps, the DMA's
+  sub-units +89.9 ps and more, `mk_fstep` +349 ps) and the tests of `make
+  test`, but the builds' synthesis, the layouts and equivalence proofs of
+  these units and the gate-level runs were not run again, and the figures
+  under "Measured results" remain those of the RTL each row names.
+- `mk_fstep` acts on the abort level that it sees while a large job waits
+  for its barrier or runs, and relies on the job queue holding a queue's
+  abort until none of its jobs is in flight, as it does. A shorter abort
+  pulse would not retire the large job. Its formal harness models the held
+  level; a simulation with pulses fails as expected.
+- The top-level tests `large_abort` and `large_ecc_double` place their abort
+  and bit flips by counting operand read beats, which assumes that scratch
+  reads use the operand read ID and that each pass reads each line about
+  once.
+- `make test-poppy` cannot run the address generator's unit test in the
+  event simulator, because its rule passes no vector file (found by reading
+  the rule, unchanged this release).
 
 - CI takes about 42 minutes (2,516 s on commit c0b0277), past the half hour
   it aims at. The top-level tests (1,672 s, of which the Verilator builds
