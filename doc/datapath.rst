@@ -1119,9 +1119,9 @@ Chunk commands
 
 A chunk pass reaches the address generator as an ordinary load or store
 command whose ``chunk`` field (``mk_pkg::chunk_cmd_t``) is set. The command's
-log_n is log2 N1, so a chunk is N1/64 words of the scratchpad (64 in the
-layout build, 1,024 in the default build). Every other field of the command
-is zero.
+log_n is log2 N1, and a chunk of C points is C/16 words of the scratchpad
+(1,024 in the default build, 256 in the layout build). Every other field of
+the command is zero.
 
 .. list-table::
    :header-rows: 1
@@ -1140,13 +1140,13 @@ A chunk load of any pass but the carry takes one word per cycle on load slot
 of the chunk. The butterfly and switcher modes are set from the table "Modes
 of a chunk load word", and the lane multipliers multiply by one for now,
 because the cross twiddles (TwCross) are not requested yet. The negacyclic
-forward cross takes N1/32 words and writes N1/64. A carry chunk is a plain
+forward cross takes C/8 words and writes C/16. A carry chunk is a plain
 load into both banks at loc = w. The pass ends when the switcher has
 written every word of the chunk.
 
 A chunk store reads loc in the order of the table "Store of a chunk". Each
 of the four orders is a fixed permutation of the counter bits, so it reads
-every word once. With W = log2 N1 − 6 loc bits and s = log2 N2:
+every word once. With W = log2 C − 4 loc bits and s = log2 N2:
 
 .. list-table::
    :header-rows: 1

@@ -7,6 +7,7 @@ package mk_agu_pkg;
   localparam int unsigned MapIdxWidth = 4;
   localparam int unsigned AmountWidth = 4;
   localparam int unsigned LocBitIdxWidth = $clog2(LocWidth);
+  localparam int unsigned ChunkLogLimit = 14;
 
   // Loc bit b takes bit map[b] of the counter value
   typedef logic [LocWidth-1:0][MapIdxWidth-1:0] bit_map_t;
@@ -270,6 +271,10 @@ package mk_agu_pkg;
     return cfg;
   endfunction
 
+  function automatic int unsigned chunk_log_of(input log_n_t log_n);
+    return (32'(log_n) < ChunkLogLimit) ? 32'(log_n) : ChunkLogLimit;
+  endfunction
+
   // Store order of a cross chunk: N2 runs, each over the lane groups g and
   // then the words i of a group, reading loc = i*lanes + g*N2 + k2
   function automatic bit_map_t cross_store_map(
@@ -294,7 +299,8 @@ package mk_agu_pkg;
     return bit_map;
   endfunction
 
-  // Chunk passes: a chunk of 2^(m-2) points is 2^(m-6) words in the scratchpad
+  // Chunk passes: a chunk of 2^ChunkLogLimit points, or N1 = 2^m where that is
+  // smaller, fills 2^(chunk_log - 4) words of the scratchpad
   function automatic agu_pass_t decode_chunk(input agu_op_e op, input log_n_t log_n,
                                              input chunk_cmd_t chunk);
     agu_pass_t   cfg;
@@ -302,7 +308,7 @@ package mk_agu_pkg;
     int unsigned split_log;
     radix_e      split_radix;
 
-    width = 32'(log_n) - 6;
+    width = chunk_log_of(log_n) - 4;
     split_log = 32'(chunk.split_log);
     split_radix = radix_e'(split_log - 1);
 

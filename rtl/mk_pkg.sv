@@ -327,10 +327,10 @@ package mk_pkg;
 
   // One pass of one scratchpad, issued by the sequencer
   // Chunk passes of a large job
-  // A chunk holds N1/4 points of a job with N1 = 2^log_n. Loads of the cross,
-  // interleave and de-interleave passes go through datapath 0 and the switcher,
-  // carry loads go straight to the scratchpad, and a store reads the chunk in
-  // the run order of its pass.
+  // A chunk holds 16,384 points, or N1 = 2^log_n where that is smaller.
+  // Loads of the cross, interleave and de-interleave passes go through
+  // datapath 0 and the switcher, carry loads go straight to the scratchpad,
+  // and a store reads the chunk in the run order of its pass.
   typedef enum logic [2:0] {
     ChunkOff = 3'd0,
     ChunkCross = 3'd1,
