@@ -222,6 +222,7 @@ module mk_agu
       .rst_ni           (rst_ni),
       .twist_i          (a_cfg_q.twist),
       .chunk_i          (a_cfg_q.chunk_load),
+      .chunk_avail_i    (!a_cfg_q.factor || tw_avail_i),
       .log_n_i          (a_cfg_q.log_n),
       .last_word_i      (a_cfg_q.load_last),
       .start_i          (a_start_q && (a_cfg_q.op == AguLoad)),
@@ -288,43 +289,51 @@ module mk_agu
   assign swr_tag_o   = line_tag_q[TagStages-1];
 
   // Stage twiddles
+  // Chunk loads of either generator take their factors from the stage
+  // channel, because both reach the multipliers of datapath 0. A chunk word's
+  // factor pops when the word reaches the multipliers, LoadTap stages later
+  // on the line than a stage read's.
+  logic                 stage_factor;
+  logic                 chunk_factor;
+  logic                 chunk_claim;
   logic [PopStages-1:0] pop_q;
 
-  if (CanLead) begin : g_leader
-    mk_agu_twreq u_twreq (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .start_i       (a_start_q && (a_cfg_q.op == AguStage) && a_cfg_q.factor && a_lead_q),
-        .kill_i        (a_stop),
-        .last_word_i   (a_cfg_q.last_word),
-        .bit_map_i     (a_cfg_q.bit_map),
-        .tw_i          (a_cfg_q.tw),
-        .tw_req_valid_o(tw_req_valid_o),
-        .tw_req_ready_i(tw_req_ready_i),
-        .tw_req_o      (tw_req_o)
-    );
+  assign stage_factor = CanLead && (a_cfg_q.op == AguStage) && a_cfg_q.factor && a_lead_q;
+  assign chunk_factor = (a_cfg_q.op == AguLoad) && a_cfg_q.chunk_load && a_cfg_q.factor;
+  assign chunk_claim  = tl_valid && chunk_factor;
 
-    assign tw_claim_o = rd_issue && a_cfg_q.factor && a_lead_q;
+  mk_agu_twreq u_twreq (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (a_start_q && (stage_factor || chunk_factor)),
+      .kill_i        (a_stop),
+      .last_word_i   (a_cfg_q.load_last),
+      .bit_map_i     (a_cfg_q.bit_map),
+      .tw_i          (a_cfg_q.tw),
+      .tw_req_valid_o(tw_req_valid_o),
+      .tw_req_ready_i(tw_req_ready_i),
+      .tw_req_o      (tw_req_o)
+  );
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        pop_q <= '0;
-      end else begin
-        pop_q <= {pop_q[PopStages-2:0], rd_valid_q && ctrl_factor_q && ctrl_lead_q};
+  assign tw_claim_o = (rd_issue && stage_factor) || chunk_claim;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_q <= '0;
+    end else begin
+      pop_q <= {pop_q[PopStages-2:0], CanLead && rd_valid_q && ctrl_factor_q && ctrl_lead_q};
+      if (chunk_claim) begin
+        pop_q[LoadTap] <= 1'b1;
       end
     end
+  end
 
-    assign tw_pop_o = pop_q[PopStages-1];
-  end else begin : g_follower
-    // The follower's factors are the leader's, so it only waits on tw_avail_i
-    assign tw_req_valid_o = 1'b0;
-    assign tw_req_o = '0;
-    assign tw_claim_o = 1'b0;
-    assign pop_q = '0;
-    assign tw_pop_o = 1'b0;
+  assign tw_pop_o = pop_q[PopStages-1];
 
-    logic unused_twiddle;
-    assign unused_twiddle = ^{tw_req_ready_i, a_cfg_q.tw, ctrl_factor_q, a_lead_q, ctrl_lead_q};
+  if (!CanLead) begin : g_follower
+    // The follower's stage factors are the leader's, so it only waits on tw_avail_i
+    logic unused_lead;
+    assign unused_lead = ^{a_lead_q, ctrl_lead_q};
 
     `MK_ASSERT(FollowerFused, accept && cmd_i.op == AguStage |-> cmd_i.xform == XformMulForward,
                clk_i, rst_ni)
@@ -411,6 +420,10 @@ module mk_agu
       CmdChunkLegal,
       accept && cmd_i.chunk.pass != ChunkOff |-> cmd_i.op inside {AguLoad, AguStore} && cmd_i.log_n >= 5'd12 && cmd_i.chunk.split_log inside {2'd1, 2'd2} && !cmd_i.twist && !cmd_i.solo,
       clk_i, rst_ni)
+  `MK_ASSERT(
+      CmdSubJobLegal,
+      accept && cmd_i.large_job.sub_job |-> cmd_i.chunk.pass == ChunkOff && cmd_i.large_job.split_log inside {2'd1, 2'd2} && 32'(cmd_i.large_job.segment) < (32'd1 << cmd_i.large_job.split_log),
+      clk_i, rst_ni)
   `MK_ASSERT(CmdSoloBuild, accept |-> !cmd_i.solo || (NumDatapaths == 1), clk_i, rst_ni)
   `MK_ASSERT(
       CmdSecondOperandB,
@@ -425,6 +438,7 @@ module mk_agu
   `MK_ASSERT(LoadsApartFromStages, tl_valid_o |-> !(|line_busy_q[LoadTap-1:0]), clk_i, rst_ni)
   `MK_ASSERT(StoreAfterReady, st_valid_o |-> $past(st_ready_i), clk_i, rst_ni)
   `MK_ASSERT(ClaimOnlyAvailable, tw_claim_o |-> tw_avail_i, clk_i, rst_ni)
+  `MK_ASSERT(ChunkPopApart, chunk_claim |-> !pop_q[LoadTap-1], clk_i, rst_ni)
   `MK_ASSERT(ReadOnlyWithRoom, rd_valid_o |-> $past(wb_room_i), clk_i, rst_ni)
   `MK_ASSERT(WritesWithinPass, wr_count_q <= b_expect_q || !b_active_q || b_abort_q, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(CmdValidKnown, cmd_valid_i, clk_i, rst_ni)

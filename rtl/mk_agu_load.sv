@@ -7,8 +7,8 @@
 // cycle, lowest location first, to the butterfly's load port once the
 // twist factor of that word is available. Twist requests run ahead from
 // their own counter because the unpacker delivers words in location order.
-// A chunk load takes one word per cycle on slot 0 and sends it on at once,
-// tagged with its row in the chunk.
+// A chunk load takes one word per cycle on slot 0 and sends it on, tagged
+// with its row in the chunk, once its stage-channel factor is available.
 module mk_agu_load
   import mk_pkg::*;
 (
@@ -16,6 +16,7 @@ module mk_agu_load
     input  logic                      rst_ni,
     input  logic                      twist_i,
     input  logic                      chunk_i,
+    input  logic                      chunk_avail_i,
     input  log_n_t                    log_n_i,
     input  loc_t                      last_word_i,
     input  logic                      start_i,
@@ -114,7 +115,7 @@ module mk_agu_load
 
   assign staged_count = StagedWidth'(staged_q[0]) + StagedWidth'(staged_q[1]);
   assign head = !(staged_q[0] && (!staged_q[1] || entry_loc_q[0] < entry_loc_q[1]));
-  assign send = go_i && (|staged_q) && (chunk_i || tw_ld_avail_i);
+  assign send = go_i && (|staged_q) && (chunk_i ? chunk_avail_i : tw_ld_avail_i);
   assign ld_ready_o = go_i && (plain || staged_count == '0 || (staged_count == StagedWidth'(1) && send));
 
   // Rows sent, the tag of a chunk load word

@@ -12,6 +12,24 @@ package mk_agu_pkg;
   // Loc bit b takes bit map[b] of the counter value
   typedef logic [LocWidth-1:0][MapIdxWidth-1:0] bit_map_t;
 
+  localparam int unsigned LargeMultipleWidth = 3;
+  localparam int unsigned LargeAmountWidth = 5;
+
+  // Exponent rule of a large job's pass, in psi' units: exp = +-(multiple * B)
+  // << amount, with B = fixed | (loc & j_mask), or with the radix-16 digits of
+  // loc reversed and shifted down by reverse_shift. A linear rule counts the
+  // words in load order instead of the read order of a stage pass.
+  typedef struct packed {
+    logic                          on;
+    logic                          linear;
+    logic                          reverse;
+    logic [LocBitIdxWidth-1:0]     reverse_shift;
+    logic [PsiExpWidth-1:0]        fixed;
+    logic [LargeMultipleWidth-1:0] multiple;
+    logic [LargeAmountWidth-1:0]   amount;
+    tw_large_t                     job;
+  } tw_large_rule_t;
+
   // Exponent rule of a pass: exp = +-((rho ? k : 1) * J) << amount,
   // J = loc & j_mask and k = (loc >> k_pos) & k_mask
   typedef struct packed {
@@ -25,6 +43,7 @@ package mk_agu_pkg;
     radix_e                    radix;
     logic [ShiftWidth-1:0]     shift;
     logic [ShiftWidth-1:0]     step;
+    tw_large_rule_t            large_rule;
   } tw_rule_t;
 
   // A chunk load counts load_last + 1 words in and last_word + 1 written
@@ -50,6 +69,15 @@ package mk_agu_pkg;
 
   function automatic loc_t gray(input loc_t value);
     return value ^ (value >> 1);
+  endfunction
+
+  // Radix-16 digits of a loc in reverse order
+  function automatic loc_t digit_reverse(input loc_t value);
+    loc_t out;
+    for (int unsigned d = 0; d < LocWidth / 4; d++) begin
+      out[4*(LocWidth/4-1-d)+:4] = value[4*d+:4];
+    end
+    return out;
   endfunction
 
   function automatic loc_t apply_map(input loc_t value, input bit_map_t bit_map, input loc_t mask);
@@ -299,10 +327,57 @@ package mk_agu_pkg;
     return bit_map;
   endfunction
 
+  // Cross twiddle of chunk load word j: E = unit * (c * Q + j) with Q = C / N2
+  // points of a segment per chunk, and D = unit * R. The unit is psi_N for a
+  // negacyclic pass and omega_N otherwise.
+  function automatic tw_rule_t cross_rule(input log_n_t log_n, input int unsigned split_log,
+                                          input logic negacyclic, input loc_t rows,
+                                          input logic [ChunkIdxWidth-1:0] index);
+    tw_rule_t    rule;
+    int unsigned chunk_log;
+    chunk_log = chunk_log_of(log_n);
+
+    rule = '0;
+    rule.op = TwCross;
+    rule.radix = Radix16;
+    rule.j_mask = rows;
+    rule.step = ShiftWidth'(15 + chunk_log - 32'(log_n) - split_log);
+    rule.large_rule.on = 1'b1;
+    rule.large_rule.linear = 1'b1;
+    rule.large_rule.fixed = PsiExpWidth'(index) << (chunk_log - split_log);
+    rule.large_rule.multiple = LargeMultipleWidth'(1);
+    rule.large_rule.amount = LargeAmountWidth'((negacyclic ? 18 : 19) - 32'(log_n) - split_log);
+    rule.large_rule.job = '{
+        split: SplitLogWidth'(split_log),
+        segment: '0,
+        negacyclic: negacyclic
+    };
+    return rule;
+  endfunction
+
+  // The inverse cross of a negacyclic job scales output segment n2 by
+  // psi_N^(-N1 n2), a TwCross with a constant exponent and no group term
+  function automatic tw_rule_t inverse_cross_rule(input int unsigned split_log);
+    tw_rule_t rule;
+    rule = '0;
+    rule.op = TwCross;
+    rule.radix = Radix16;
+    rule.negate = 1'b1;
+    rule.step = ShiftWidth'(PsiExpWidth);
+    rule.large_rule.on = 1'b1;
+    rule.large_rule.linear = 1'b1;
+    rule.large_rule.fixed = PsiExpWidth'(1);
+    rule.large_rule.multiple = LargeMultipleWidth'(1);
+    rule.large_rule.amount = LargeAmountWidth'(PsiExpWidth - 1 - split_log);
+    rule.large_rule.job = '{split: SplitLogWidth'(split_log), segment: '0, negacyclic: 1'b0};
+    return rule;
+  endfunction
+
   // Chunk passes: a chunk of 2^ChunkLogLimit points, or N1 = 2^m where that is
   // smaller, fills 2^(chunk_log - 4) words of the scratchpad
-  function automatic agu_pass_t decode_chunk(input agu_op_e op, input log_n_t log_n,
-                                             input chunk_cmd_t chunk);
+  function automatic agu_pass_t decode_chunk(
+      input agu_op_e op, input log_n_t log_n, input chunk_cmd_t chunk,
+      input logic [ChunkIdxWidth-1:0] index, input logic negacyclic);
     agu_pass_t   cfg;
     int unsigned width;
     int unsigned split_log;
@@ -330,14 +405,29 @@ package mk_agu_pkg;
         // Carry words go straight to the scratchpad at loc = w
         cfg.chunk_load = (chunk.pass != ChunkCarry);
         unique case (chunk.pass)
-          ChunkCross: cfg.bu_mode = '{op: BuForward, radix: split_radix};
+          ChunkCross: begin
+            cfg.bu_mode = '{op: BuForward, radix: split_radix};
+            cfg.factor = 1'b1;
+            cfg.mm_sel = MmFactor;
+            cfg.tw = cross_rule(log_n, split_log, 1'b0, cfg.load_last, index);
+          end
           ChunkCrossNegacyclic: begin
             // Load words carry 8 points, so twice as many come in
             cfg.bu_mode = '{op: BuForward, radix: radix_e'(split_log)};
             cfg.swr_mode.pack_odd = 1'b1;
             cfg.load_last = low_mask(width + 1);
+            cfg.factor = 1'b1;
+            cfg.mm_sel = MmFactor;
+            cfg.tw = cross_rule(log_n, split_log, 1'b1, cfg.load_last, index);
           end
-          ChunkCrossInverse: cfg.bu_mode = '{op: BuInverse, radix: split_radix};
+          ChunkCrossInverse: begin
+            cfg.bu_mode = '{op: BuInverse, radix: split_radix};
+            if (negacyclic) begin
+              cfg.factor = 1'b1;
+              cfg.mm_sel = MmFactor;
+              cfg.tw = inverse_cross_rule(split_log);
+            end
+          end
           ChunkInterleave: begin
             cfg.swr_mode = '{
                 op: SwrExchangeInverse,
@@ -378,11 +468,68 @@ package mk_agu_pkg;
     return cfg;
   endfunction
 
-  function automatic agu_pass_t decode_command(input pass_cmd_t cmd, input logic leader);
-    if (cmd.chunk.pass != ChunkOff) begin
-      return decode_chunk(cmd.op, cmd.log_n, cmd.chunk);
+  // Lane shift step of a final factor, -39 m 2^(1 - split) mod 192 for
+  // m = 2 k2 + negacyclic, because psi'^(2^13) = 2^39
+  typedef logic [1:0][2**LargeMultipleWidth-1:0][ShiftWidth-1:0] final_steps_t;
+
+  function automatic final_steps_t final_steps();
+    final_steps_t steps;
+    int unsigned  turn;
+    for (int unsigned split = 1; split <= MaxSplitLog; split++) begin
+      for (int unsigned m = 0; m < 2 ** LargeMultipleWidth; m++) begin
+        turn = (39 * (m << (MaxSplitLog - split)) / 2) % 192;
+        steps[split-1][m] = ShiftWidth'((192 - turn) % 192);
+      end
     end
-    return decode_pass(
+    return steps;
+  endfunction
+
+  localparam final_steps_t FinalSteps = final_steps();
+
+  // Final factor of sub-job k2 in its last inverse pass, in place of N1^-1.
+  // Lane l of the word at loc holds n1 = base + l N1 / 16, with base = loc
+  // after a product and the digit-reversed loc after NTT_INV. Lane 0 gets
+  // N^-1 psi_N^(-(2 k2 + negacyclic) base), and the lane ratio is a power of
+  // two except for a negacyclic job at N2 = 4, which takes TwFinal.
+  function automatic agu_pass_t final_rule(
+      input agu_pass_t pass, input log_n_t log_n, input logic [SplitLogWidth-1:0] split,
+      input logic [SegmentWidth-1:0] segment, input logic negacyclic, input logic reverse);
+    agu_pass_t   cfg;
+    int unsigned width;
+    int unsigned split_log;
+    int unsigned multiple;
+    logic        ramp;
+
+    width = 32'(log_n) - 4;
+    split_log = 32'(split);
+    multiple = 2 * 32'(segment) + 32'(negacyclic);
+    ramp = negacyclic && (split_log == MaxSplitLog);
+
+    cfg = pass;
+    cfg.tw.op = ramp ? TwFinal : TwShift;
+    cfg.tw.negate = 1'b1;
+    cfg.tw.j_mask = low_mask(width);
+    cfg.tw.shift = ShiftWidth'(192 - 32'(log_n) - split_log);
+    cfg.tw.step = ramp ? '0 : FinalSteps[split_log==MaxSplitLog][multiple];
+    cfg.tw.large_rule.on = 1'b1;
+    cfg.tw.large_rule.reverse = reverse;
+    cfg.tw.large_rule.reverse_shift = LocBitIdxWidth'(LocWidth - (width & ~32'd3));
+    cfg.tw.large_rule.multiple = LargeMultipleWidth'(multiple);
+    cfg.tw.large_rule.amount = LargeAmountWidth'(PsiExpWidth - 1 - 32'(log_n) - split_log);
+    if (ramp) begin
+      cfg.tw.large_rule.job = '{split: split, segment: segment, negacyclic: negacyclic};
+    end
+    return cfg;
+  endfunction
+
+  function automatic agu_pass_t decode_command(input pass_cmd_t cmd, input logic leader);
+    agu_pass_t cfg;
+    logic      last;
+    if (cmd.chunk.pass != ChunkOff) begin
+      return
+          decode_chunk(cmd.op, cmd.log_n, cmd.chunk, cmd.large_job.chunk, cmd.large_job.negacyclic);
+    end
+    cfg = decode_pass(
         cmd.op,
         cmd.xform,
         cmd.log_n,
@@ -393,6 +540,19 @@ package mk_agu_pkg;
         cmd.operand_b,
         leader
     );
+    last = (32'(cmd.stage) + 1 == 32'(num_stages(cmd.log_n)));
+    if (cmd.large_job.sub_job && cmd.op == AguStage && last
+        && cmd.xform inside {XformMulInverse, XformNttInverse}) begin
+      cfg = final_rule(
+          cfg,
+          cmd.log_n,
+          cmd.large_job.split_log,
+          cmd.large_job.segment,
+          cmd.large_job.negacyclic,
+          cmd.xform == XformNttInverse
+      );
+    end
+    return cfg;
   endfunction
 
 endpackage

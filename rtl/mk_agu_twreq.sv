@@ -1,11 +1,12 @@
-// Stage twiddle requests of the leader, one per word in read order
+// Stage-channel twiddle requests, one per word in read order or chunk load order
 
 `include "mk_assert.svh"
 
 // A second copy of the read counter runs ahead of the reads and turns each
 // location into a twiddle request. The three stages (location, exponent
 // operands, exponent) move together and stop only while the output waits
-// for the generator, so a started pass delivers one request per cycle.
+// for the generator, so a started pass delivers one request per cycle. A
+// chunk load counts its words in load order instead.
 module mk_agu_twreq
   import mk_pkg::*;
   import mk_agu_pkg::*;
@@ -57,7 +58,7 @@ module mk_agu_twreq
       loc_valid_q <= 1'b0;
     end else if (advance) begin
       loc_valid_q <= active_q && !start_i;
-      loc_q       <= apply_map(gray(count_q), bit_map_i, last_word_i);
+      loc_q <= tw_i.large_rule.linear ? count_q : apply_map(gray(count_q), bit_map_i, last_word_i);
     end
   end
 
@@ -65,6 +66,12 @@ module mk_agu_twreq
   logic                    operand_valid_q;
   loc_t                    j_q;
   logic [TwDigitWidth-1:0] k_q;
+  logic [ PsiExpWidth-1:0] base_q;
+  loc_t                    reversed;
+  loc_t                    large_loc;
+
+  assign reversed  = digit_reverse(loc_q) >> tw_i.large_rule.reverse_shift;
+  assign large_loc = tw_i.large_rule.reverse ? reversed : loc_q & tw_i.j_mask;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -77,6 +84,7 @@ module mk_agu_twreq
       operand_valid_q <= loc_valid_q;
       j_q             <= loc_q & tw_i.j_mask;
       k_q             <= TwDigitWidth'(loc_q >> tw_i.k_pos) & tw_i.k_mask;
+      base_q          <= tw_i.large_rule.fixed | PsiExpWidth'(large_loc);
     end
   end
 
@@ -90,6 +98,14 @@ module mk_agu_twreq
   assign product  = (TwRuleExpWidth'(tw_i.rho ? k_q : TwDigitWidth'(1)) * TwRuleExpWidth'(j_q)) << tw_i.amount;
   assign exponent = PsiExpWidth'(tw_i.negate ? TwRuleExpWidth'(-product) : product) << TwRuleExpScale;
 
+  // Large jobs count in psi' directly
+  logic [PsiExpWidth-1:0] large_product;
+  logic [PsiExpWidth-1:0] large_exponent;
+
+  assign large_product = PsiExpWidth'(PsiExpWidth'(tw_i.large_rule.multiple) * base_q)
+      << tw_i.large_rule.amount;
+  assign large_exponent = tw_i.negate ? -large_product : large_product;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_valid_q <= 1'b0;
@@ -97,13 +113,14 @@ module mk_agu_twreq
     end else if (kill_i) begin
       req_valid_q <= 1'b0;
     end else if (advance) begin
-      req_valid_q <= operand_valid_q;
-      req_q.op    <= tw_i.op;
-      req_q.exp   <= exponent;
-      req_q.k     <= tw_i.rho ? k_q : '0;
-      req_q.radix <= tw_i.radix;
-      req_q.shift <= tw_i.shift;
-      req_q.step  <= tw_i.step;
+      req_valid_q     <= operand_valid_q;
+      req_q.op        <= tw_i.op;
+      req_q.exp       <= tw_i.large_rule.on ? large_exponent : exponent;
+      req_q.k         <= tw_i.rho ? k_q : '0;
+      req_q.radix     <= tw_i.radix;
+      req_q.shift     <= tw_i.shift;
+      req_q.step      <= tw_i.step;
+      req_q.large_job <= tw_i.large_rule.job;
     end
   end
 

@@ -346,6 +346,21 @@ package mk_pkg;
     logic [SplitLogWidth-1:0] split_log;
   } chunk_cmd_t;
 
+  // Factors of a large job's passes
+  // A chunk load forms its cross twiddles from the chunk index, and the last
+  // inverse pass of a sub-job (sub_job set) takes the large job's final factor
+  // of segment k2 in place of N1^-1. A chunk pass takes its split from
+  // chunk.split_log, and negacyclic selects the shift of the inverse cross.
+  localparam int unsigned ChunkIdxWidth = 4;
+
+  typedef struct packed {
+    logic                     sub_job;
+    logic [SplitLogWidth-1:0] split_log;
+    logic [SegmentWidth-1:0]  segment;
+    logic                     negacyclic;
+    logic [ChunkIdxWidth-1:0] chunk;
+  } pass_large_t;
+
   typedef struct packed {
     agu_op_e                  op;
     xform_e                   xform;
@@ -356,6 +371,7 @@ package mk_pkg;
     logic                     solo;
     logic                     operand_b;
     chunk_cmd_t               chunk;
+    pass_large_t              large_job;
   } pass_cmd_t;
 
   // Scratchpad that datapath 0 works on in the single-datapath build

@@ -39,6 +39,7 @@ module tb_mk_agu_chunk;
   logic      [Agus-1:0]      wr_done;
   logic      [Agus-1:0]      tw_req_valid;
   tw_req_t   [Agus-1:0]      tw_req;
+  logic      [Agus-1:0]      tw_avail;
   logic      [Agus-1:0]      tw_claim;
   logic      [Agus-1:0]      tw_pop;
   logic      [Agus-1:0][1:0] ld_valid;
@@ -84,7 +85,7 @@ module tb_mk_agu_chunk;
         .tw_req_valid_o   (tw_req_valid[d]),
         .tw_req_ready_i   (1'b1),
         .tw_req_o         (tw_req[d]),
-        .tw_avail_i       (1'b0),
+        .tw_avail_i       (tw_avail[d]),
         .tw_claim_o       (tw_claim[d]),
         .tw_pop_o         (tw_pop[d]),
         .ld_valid_i       (ld_valid[d]),
@@ -109,9 +110,23 @@ module tb_mk_agu_chunk;
   end
 
   // Vectors of one pass
+  // A request is compared on the fields that the model gives: op, exp, shift,
+  // step, split, segment and negacyclic
+  typedef logic [6:0][31:0] req_fields_t;
+
   int m;
   int split_log;
   int pass_code;
+  int negacyclic;
+  logic factor;
+  req_fields_t exp_req[int][int];
+  // Sub-job last pass: k2, xform and stage, reads and requests in read order
+  logic final_mode;
+  int final_k2;
+  int final_xform;
+  int final_stage;
+  loc_t exp_read[$];
+  req_fields_t exp_final_req[$];
   logic [63:0] hdr[8];
   int rows;
   int words;
@@ -151,17 +166,28 @@ module tb_mk_agu_chunk;
     int code;
     string tok;
     logic [63:0] value;
+    int chunk_id;
+    req_fields_t fields;
     exp_write.delete();
     exp_store.delete();
+    exp_req.delete();
+    factor = 1'b0;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "no chunk vectors %s", path);
-    code = $fscanf(fd, "%s %d %d %d", tok, m, split_log, pass_code);
+    code = $fscanf(fd, "%s %d %d %d %d", tok, m, split_log, pass_code, negacyclic);
     for (int i = 0; i < 8; i++) code = $fscanf(fd, "%h", hdr[i]);
     while ($fscanf(
         fd, "%s %h", tok, value
     ) == 2) begin
       if (tok == "G") exp_write.push_back(loc_t'(value));
       else if (tok == "W") exp_store.push_back(loc_t'(value));
+      else if (tok == "T") begin
+        chunk_id = int'(value);
+        code = $fscanf(fd, "%h", value);
+        for (int f = 6; f >= 0; f--) code = $fscanf(fd, "%h", fields[f]);
+        exp_req[chunk_id][int'(value)] = fields;
+        factor = 1'b1;
+      end
     end
     $fclose(fd);
     exp_bu = '{op: bu_op_e'(hdr[0]), radix: radix_e'(hdr[1])};
@@ -209,6 +235,26 @@ module tb_mk_agu_chunk;
   int abort_left[Agus];
   logic aborted[Agus];
   int aborted_passes;
+  // Stage twiddles: requests of the newest load, factors held, claims waiting for their pop
+  int req_chunk[Agus];
+  int req_next[Agus];
+  int tokens[Agus];
+  int claim_at[Agus][$];
+  int requests_checked;
+  int read_next;
+  logic claimed[Agus];
+
+  function automatic req_fields_t fields_of(input tw_req_t req);
+    return {
+      32'(req.op),
+      32'(req.exp),
+      32'(req.shift),
+      32'(req.step),
+      32'(req.large_job.split),
+      32'(req.large_job.segment),
+      32'(req.large_job.negacyclic)
+    };
+  endfunction
 
   function automatic int group_rows(input swr_mode_t mode);
     unique case (mode.op)
@@ -230,15 +276,32 @@ module tb_mk_agu_chunk;
           cmd[d].xform = XformMulForward;
           cmd[d].chunk.pass = chunk_pass_e'(pass_code);
           cmd[d].chunk.split_log = 2'(split_log);
+          cmd[d].large_job.chunk = ChunkIdxWidth'(queue[d][0].chunk);
+          cmd[d].large_job.negacyclic = negacyclic[0];
+          if (final_mode) begin
+            cmd[d].op = AguStage;
+            cmd[d].xform = xform_e'(final_xform);
+            cmd[d].stage = StageIdxWidth'(final_stage);
+            cmd[d].chunk = '0;
+            cmd[d].large_job = '{
+                sub_job: 1'b1,
+                split_log: SplitLogWidth'(split_log),
+                segment: SegmentWidth'(final_k2),
+                negacyclic: negacyclic[0],
+                chunk: '0
+            };
+          end
         end
         st_ready[d] = ($urandom % 4 != 0);
+        tw_avail[d] = tokens[d] > 0 && ($urandom % 4 != 0);
 
         // An abort flushes the switcher and stops the DMA
         abort[d] = abort_left[d] > 0;
         if (abort[d]) begin
           abort_left[d]--;
           wb_q[d].delete();
-          ld_valid[d]   = 2'b00;
+          tokens[d] = 0;
+          ld_valid[d] = 2'b00;
           ld_pending[d] = 1'b0;
         end
 
@@ -246,7 +309,7 @@ module tb_mk_agu_chunk;
         wr_done[d] = wb_q[d].size() != 0 && wb_q[d][0].at <= cycle;
 
         // DMA: chunk words one per cycle on slot 0, carry words in pairs by bank
-        if (!ld_pending[d] && !abort[d] && !aborted[d]) begin
+        if (!ld_pending[d] && !abort[d] && !aborted[d] && !final_mode) begin
           ld_valid[d] = 2'b00;
           if (running[d].size() != 0 && !running[d][0].is_store && ld_next[d] < rows
               && ($urandom % 4 != 0)) begin
@@ -281,138 +344,273 @@ module tb_mk_agu_chunk;
           running[d].push_back(queue[d].pop_front());
           if (running[d].size() == 1) chunk = running[d][0].chunk;
         end
-        check(
-            !rd_valid[d] && !tw_req_valid[d] && !tw_claim[d] && !tw_pop[d]
-              && !tw_ld_req_valid[d] && !tw_ld_claim[d] && !tw_ld_pop[d],
-            "stage read or twiddle traffic in a chunk pass");
+        check(!tw_ld_req_valid[d] && !tw_ld_claim[d] && !tw_ld_pop[d],
+              "load-twist traffic in a chunk pass");
 
-        // Load words into the datapath
-        if (ld_pending[d] && ld_ready[d]) begin
-          ld_next[d] += int'(ld_valid[d][0]) + int'(ld_valid[d][1]);
-          ld_pending[d] = 1'b0;
+        // Stage twiddles, compared with the model's requests of the chunk
+        if (cmd_valid[d] && cmd_ready[d] && cmd[d].op == AguLoad) begin
+          req_chunk[d] = int'(cmd[d].large_job.chunk);
+          req_next[d]  = 0;
         end
-        if (tl_valid[d]) begin
-          check(!carry, "carry word sent into the datapath");
-          check(!abort[d] && !aborted[d], "chunk word sent after an abort");
-          check(tl_data[d] == point_ids(chunk, tl_next[d]), $sformatf(
-                "agu %0d chunk %0d load word %0d out of order", d, chunk, tl_next[d]));
-          check(bu_mode[d] == exp_bu && swr_mode[d] == exp_swr && mm_sel[d] == MmOne,
-                "datapath controls of the chunk load");
-          line_at[d].push_back(cycle + int'(LoadToSwr));
-          line_row[d].push_back(tl_next[d]);
-          tl_next[d]++;
-        end
-
-        // Tags at the switcher, and the model's writes of each finished group
-        if (swr_valid[d]) begin
-          int row;
-          check(line_at[d].size() != 0 && line_at[d][0] == cycle, "tag latency");
-          row = line_row[d].size() ? line_row[d][0] : -1;
-          if (line_at[d].size() != 0) begin
-            void'(line_at[d].pop_front());
-            void'(line_row[d].pop_front());
+        if (final_mode) begin
+          check(!tl_valid[d], "load word in a sub-job's last pass");
+          if (rd_valid[d]) begin
+            check(read_next < exp_read.size() && loc_of(rd_loc[d]) == exp_read[read_next],
+                  $sformatf("last pass read %0d: loc %h", read_next, loc_of(rd_loc[d])));
+            read_next++;
           end
-          check(swr_tag[d].loc == loc_t'(row), $sformatf(
-                "agu %0d tag %h for row %0d", d, swr_tag[d].loc, row));
-          check(swr_tag[d].last == (row == rows - 1), "last flag of the chunk");
-          group_fill[d]++;
-          if (group_fill[d] == group_rows(exp_swr)) begin
-            int outs;
-            outs = exp_swr.pack_odd ? group_fill[d] / 2 : group_fill[d];
-            for (int q = 0; q < outs; q++) begin
-              check(write_next[d] < exp_write.size(), "more switcher writes than the model's");
-              if (write_next[d] < exp_write.size()) begin
-                wb_q[d].push_back('{loc: exp_write[write_next[d]], at: cycle + int'(SwrDelay) + q
-                                  });
-                write_next[d]++;
-              end
+          if (tw_req_valid[d]) begin
+            check(d == 0, "request of the second generator in a stage pass");
+            check(req_next[d] < exp_final_req.size() && fields_of(tw_req[d]
+                  ) == exp_final_req[req_next[d]] && tw_req[d].k == '0, $sformatf(
+                  "final factor request %0d: %p", req_next[d], fields_of(tw_req[d])));
+            req_next[d]++;
+            requests_checked++;
+            tokens[d]++;
+          end
+          if (swr_valid[d]) wb_q[d].push_back('{loc: swr_tag[d].loc, at: cycle + int'(SwrDelay)});
+        end else begin
+          check(!rd_valid[d], "stage read in a chunk pass");
+          if (tw_req_valid[d]) begin
+            check(factor, "twiddle request of a chunk load without factors");
+            check(exp_req.exists(req_chunk[d]) && exp_req[req_chunk[d]].exists(req_next[d]
+                  ) && fields_of(tw_req[d]
+                  ) == exp_req[req_chunk[d]][req_next[d]] && tw_req[d].k == '0 &&
+                      tw_req[d].radix == Radix16,
+                  $sformatf(
+                  "agu %0d chunk %0d request %0d: %p",
+                  d,
+                  req_chunk[d],
+                  req_next[d],
+                  fields_of(
+                      tw_req[d]
+                  )
+                  ));
+            req_next[d]++;
+            requests_checked++;
+            tokens[d]++;
+          end
+        end
+        if (tw_claim[d]) begin
+          check(tw_avail[d] && tokens[d] > 0, "claim without a factor");
+          check(final_mode || tl_valid[d], "claim apart from its load word");
+          tokens[d]--;
+          claim_at[d].push_back(cycle);
+        end
+        if (tw_pop[d]) begin
+          check(
+              claim_at[d].size() != 0 && claim_at[d][0] + int'(final_mode ? 12 : BuStages) == cycle,
+              "factor pop apart from the word at the multipliers");
+          if (claim_at[d].size() != 0) void'(claim_at[d].pop_front());
+        end
+        // Words claimed before an abort still pop their factors as they drain
+        // A stage read follows its claim by one cycle
+        if (final_mode) check(rd_valid[d] == claimed[d], "stage read without its claim");
+        claimed[d] = tw_claim[d];
+
+        if (final_mode) begin
+          if (wr_done[d]) begin
+            void'(wb_q[d].pop_front());
+            written[d]++;
+          end
+          if (done[d]) begin
+            check(running[d].size() != 0, "done without a pass");
+            if (running[d].size() != 0) void'(running[d].pop_front());
+            check(
+                read_next == words && req_next[d] == words && written[d] == words
+                  && claim_at[d].size() == 0,
+                $sformatf(
+                "last pass: %0d reads, %0d requests, %0d writes of %0d words",
+                read_next,
+                req_next[d],
+                written[d],
+                words
+                ));
+            written[d] = 0;
+            passes_run++;
+          end
+        end else begin
+
+          // Load words into the datapath
+          if (ld_pending[d] && ld_ready[d]) begin
+            ld_next[d] += int'(ld_valid[d][0]) + int'(ld_valid[d][1]);
+            ld_pending[d] = 1'b0;
+          end
+          if (tl_valid[d]) begin
+            check(!carry, "carry word sent into the datapath");
+            check(!abort[d] && !aborted[d], "chunk word sent after an abort");
+            check(tl_data[d] == point_ids(chunk, tl_next[d]), $sformatf(
+                  "agu %0d chunk %0d load word %0d out of order", d, chunk, tl_next[d]));
+            check(
+                bu_mode[d] == exp_bu && swr_mode[d] == exp_swr
+                && mm_sel[d] == (factor ? MmFactor : MmOne),
+                "datapath controls of the chunk load");
+            line_at[d].push_back(cycle + int'(LoadToSwr));
+            line_row[d].push_back(tl_next[d]);
+            tl_next[d]++;
+          end
+
+          // Tags at the switcher, and the model's writes of each finished group
+          if (swr_valid[d]) begin
+            int row;
+            check(line_at[d].size() != 0 && line_at[d][0] == cycle, "tag latency");
+            row = line_row[d].size() ? line_row[d][0] : -1;
+            if (line_at[d].size() != 0) begin
+              void'(line_at[d].pop_front());
+              void'(line_row[d].pop_front());
             end
+            check(swr_tag[d].loc == loc_t'(row), $sformatf(
+                  "agu %0d tag %h for row %0d", d, swr_tag[d].loc, row));
+            check(swr_tag[d].last == (row == rows - 1), "last flag of the chunk");
+            group_fill[d]++;
+            if (group_fill[d] == group_rows(exp_swr)) begin
+              int outs;
+              outs = exp_swr.pack_odd ? group_fill[d] / 2 : group_fill[d];
+              for (int q = 0; q < outs; q++) begin
+                check(write_next[d] < exp_write.size(), "more switcher writes than the model's");
+                if (write_next[d] < exp_write.size()) begin
+                  wb_q[d].push_back('{loc: exp_write[write_next[d]],
+                                    at: cycle + int'(SwrDelay) + q});
+                  write_next[d]++;
+                end
+              end
+              group_fill[d] = 0;
+            end
+          end
+
+          if (abort[d]) begin
+            aborted[d] = 1'b1;
+            line_at[d].delete();
+            line_row[d].delete();
             group_fill[d] = 0;
           end
-        end
 
-        if (abort[d]) begin
-          aborted[d] = 1'b1;
-          line_at[d].delete();
-          line_row[d].delete();
-          group_fill[d] = 0;
-        end
-
-        // Scratchpad writes: switcher write-back and carry load ports
-        if (wr_done[d]) begin
-          wb_t e;
-          e = wb_q[d].pop_front();
-          check(wr_chunk[d][e.loc] != chunk, $sformatf("loc %h written twice", e.loc));
-          wr_chunk[d][e.loc] = chunk;
-          written[d]++;
-          if (st_valid[d] && st_loc[d].bank == ^e.loc) conflicts++;
-        end
-        for (int b = 0; b < 2; b++) begin
-          if (ld_wr_valid[d][b]) begin
-            loc_t loc;
-            check(!was_aborted, "carry write after an abort");
-            loc = loc_of('{bank: 1'(b), addr: ld_wr_addr[d][b]});
-            check(carry, "scratchpad load port outside the carry pass");
-            check(int'(loc) < words && ld_wr_data[d][b] == point_ids(chunk, int'(loc)),
-                  "carry word placement");
-            check(wr_chunk[d][loc] != chunk, $sformatf("loc %h written twice", loc));
-            wr_chunk[d][loc] = chunk;
+          // Scratchpad writes: switcher write-back and carry load ports
+          if (wr_done[d]) begin
+            wb_t e;
+            e = wb_q[d].pop_front();
+            check(wr_chunk[d][e.loc] != chunk, $sformatf("loc %h written twice", e.loc));
+            wr_chunk[d][e.loc] = chunk;
             written[d]++;
-            if (st_valid[d] && st_loc[d].bank == 1'(b)) conflicts++;
+            if (st_valid[d] && st_loc[d].bank == ^e.loc) conflicts++;
           end
-        end
-
-        // Store reads
-        if (st_valid[d]) begin
-          loc_t loc;
-          loc = loc_of(st_loc[d]);
-          check(running[d].size() != 0 && running[d][0].is_store, "store read outside a store");
-          check(!was_aborted, "store read after an abort");
-          check(st_next[d] < exp_store.size() && loc == exp_store[st_next[d]], $sformatf(
-                "agu %0d chunk %0d store read %0d: loc %h", d, chunk, st_next[d], loc));
-          check(wr_chunk[d][loc] == chunk, $sformatf("loc %h read before it was written", loc));
-          check(rd_chunk[d][loc] != chunk, $sformatf("loc %h read twice", loc));
-          rd_chunk[d][loc] = chunk;
-          st_next[d]++;
-        end
-
-        // Pass ends
-        if (done[d]) begin
-          check(running[d].size() != 0, "done without a pass");
-          if (running[d].size() != 0) begin
-            chunk_step_t j;
-            j = running[d].pop_front();
-            if (aborted[d]) begin
-              check(running[d].size() == 0 && wb_q[d].size() == 0, "passes left after an abort");
-              aborted[d] = 1'b0;
-              aborted_passes++;
-              st_next[d] = 0;
-              ld_next[d] = 0;
-              tl_next[d] = 0;
-              write_next[d] = 0;
-              written[d] = 0;
-              group_fill[d] = 0;
-            end else if (j.is_store) begin
-              check(st_next[d] == words, $sformatf(
-                    "store of chunk %0d read %0d of %0d words", j.chunk, st_next[d], words));
-              st_next[d] = 0;
-            end else begin
-              check(written[d] == words && ld_next[d] == rows && wb_q[d].size() == 0, $sformatf(
-                    "load of chunk %0d wrote %0d of %0d words", j.chunk, written[d], words));
-              check(carry || (tl_next[d] == rows && write_next[d] == exp_write.size()),
-                    "chunk load words");
-              ld_next[d] = 0;
-              tl_next[d] = 0;
-              write_next[d] = 0;
-              written[d] = 0;
-              group_fill[d] = 0;
+          for (int b = 0; b < 2; b++) begin
+            if (ld_wr_valid[d][b]) begin
+              loc_t loc;
+              check(!was_aborted, "carry write after an abort");
+              loc = loc_of('{bank: 1'(b), addr: ld_wr_addr[d][b]});
+              check(carry, "scratchpad load port outside the carry pass");
+              check(int'(loc) < words && ld_wr_data[d][b] == point_ids(chunk, int'(loc)),
+                    "carry word placement");
+              check(wr_chunk[d][loc] != chunk, $sformatf("loc %h written twice", loc));
+              wr_chunk[d][loc] = chunk;
+              written[d]++;
+              if (st_valid[d] && st_loc[d].bank == 1'(b)) conflicts++;
             end
-            passes_run++;
+          end
+
+          // Store reads
+          if (st_valid[d]) begin
+            loc_t loc;
+            loc = loc_of(st_loc[d]);
+            check(running[d].size() != 0 && running[d][0].is_store, "store read outside a store");
+            check(!was_aborted, "store read after an abort");
+            check(st_next[d] < exp_store.size() && loc == exp_store[st_next[d]], $sformatf(
+                  "agu %0d chunk %0d store read %0d: loc %h", d, chunk, st_next[d], loc));
+            check(wr_chunk[d][loc] == chunk, $sformatf("loc %h read before it was written", loc));
+            check(rd_chunk[d][loc] != chunk, $sformatf("loc %h read twice", loc));
+            rd_chunk[d][loc] = chunk;
+            st_next[d]++;
+          end
+
+          // Pass ends
+          if (done[d]) begin
+            check(running[d].size() != 0, "done without a pass");
+            if (running[d].size() != 0) begin
+              chunk_step_t j;
+              j = running[d].pop_front();
+              if (aborted[d]) begin
+                check(running[d].size() == 0 && wb_q[d].size() == 0, "passes left after an abort");
+                aborted[d] = 1'b0;
+                aborted_passes++;
+                st_next[d] = 0;
+                ld_next[d] = 0;
+                tl_next[d] = 0;
+                write_next[d] = 0;
+                written[d] = 0;
+                group_fill[d] = 0;
+              end else if (j.is_store) begin
+                check(st_next[d] == words, $sformatf(
+                      "store of chunk %0d read %0d of %0d words", j.chunk, st_next[d], words));
+                st_next[d] = 0;
+              end else begin
+                check(written[d] == words && ld_next[d] == rows && wb_q[d].size() == 0, $sformatf(
+                      "load of chunk %0d wrote %0d of %0d words", j.chunk, written[d], words));
+                check(carry || (tl_next[d] == rows && write_next[d] == exp_write.size()),
+                      "chunk load words");
+                ld_next[d] = 0;
+                tl_next[d] = 0;
+                write_next[d] = 0;
+                written[d] = 0;
+                group_fill[d] = 0;
+              end
+              passes_run++;
+            end
           end
         end
       end
     end
   end
+
+  // The last inverse pass of a sub-job on the first generator, with the
+  // final factor of segment k2 in place of N1^-1
+  task automatic run_final(input string path);
+    int fd;
+    int code;
+    int start;
+    string tok;
+    logic [63:0] value;
+    req_fields_t fields;
+    exp_read.delete();
+    exp_final_req.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "no final factor vectors %s", path);
+    code = $fscanf(
+        fd,
+        "%s %d %d %d %d %d %d",
+        tok,
+        m,
+        split_log,
+        final_k2,
+        negacyclic,
+        final_xform,
+        final_stage
+    );
+    while ($fscanf(
+        fd, "%s %h", tok, value
+    ) == 2) begin
+      if (tok == "R") exp_read.push_back(loc_t'(value));
+      else if (tok == "T") begin
+        code = $fscanf(fd, "%h", value);
+        for (int f = 6; f >= 0; f--) code = $fscanf(fd, "%h", fields[f]);
+        exp_final_req.push_back(fields);
+      end
+    end
+    $fclose(fd);
+    words = 1 << (m - 4);
+    read_next = 0;
+    req_next[0] = 0;
+    final_mode = 1'b1;
+    queue[0].push_back('{is_store: 1'b0, chunk: 0});
+    passes_queued++;
+    start = cycle;
+    while ((queue[0].size() || running[0].size()) && cycle - start < Timeout) begin
+      @(posedge clk);
+    end
+    check(cycle - start < Timeout, $sformatf("%s did not finish", path));
+    repeat (4) @(posedge clk);
+    final_mode = 1'b0;
+  endtask
 
   task automatic run_file(input string path);
     int start;
@@ -500,7 +698,14 @@ module tb_mk_agu_chunk;
       written[d] = 0;
       abort_left[d] = 0;
       aborted[d] = 1'b0;
+      req_chunk[d] = -1;
+      req_next[d] = 0;
+      tokens[d] = 0;
+      claimed[d] = 1'b0;
     end
+    final_mode = 1'b0;
+    requests_checked = 0;
+    tw_avail = '0;
     if (!$value$plusargs("chunk_vectors=%s", dir)) $fatal(1, "+chunk_vectors=DIR is required");
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
@@ -516,12 +721,20 @@ module tb_mk_agu_chunk;
     run_abort({dir, "/agu_interleave_16_1.txt"}, 1'b0);
     run_abort({dir, "/agu_carry_12_1.txt"}, 1'b0);
     run_abort({dir, "/agu_cross_16_2.txt"}, 1'b1);
+    fd = $fopen({dir, "/final_list.txt"}, "r");
+    if (fd == 0) $fatal(1, "no final factor list in %s", dir);
+    while ($fscanf(
+        fd, "%s", name
+    ) == 1) begin
+      run_final({dir, "/", name});
+    end
+    $fclose(fd);
     check(aborted_passes == 4, $sformatf("%0d of 4 chunk passes aborted", aborted_passes));
     check(conflicts == 0, $sformatf("%0d cycles read and wrote one bank", conflicts));
     check(passes_run == passes_queued, $sformatf(
           "%0d of %0d chunk passes ran", passes_run, passes_queued));
-    $display("agu chunks: %0d passes, %0d of them aborted, %0d bank clashes", passes_run,
-             aborted_passes, conflicts);
+    $display("agu chunks: %0d passes, %0d of them aborted, %0d bank clashes, %0d requests",
+             passes_run, aborted_passes, conflicts, requests_checked);
     $display("agu chunks: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "agu chunks: failures");
     $finish;
