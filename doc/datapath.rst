@@ -1120,8 +1120,9 @@ Chunk commands
 A chunk pass reaches the address generator as an ordinary load or store
 command whose ``chunk`` field (``mk_pkg::chunk_cmd_t``) is set. The command's
 log_n is log2 N1, and a chunk of C points is C/16 words of the scratchpad
-(1,024 in the default build, 256 in the layout build). Every other field of
-the command is zero.
+(1,024 in the default build, 256 in the layout build). The ``large_job``
+field (``mk_pkg::pass_large_t``) carries what the factors of a large job
+need, and every other field of the command is zero.
 
 .. list-table::
    :header-rows: 1
@@ -1134,15 +1135,61 @@ the command is zero.
        ``ChunkOff`` for every ordinary pass
    * - ``chunk.split_log``
      - log2 N2, 1 or 2
+   * - ``large_job.chunk``
+     - the chunk index c of a chunk load
+   * - ``large_job.negacyclic``
+     - set for the inverse cross and the sub-jobs of a negacyclic job
+   * - ``large_job.sub_job``, ``large_job.split_log``, ``large_job.segment``
+     - set on the passes of a sub-job, which is an ordinary command otherwise,
+       with N2 and its segment k2
 
 A chunk load of any pass but the carry takes one word per cycle on load slot
 0 and sends it straight to datapath 0, tagged with loc = j for the j-th word
 of the chunk. The butterfly and switcher modes are set from the table "Modes
-of a chunk load word", and the lane multipliers multiply by one for now,
-because the cross twiddles (TwCross) are not requested yet. The negacyclic
-forward cross takes C/8 words and writes C/16. A carry chunk is a plain
-load into both banks at loc = w. The pass ends when the switcher has
-written every word of the chunk.
+of a chunk load word". The negacyclic forward cross takes C/8 words and
+writes C/16. A carry chunk is a plain load into both banks at loc = w. The
+pass ends when the switcher has written every word of the chunk.
+
+The forward cross passes and the inverse cross of a negacyclic job request
+one ``TwCross`` per load word on the stage channel, and their lane
+multipliers take the factor (``MmFactor``). The other chunk loads multiply
+by one. A request counter of its own runs ahead of the words in load order,
+and each word waits for its factor before it enters the datapath, as a stage
+read does. Its factor pops eight cycles later, when the word reaches the
+multipliers. Both address generators request for their own chunk loads,
+since both reach datapath 0. With u = 2^19/N, word j of chunk c asks for
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - exp
+     - step
+   * - forward cross, cyclic
+     - u·(c·Q + j)
+     - log2(u·R)
+   * - forward cross, negacyclic
+     - (u/2)·(c·Q + j)
+     - log2((u/2)·R')
+   * - inverse cross, negacyclic
+     - −2^(18 − log2 N2), the same for every word
+     - 19
+
+Since Q and R are powers of two, c·Q + j is the chunk index above the word
+index, and the exponent is that times a power of two. For example, word 5 of
+chunk 3 of a cyclic forward cross at N1 = 4,096 and N2 = 2 (u = 64, Q = 2,048,
+R = 256) asks for exp = 64·(3·2,048 + 5) = 393,536 and step 14.
+
+In a sub-job's last inverse pass (the last pass of a product's inverse or
+of ``NTT_INV``), the request of the word read at loc carries the final
+factor of segment k2 in place of N1^−1, following the table "Lane factors".
+With m = 2·k2 + negacyclic and base = loc after a product or the
+digit-reversed loc after ``NTT_INV``, exp = −(u/2)·m·base and shift =
+192 − log2 N. The cyclic and ``NTT_INV`` sub-jobs, and negacyclic ones at
+N2 = 2, send ``TwShift`` with step −39·m·2^(1 − log2 N2) mod 192. A
+negacyclic sub-job at N2 = 4 sends ``TwFinal`` with its split, segment and
+negacyclic fields. Every other pass of a sub-job requests what an ordinary
+job of N1 points does.
 
 A chunk store reads loc in the order of the table "Store of a chunk". Each
 of the four orders is a fixed permutation of the counter bits, so it reads
@@ -1185,11 +1232,21 @@ empty twice as fast as they fill.
 each pass at N1 = 4,096 and 65,536 and N2 = 2 and 4 to both address
 generators and checks the load tags, the datapath modes, every loc written
 once and read once per chunk, the store order and that no bank is read and
-written in one cycle. It also aborts three chunk loads and one chunk store
-halfway and then runs a whole chunk on the same scratchpad. ``make unit-swr`` replays two chunks of each of these
-loads through the switcher, with and without gaps and competing reads. The
-vectors of both come from ``dv/unit/agu/chunk_vectors.py``, which takes the
-modes, the switcher's writes and the store orders from the schedule model.
+written in one cycle. It compares every twiddle request of the chunk loads,
+the negacyclic inverse cross included, with the model's requests, and checks
+that each word claims its factor as it enters the datapath and pops it eight
+cycles later. It also aborts three chunk loads and one chunk store halfway
+and then runs a whole chunk on the same scratchpad. Last, it runs the last
+inverse pass of every sub-job at both sizes, N2 = 2 and 4 and every k2
+(cyclic and negacyclic products and ``NTT_INV``), on the first address
+generator, and compares its reads and final factor requests with the
+model's. ``make unit-swr`` replays two chunks of each of these loads through
+the switcher, with and without gaps and competing reads. The vectors of both
+come from ``dv/unit/agu/chunk_vectors.py``, which takes the modes, the
+switcher's writes, the store orders and the requests from the schedule
+model. Before writing a request it checks that the lane exponents the
+twiddle generator forms from it, by the request table above, are the
+model's.
 
 What the model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
