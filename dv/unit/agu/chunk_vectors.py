@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
-"""Vectors of the chunk passes of large jobs for the address generator's and the switcher's
-unit testbenches, taken from the four-step schedule model.
+"""Vectors of the chunk passes of large jobs, and of the last passes of their sub-jobs, for the
+address generator's and the switcher's unit testbenches, taken from the four-step schedule model.
 
 Usage: chunk_vectors.py --agu DIR | --swr DIR
 """
