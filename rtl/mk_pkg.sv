@@ -327,10 +327,10 @@ package mk_pkg;
 
   // One pass of one scratchpad, issued by the sequencer
   // Chunk passes of a large job
-  // A chunk holds N1/4 points of a job with N1 = 2^log_n. Loads of the cross,
-  // interleave and de-interleave passes go through datapath 0 and the switcher,
-  // carry loads go straight to the scratchpad, and a store reads the chunk in
-  // the run order of its pass.
+  // A chunk holds 16,384 points, or N1 = 2^log_n where that is smaller.
+  // Loads of the cross, interleave and de-interleave passes go through
+  // datapath 0 and the switcher, carry loads go straight to the scratchpad,
+  // and a store reads the chunk in the run order of its pass.
   typedef enum logic [2:0] {
     ChunkOff = 3'd0,
     ChunkCross = 3'd1,
@@ -346,6 +346,21 @@ package mk_pkg;
     logic [SplitLogWidth-1:0] split_log;
   } chunk_cmd_t;
 
+  // Factors of a large job's passes
+  // A chunk load forms its cross twiddles from the chunk index, and the last
+  // inverse pass of a sub-job (sub_job set) takes the large job's final factor
+  // of segment k2 in place of N1^-1. A chunk pass takes its split from
+  // chunk.split_log, and negacyclic selects the shift of the inverse cross.
+  localparam int unsigned ChunkIdxWidth = 4;
+
+  typedef struct packed {
+    logic                     sub_job;
+    logic [SplitLogWidth-1:0] split_log;
+    logic [SegmentWidth-1:0]  segment;
+    logic                     negacyclic;
+    logic [ChunkIdxWidth-1:0] chunk;
+  } pass_large_t;
+
   typedef struct packed {
     agu_op_e                  op;
     xform_e                   xform;
@@ -356,6 +371,7 @@ package mk_pkg;
     logic                     solo;
     logic                     operand_b;
     chunk_cmd_t               chunk;
+    pass_large_t              large_job;
   } pass_cmd_t;
 
   // Scratchpad that datapath 0 works on in the single-datapath build
