@@ -106,6 +106,7 @@ module mk_dma
 
   // Load control to read engine and unpackers
   logic [MaxDatapaths-1:0] round_req, round_active, round_gnt;
+  logic [MaxDatapaths-1:0] chunk_open, chunk_behind_q;
   logic [MaxDatapaths-1:0] burst_valid, burst_ready;
   logic [MaxDatapaths-1:0][BeatAddrWidth-1:0] burst_beat;
   logic [MaxDatapaths-1:0][BurstLenWidth-1:0] burst_len;
@@ -177,6 +178,30 @@ module mk_dma
       .arrive_lane_o   (arrive_lane)
   );
 
+  // Chunk loads take round slots in chunk order. A chunk load taken while the other channel's
+  // is still open waits behind it, and of two taken together channel 1 waits, because the
+  // sequencer starts a pass on channel 0. Ordinary and linear loads are never held.
+  logic [MaxDatapaths-1:0] chunk_take;
+
+  for (genvar s = 0; s < 2; s++) begin : g_chunk_order
+    assign chunk_take[s] = load_valid_i[s] && load_ready_o[s] &&
+        (load_plan_i[s].chunk.split_log != '0) && !load_plan_i[s].linear;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chunk_behind_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < 2; s++) begin
+        if (chunk_take[s]) begin
+          chunk_behind_q[s] <= chunk_open[1-s] || (s == 1 && chunk_take[0]);
+        end else if (!chunk_open[1-s]) begin
+          chunk_behind_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
   for (genvar s = 0; s < 2; s++) begin : g_load
     mk_dma_issue #(
         .AxiAddrWidth(AxiAddrWidth),
@@ -206,6 +231,8 @@ module mk_dma
         .round_req_o          (round_req[s]),
         .round_gnt_i          (round_gnt[s]),
         .round_active_o       (round_active[s]),
+        .round_hold_i         (chunk_behind_q[s]),
+        .chunk_open_o         (chunk_open[s]),
         .burst_valid_o        (burst_valid[s]),
         .burst_ready_i        (burst_ready[s]),
         .burst_beat_o         (burst_beat[s]),
@@ -320,6 +347,9 @@ module mk_dma
   `MK_ASSERT(ResultChunkHold,
              res_valid_i && !res_ready_o && !store_ready_o |=> (res_valid_i && $stable
              ({res_data_i, res_bytes_i, res_last_i})) || store_ready_o, clk_i, rst_ni)
+  `MK_ASSERT(ChunkBehindOne, !(chunk_behind_q[0] && chunk_behind_q[1]), clk_i, rst_ni)
+  `MK_ASSERT(ChunkGrantInOrder, (round_gnt & chunk_behind_q) == '0,
+             clk_i, rst_ni)
   `MK_ASSERT(DescAligned, desc_req_valid_i |-> desc_req_addr_i[DescBytesLog2-1:0] == '0, clk_i,
              rst_ni)
   `MK_ASSERT_IN_RESET(

@@ -6,7 +6,8 @@
 // the 16 lanes. An integer load has 8 lanes, so its rounds are 32 beats deep to fill the slot.
 // Errors, noncanonical points and aborts stop the issue, and the load ends once its reads have
 // drained. Chunk loads of a large job place their lanes by the chunk plan, with integers on all
-// 16 lanes, and a linear load reads round r of lane l from beat 256r + 16l of the operand.
+// 16 lanes, and a linear load reads round r of lane l from beat 256r + 16l of the operand. The
+// plan's order picks which stride steps inside a group of lanes and which lanes stay zero.
 
 `include "mk_assert.svh"
 
@@ -50,6 +51,8 @@ module mk_dma_issue
     output logic round_req_o,
     input  logic round_gnt_i,
     output logic round_active_o,
+    input  logic round_hold_i,
+    output logic chunk_open_o,
 
     // Read bursts
     output logic                     burst_valid_o,
@@ -105,7 +108,8 @@ module mk_dma_issue
   logic [LaneIdxWidth:0] plan_lane_q;
   logic [RelWidth-1:0] rel_start_q, rel_end_q, op_end_q;
   logic [RelWidth-1:0] row_start_q, row_end_q, quarter_q, segment_q;
-  logic [SegmentWidth-1:0] group_lane_q, group_last_q;
+  logic [LaneIdxWidth-2:0] group_lane_q, group_last_q;
+  logic [LaneIdxWidth-1:0] group_data_q;
   logic [BeatCountWidth-1:0] linear_fetch_q;
   logic [BaseHighWidth-1:0] base_high_inc_q;
   logic plan_b_valid_q;
@@ -193,17 +197,47 @@ module mk_dma_issue
     if (setup_q) begin
       op_end_q <= op_end_far ? '1 : op_end_sum[RelWidth-1:0];
       base_high_inc_q <= cmd_q.addr[AxiAddrWidth-1-:BaseHighWidth] + 1'b1;
-      quarter_q <= wide ? RelWidth'(layout_q.chunk.quarter_stride) : lane_bytes(cmd_q, layout_q);
-      segment_q <= RelWidth'(layout_q.chunk.segment_stride);
-      group_last_q <= wide ? SegmentWidth'((1 << layout_q.chunk.split_log) - 1) : '0;
+      quarter_q <= !wide ? lane_bytes(cmd_q, layout_q) : RelWidth'(group_outer);
+      segment_q <= RelWidth'(group_inner);
+      group_last_q <= wide ? group_last : '0;
+      group_data_q <= wide ? group_data : LaneIdxWidth'(1);
       // A linear lane reads 16 beats a round, over as many rounds as the operand fills
       linear_fetch_q <= (cmd_q.log_n < log_n_t'(11)) ? BeatCountWidth'(PointRoundBeats)
                       : BeatCountWidth'(1) << (cmd_q.log_n - log_n_t'(7));
     end
   end
 
-  // Lane walk. Lane l = N2 * g + n2 of a chunk starts at row g plus n2 segments, and an ordinary
-  // load is the case N2 = 1 with the lane size as the row step.
+  // Lane groups of the chunk orders
+  logic [LaneIdxWidth-2:0] group_last;
+  logic [LaneIdxWidth-1:0] group_data;
+  logic [PassOffsetWidth-1:0] group_inner, group_outer;
+
+  always_comb begin
+    group_inner = layout_q.chunk.segment_stride;
+    group_outer = layout_q.chunk.quarter_stride;
+    group_last  = (LaneIdxWidth - 1)'((1 << layout_q.chunk.split_log) - 1);
+    group_data  = LaneIdxWidth'(1) << layout_q.chunk.split_log;
+    unique case (layout_q.chunk.order)
+      PlanNegacyclic: begin
+        group_last = (LaneIdxWidth - 1)'((2 << layout_q.chunk.split_log) - 1);
+      end
+      PlanInterleave: begin
+        group_inner = layout_q.chunk.quarter_stride;
+        group_outer = layout_q.chunk.segment_stride;
+        group_last  = (LaneIdxWidth - 1)'((Lanes >> layout_q.chunk.split_log) - 1);
+        group_data  = LaneIdxWidth'(Lanes >> layout_q.chunk.split_log);
+      end
+      default: begin
+        if (cmd_q.is_int) begin
+          group_data = LaneIdxWidth'(1) << (layout_q.chunk.split_log - 1'b1);
+        end
+      end
+    endcase
+  end
+
+  // Lane walk. Lane l = N2 * g + n2 of a cross chunk starts at row g plus n2 segments, and an
+  // ordinary load is the case N2 = 1 with the lane size as the row step. The other orders swap
+  // the strides or widen the group, and lanes at or past the group's data count stay zero.
   logic group_wrap;
 
   assign group_wrap = (group_lane_q == group_last_q);
@@ -230,7 +264,8 @@ module mk_dma_issue
       plan_b_lane_q <= plan_lane_q[LaneIdxWidth-1:0];
       plan_b_first_q <= rel_start_q[RelWidth-1:AxiBeatBytesLog2];
       plan_b_end_q <= (rel_end_q < op_end_q) ? rel_end_q : op_end_q;
-      plan_b_empty_q <= (rel_start_q >= op_end_q) || (narrow && plan_lane_q[LaneIdxWidth-1]);
+      plan_b_empty_q <= (rel_start_q >= op_end_q) || (narrow && plan_lane_q[LaneIdxWidth-1]) ||
+          (LaneIdxWidth'(group_lane_q) >= group_data_q);
       offset_q[plan_lane_q[LaneIdxWidth-1:0]] <= rel_start_q[AxiBeatBytesLog2-1:0];
     end
   end
@@ -488,9 +523,30 @@ module mk_dma_issue
   assign load_ready_o = (state_q == LoadIdle);
   assign load_done_o = (state_q == LoadDrain) && drained_i;
   assign load_status_o = status_q;
-  assign round_req_o = (state_q == LoadRound) && !stop && (remaining_q != '0);
+  assign round_req_o = (state_q == LoadRound) && !stop && (remaining_q != '0) && !round_hold_i;
   assign round_active_o = (state_q == LoadIssue);
   assign halt_o = stop;
+
+  // Chunk order. A chunk load stays open until its last round has been granted, and the other
+  // channel's chunk load holds its requests meanwhile. Counting the grants rather than waiting
+  // for the issue to end lets the next chunk take a slot while the last round is still sent.
+  logic chunk_q;
+  logic [RoundCountWidth-1:0] granted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chunk_q   <= 1'b0;
+      granted_q <= '0;
+    end else if (accept) begin
+      chunk_q   <= (load_plan_i.chunk.split_log != '0) && !load_plan_i.linear;
+      granted_q <= '0;
+    end else if (round_gnt_i) begin
+      granted_q <= granted_q + 1'b1;
+    end
+  end
+
+  assign chunk_open_o = chunk_q && !stop && ((state_q == LoadPlan) ||
+      ((state_q == LoadRound || state_q == LoadIssue) && granted_q != plan_rounds_o));
 
   // Plan outputs
   assign plan_clear_o = accept;
@@ -525,6 +581,7 @@ module mk_dma_issue
   `MK_ASSERT(SelectAfterUpdate, select |-> !(out_valid_q && out_lane_q == issue_lane_q), clk_i,
              rst_ni)
   `MK_ASSERT(GrantOnlyOnRequest, round_gnt_i |-> round_req_o, clk_i, rst_ni)
+  `MK_ASSERT(GrantsWithinPlan, round_gnt_i |-> granted_q < plan_rounds_o, clk_i, rst_ni)
   // The relative plan holds every lane of a load within 2^(MaxLogN+4) bytes
   `MK_ASSERT(
       LoadSizeRange,
@@ -533,7 +590,7 @@ module mk_dma_issue
   // Chunk lanes lie inside one scratch region, and a linear load is a whole aligned point operand
   `MK_ASSERT(
       ChunkPlanRange,
-      load_valid_i && load_plan_i.chunk.split_log != '0 && !load_plan_i.linear |-> 32'(load_plan_i.chunk.split_log) <= MaxSplitLog && ((load_plan_i.chunk.offset | load_plan_i.chunk.segment_stride | load_plan_i.chunk.quarter_stride) >> (RelWidth - 2)) == '0,
+      load_valid_i && load_plan_i.chunk.split_log != '0 && !load_plan_i.linear |-> 32'(load_plan_i.chunk.split_log) <= MaxSplitLog && ((load_plan_i.chunk.offset | load_plan_i.chunk.segment_stride | load_plan_i.chunk.quarter_stride) >> (RelWidth - 2)) == '0 && load_plan_i.chunk.order != PlanSegments,
       clk_i, rst_ni)
   `MK_ASSERT(
       LinearOperand,

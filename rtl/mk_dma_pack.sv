@@ -4,8 +4,8 @@
 // partial beat held in lo_q. A full beat goes to the write buffer, and the chunk's overflow
 // becomes the next partial beat. Beats are grouped into bursts that end on 1 KiB boundaries,
 // so no burst is longer than 16 beats or crosses 4 KiB. A run store of a large job's pass cuts
-// the points into 16 runs, each ended and flushed like a store of its own before the next
-// run starts at its own address.
+// the points into 16 runs, or into one run per segment, each ended and flushed like a store of
+// its own before the next run starts at its own address.
 
 `include "mk_assert.svh"
 
@@ -68,10 +68,10 @@ module mk_dma_pack
   logic half_q;
 
   // Runs: 2^(log_n-7) chunks of 64 bytes each, run r at addr + (r mod N2) * segment_stride +
-  // (r div N2) * quarter_stride + offset. Run positions are kept relative to the store's
+  // (r div N2) * quarter_stride + offset, or N2 segment runs of 2^(log_n-split_log-3) chunks. Run positions are kept relative to the store's
   // address, below 2^(PassOffsetWidth+1) bytes, and a carry into the bits above is selected
   // from a precomputed increment.
-  localparam int unsigned RunChunkWidth = MaxLogNLimit - 7;
+  localparam int unsigned RunChunkWidth = MaxLogNLimit - 4;
   localparam int unsigned RunRelWidth = PassOffsetWidth + 1;
   localparam int unsigned BaseHighWidth = AxiAddrWidth - RunRelWidth;
   logic split_q;
@@ -324,7 +324,9 @@ module mk_dma_pack
       quarter_q <= runs_i.quarter_stride;
       offset_q <= runs_i.offset;
       group_last_q <= SegmentWidth'((1 << runs_i.split_log) - 1);
-      run_last_chunk_q <= RunChunkWidth'((1 << (cmd_i.log_n - log_n_t'(7))) - 1);
+      run_last_chunk_q <= (runs_i.order == PlanSegments) ?
+          RunChunkWidth'((1 << (cmd_i.log_n - log_n_t'(runs_i.split_log) - log_n_t'(3))) - 1) :
+          RunChunkWidth'((1 << (cmd_i.log_n - log_n_t'(7))) - 1);
     end else if (run_setup_q) begin
       run_rel_q <= run_rel;
       row_rel_q <= run_rel;
@@ -391,6 +393,9 @@ module mk_dma_pack
       RunStoreShape,
       start_i && runs_i.split_log != '0 |-> !cmd_i.is_int && 32'(runs_i.split_log) <= MaxSplitLog && cmd_i.log_n >= log_n_t'(MinLogN) && cmd_i.len == ResultLenWidth'(8) << cmd_i.log_n,
       clk_i, rst_ni)
+  `MK_ASSERT(RunOrderKnown,
+             start_i && runs_i.split_log != '0 |-> runs_i.order inside {PlanCross, PlanSegments},
+             clk_i, rst_ni)
   `MK_ASSERT(NextRunFormed, next_run |-> next_fresh_q, clk_i, rst_ni)
   `MK_ASSERT(RunsInRange, next_run |-> run_rel < RunRelWidth'(1) << PassOffsetWidth, clk_i, rst_ni)
   `MK_ASSERT(RunEndsWithWord, take && run_last |-> half_q, clk_i, rst_ni)

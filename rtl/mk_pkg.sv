@@ -471,9 +471,25 @@ package mk_pkg;
   // scratch region.
   localparam int unsigned PassOffsetWidth = MaxJobLogNLimit + 3;
 
-  // With split_log = 0 the ordinary lanes. Otherwise N2 = 2^split_log, and lane or run l
-  // starts at addr + (l mod N2) * segment_stride + (l div N2) * quarter_stride + offset.
+  // Lane and run orders of a chunk plan. With g the lane's group:
+  //   PlanCross       loads l = N2 g + n2, integer lanes of n2 >= N2/2 zero; stores 16 runs
+  //                   of 2^(log_n-4) points, run l placed as lane l
+  //   PlanNegacyclic  loads l = 2 N2 g + i, segment i for i < N2, the other lanes zero
+  //   PlanInterleave  loads l = (16/N2) k2 + g, segment k2
+  //   PlanSegments    stores N2 runs of 2^(log_n-split_log) points, run k2 at
+  //                   addr + k2 * segment_stride + offset
+  typedef enum logic [1:0] {
+    PlanCross      = 2'd0,
+    PlanNegacyclic = 2'd1,
+    PlanInterleave = 2'd2,
+    PlanSegments   = 2'd3
+  } chunk_order_e;
+
+  // With split_log = 0 the ordinary lanes. Otherwise N2 = 2^split_log, and lane or run l of the
+  // cross order starts at addr + (l mod N2) * segment_stride + (l div N2) * quarter_stride +
+  // offset. The group stride (R or R' points) is quarter_stride in every order.
   typedef struct packed {
+    chunk_order_e               order;
     logic [SplitLogWidth-1:0]   split_log;
     logic [PassOffsetWidth-1:0] segment_stride;
     logic [PassOffsetWidth-1:0] quarter_stride;
