@@ -348,8 +348,7 @@ module mk_dma
              res_valid_i && !res_ready_o && !store_ready_o |=> (res_valid_i && $stable
              ({res_data_i, res_bytes_i, res_last_i})) || store_ready_o, clk_i, rst_ni)
   `MK_ASSERT(ChunkBehindOne, !(chunk_behind_q[0] && chunk_behind_q[1]), clk_i, rst_ni)
-  `MK_ASSERT(ChunkGrantInOrder, (round_gnt & chunk_behind_q) == '0,
-             clk_i, rst_ni)
+  `MK_ASSERT(ChunkGrantInOrder, (round_gnt & chunk_behind_q) == '0, clk_i, rst_ni)
   `MK_ASSERT(DescAligned, desc_req_valid_i |-> desc_req_addr_i[DescBytesLog2-1:0] == '0, clk_i,
              rst_ni)
   `MK_ASSERT_IN_RESET(
