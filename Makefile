@@ -196,10 +196,21 @@ unit-spm-macros: | $(BUILD)
 	  (cd $(BUILD)/unit/spm-macros-$$logn && ./sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)) || exit 1; \
 	done
 
+# The DMA's unit test, with the large-job passes' lane and store runs taken
+# from the schedule model
+unit-dma: | $(BUILD)
+	mkdir -p $(BUILD)/unit/dma $(COVERAGE_DIR)/unit
+	$(PYTHON) dv/unit/dma/chunk_vectors.py $(BUILD)/unit/dma/chunk_vectors.txt
+	$(VERILATOR_SIM) -f dv/unit/dma/files.f --top-module tb_mk_dma -Mdir $(BUILD)/unit/dma -o sim \
+	  >$(BUILD)/unit/dma.build.log 2>&1 || { tail -40 $(BUILD)/unit/dma.build.log; exit 1; }
+	cd $(BUILD)/unit/dma && ./sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	  +verilator+coverage+file+$(abspath $(COVERAGE_DIR))/unit/dma.dat
+
 # The DMA's unit test on the register-file macros' models, whose read slots
 # are built from banks of 64 words
 unit-dma-macros: | $(BUILD)
 	mkdir -p $(BUILD)/unit/dma-macros
+	$(PYTHON) dv/unit/dma/chunk_vectors.py $(BUILD)/unit/dma-macros/chunk_vectors.txt
 	$(VERILATOR_SIM) -f dv/unit/dma/files.f +define+MK_RAM_MACROS rtl/mk_ram_2p_macro.sv rtl/asap7/fakeregfile_*.sv \
 	  --top-module tb_mk_dma -Mdir $(BUILD)/unit/dma-macros -o sim \
 	  >$(BUILD)/unit/dma-macros.build.log 2>&1 || { tail -40 $(BUILD)/unit/dma-macros.build.log; exit 1; }

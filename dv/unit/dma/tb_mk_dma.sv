@@ -384,12 +384,44 @@ module tb_mk_dma;
     return v;
   endfunction
 
+  // Lane runs of the schedule model, relative to the source, for the vector loads
+  // Held in an object made by the first vector load, so that the existing tests see the same
+  // random state as before
+  class vec_lanes_c;
+    bit on[2];
+    longint lo[2][16];
+    longint hi[2][16];
+  endclass
+  vec_lanes_c vec = null;
+
+  function automatic logic [63:0] run_value(input load_cmd_t c, input longint lo, input longint hi,
+                                            input longint unsigned j);
+    logic [63:0] v = '0;
+    if (lo < 0) return v;
+    if (c.is_int) begin
+      for (int k = 0; k < int'(c.digit_bits); k++) begin
+        longint unsigned bitpos = 8 * lo + j * c.digit_bits + k;
+        if (bitpos / 8 < hi) begin
+          byte unsigned by = get_byte(c.addr + bitpos / 8);
+          v[k] = by[bitpos%8];
+        end
+      end
+    end else begin
+      for (int k = 0; k < 8; k++) begin
+        if (lo + 8 * j + k < hi) v[8*k+:8] = get_byte(c.addr + lo + 8 * j + k);
+      end
+    end
+    return v;
+  endfunction
+
   function automatic word_t expected_word(input load_cmd_t c, input load_plan_t p,
-                                          input int unsigned j);
+                                          input int unsigned j, input int s = -1);
     word_t w = '0;
     longint unsigned lane_points = 64'(1) << (c.log_n - 4);
     for (int l = 0; l < 16; l++) begin
-      if (p.linear) begin
+      if (s >= 0 && vec != null && vec.on[s] && !p.linear) begin
+        w[l] = run_value(c, vec.lo[s][l], vec.hi[s][l], j);
+      end else if (p.linear) begin
         w[l] = operand_point(c, 16 * j + l);
       end else if (p.chunk.split_log != 0) begin
         w[l] = chunk_value(c, p, l, j);
@@ -421,10 +453,10 @@ module tb_mk_dma;
             if (j < seen[s].size()) begin
               check(!seen[s][j], $sformatf("load %0d word %0d delivered twice", s, j));
               seen[s][j] = 1;
-              if (ld_data[s][k] !== expected_word(active_cmd[s], active_plan[s], j)) begin
+              if (ld_data[s][k] !== expected_word(active_cmd[s], active_plan[s], j, s)) begin
                 if (word_errors[s] < 4) begin
                   $display("load %0d word %0d: got %h exp %h", s, j, ld_data[s][k], expected_word(
-                           active_cmd[s], active_plan[s], j));
+                           active_cmd[s], active_plan[s], j, s));
                 end
                 word_errors[s]++;
               end
@@ -936,6 +968,160 @@ module tb_mk_dma;
     longint unsigned addr;
   } bus_chunk_t;
   bus_chunk_t bus_chunks[3] = '{'{0, 64'hA000_0000}, '{0, 64'hA000_0008}, '{1, 64'hB000_0003}};
+  // Chunk loads and run stores of the schedule model's passes (chunk_vectors.py)
+  typedef struct {
+    string name;
+    load_cmd_t cmd;
+    load_plan_t plan;
+    longint lo[16];
+    longint hi[16];
+  } vec_load_t;
+
+  function automatic vec_load_t read_vec_load(input int fd);
+    vec_load_t v;
+    int unsigned is_int, b, log_n, order, split, linear;
+    longint unsigned seg, group, offset, src, src_len;
+    int code;
+    code = $fscanf(
+        fd,
+        "%s %d %d %d %d %d %d %d %d %d %d %d",
+        v.name,
+        is_int,
+        b,
+        log_n,
+        order,
+        split,
+        linear,
+        seg,
+        group,
+        offset,
+        src,
+        src_len
+    );
+    v.plan = '0;
+    v.plan.linear = 1'(linear);
+    v.plan.chunk.order = chunk_order_e'(order);
+    v.plan.chunk.split_log = 2'(split);
+    v.plan.chunk.segment_stride = PassOffsetWidth'(seg);
+    v.plan.chunk.quarter_stride = PassOffsetWidth'(group);
+    v.plan.chunk.offset = PassOffsetWidth'(offset);
+    v.cmd = is_int ? int_cmd(src, 32'(src_len), b, log_n) : point_cmd(src, 32'(src_len), log_n);
+    for (int l = 0; l < 16; l++) code = $fscanf(fd, "%d %d", v.lo[l], v.hi[l]);
+    return v;
+  endfunction
+
+  task automatic fill_vec_load(input vec_load_t v);
+    if (v.cmd.is_int) begin
+      for (int l = 0; l < 16; l++) begin
+        if (v.lo[l] >= 0) fill_random(v.cmd.addr + v.lo[l], 32'(v.hi[l] - v.lo[l]));
+      end
+    end else if (v.plan.linear) begin
+      fill_points(v.cmd.addr, v.cmd.len / 8);
+    end else begin
+      for (int l = 0; l < 16; l++) begin
+        if (v.lo[l] >= 0) fill_points(v.cmd.addr + v.lo[l], 32'((v.hi[l] - v.lo[l]) / 8));
+      end
+    end
+  endtask
+
+  task automatic start_vec_load(input int s, input vec_load_t v);
+    if (vec == null) vec = new;
+    vec.on[s] = 1;
+    for (int l = 0; l < 16; l++) begin
+      vec.lo[s][l] = v.lo[l];
+      vec.hi[s][l] = v.hi[l];
+    end
+    start_load(s, v.cmd, v.plan);
+  endtask
+
+  task automatic vec_store(input int fd, input string name, output longint unsigned beats,
+                           input bit measure = 0);
+    int unsigned log_n, order, split, nruns;
+    longint unsigned seg, offset, dst;
+    longint unsigned run_rel[4], run_bytes[4], total;
+    byte unsigned want[longint unsigned];
+    store_cmd_t c = '0;
+    chunk_plan_t p = '0;
+    bit ok = 1;
+    int code;
+    code  = $fscanf(fd, "%d %d %d %d %d %d %d", log_n, order, split, seg, offset, dst, nruns);
+    total = 0;
+    for (int r = 0; r < int'(nruns); r++) begin
+      code = $fscanf(fd, "%d %d", run_rel[r], run_bytes[r]);
+      total += run_bytes[r];
+    end
+    p.order = chunk_order_e'(order);
+    p.split_log = 2'(split);
+    p.segment_stride = PassOffsetWidth'(seg);
+    p.offset = PassOffsetWidth'(offset);
+    store_bytes = new[total];
+    foreach (store_bytes[i]) store_bytes[i] = 8'($urandom);
+    beats = 0;
+    begin
+      longint unsigned done_bytes = 0;
+      for (int r = 0; r < int'(nruns); r++) begin
+        longint unsigned a0 = dst + run_rel[r];
+        for (longint unsigned a = a0 - 64; a < a0 + run_bytes[r] + 64; a++) begin
+          if (!want.exists(a)) want[a] = get_byte(a);
+        end
+        for (longint unsigned i = 0; i < run_bytes[r]; i++) want[a0+i] = store_bytes[done_bytes+i];
+        done_bytes += run_bytes[r];
+        beats += (a0 + run_bytes[r] + 63) / 64 - a0 / 64;
+      end
+    end
+    c.addr = dst;
+    c.len = 33'(total);
+    c.log_n = 5'(log_n);
+    w_measuring = measure;
+    w_first_aw = 0;
+    w_beats = 0;
+    @(posedge clk);
+    store_cmd   <= c;
+    store_runs  <= p;
+    store_valid <= 1'b1;
+    do @(negedge clk); while (!(store_ready));
+    store_cycles = cycle;
+    @(posedge clk);
+    store_valid <= 1'b0;
+    store_running = 1;
+    pts_sent = 0;
+    pts_on = 1;
+    do @(negedge clk); while (!(store_done));
+    store_cycles  = cycle - store_cycles + 1;
+    store_running = 0;
+    @(posedge clk);
+    while (pts_due.size() > 0) @(posedge clk);
+    pts_on = 0;
+    pts_due.delete();
+    pts_pipe.delete();
+    begin
+      int unsigned wrong = 0;
+      foreach (want[a]) begin
+        if (get_byte(a) != want[a]) begin
+          if (ok) $display("%s: byte 0x%0h got %02h exp %02h", name, a, get_byte(a), want[a]);
+          ok = 0;
+          wrong++;
+        end
+      end
+      if (!ok) $display("%s: %0d bytes wrong", name, wrong);
+    end
+    ok = ok && (store_status == StOk);
+    check(ok, $sformatf("model store %s: status %0d", name, store_status));
+    if (ok) begin
+      passed++;
+      $display("%0d pass: model store %s, %0d runs", cycle, name, nruns);
+    end
+    if (measure) begin
+      w_measuring = 0;
+      $display(
+          "dma: throughput model run store %s, latency 200 %0d W beats (%0d expected) in %0d cycles (%0.1f%%), store %0d cycles",
+          name, w_beats, beats, w_last - w_first_aw + 1,
+          100.0 * w_beats / (w_last - w_first_aw + 1), store_cycles);
+    end
+    store_runs <= '0;
+    repeat (4) @(posedge clk);
+  endtask
+
   // Test sequence
   initial begin
     int unsigned seed;
@@ -1329,10 +1515,112 @@ module tb_mk_dma;
       if (w_beats * 10 >= (w_last - w_first_aw + 1) * 9) passed++;
     end
 
+    // The passes of the schedule model at 200 cycles of latency with stalls
+    begin
+      string vec_path, tag;
+      int fd, code;
+      vec_load_t pair[2];
+      int unsigned npair = 0;
+      if (!$value$plusargs("chunk_vectors=%s", vec_path)) vec_path = "chunk_vectors.txt";
+      fd = $fopen(vec_path, "r");
+      check(fd != 0, "chunk vectors open");
+      set_random_stalls(1);
+      latency = 200;
+      while (fd != 0) begin
+        code = $fscanf(fd, "%s", tag);
+        if (code != 1 || tag == "E") break;
+        if (tag == "L") begin
+          vec_load_t v;
+          v = read_vec_load(fd);
+          fill_vec_load(v);
+          start_vec_load(0, v);
+          wait_load(0, StOk, {"model load ", v.name});
+          vec.on[0] = 0;
+        end else if (tag == "S") begin
+          string name;
+          longint unsigned beats;
+          code = $fscanf(fd, "%s", name);
+          vec_store(fd, name, beats);
+        end else if (tag == "P") begin
+          pair[npair] = read_vec_load(fd);
+          npair++;
+          if (npair == 2) run_pair(pair);
+        end else if (tag == "BL") begin
+          vec_load_t v;
+          longint unsigned beats = 0;
+          v = read_vec_load(fd);
+          for (int l = 0; l < 16; l++) begin
+            if (v.lo[l] >= 0)
+              beats += (v.cmd.addr + v.hi[l] + 63) / 64 - (v.cmd.addr + v.lo[l]) / 64;
+          end
+          fill_vec_load(v);
+          measuring = 1;
+          first_ar  = 0;
+          r_beats   = 0;
+          start_vec_load(0, v);
+          wait_load(0, StOk, {"model load ", v.name, ", latency 200"});
+          measuring = 0;
+          vec.on[0] = 0;
+          span = last_r - first_ar + 1;
+          $display(
+              "dma: throughput model chunk load %s, latency 200 %0d beats (%0d expected) in %0d cycles (%0.1f%%)",
+              v.name, r_beats, beats, span, 100.0 * r_beats / span);
+          check(r_beats == beats, "model chunk load beats");
+        end else if (tag == "BS") begin
+          string name;
+          longint unsigned beats;
+          code = $fscanf(fd, "%s", name);
+          vec_store(fd, name, beats, 1);
+          check(w_beats == beats, "model run store beats");
+        end
+      end
+      if (fd != 0) $fclose(fd);
+      check(npair == 2, "chunk load pair in the vectors");
+    end
+
     $display("dma: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "dma: failures");
     $finish;
   end
+
+  // Two chunk loads of a pass started together, each of 8 rounds, whose words are taken one
+  // chunk after the other. Alternating slot grants would fill all three slots with the second
+  // chunk's rounds and stop the first.
+  task automatic run_pair(input vec_load_t pair[2]);
+    set_random_stalls(0);
+    fill_vec_load(pair[0]);
+    fill_vec_load(pair[1]);
+    begin
+      bit finished = 0;
+      longint unsigned started = cycle;
+      ld_stall[1] = 100;
+      fork
+        begin
+          fork
+            start_vec_load(0, pair[0]);
+            start_vec_load(1, pair[1]);
+          join
+          fork
+            begin
+              wait_load(0, StOk, {"model load ", pair[0].name, ", started with the next chunk"});
+              ld_stall[1] = 0;
+            end
+            wait_load(1, StOk, {"model load ", pair[1].name, ", started with the previous chunk"});
+          join
+          finished = 1;
+        end
+        begin
+          repeat (20000) @(posedge clk);
+        end
+      join_any
+      disable fork;
+      check(finished, $sformatf("chunk load pair ended within 20000 cycles (%0d)", cycle - started
+            ));
+      if (!finished) $fatal(1, "dma: chunk load pair hung");
+      vec.on   = '{0, 0};
+      ld_stall = '{0, 0};
+    end
+  endtask
 
   initial begin
     #2000000;
