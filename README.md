@@ -225,11 +225,19 @@ stands between main and release 1.1, which adds large jobs, is marked (1.1).
   switcher, the DMA, carry resolution, the butterfly and the descriptor
   checks has changed since commit 1e056b7. Each changed unit passed its unit
   synthesis at 2,500 ps (`make synth-unit-<unit>`: `mk_twg` +453.8 ps,
-  `mk_agu` +332.0 ps, `mk_swr` +314.6 ps, `mk_crr` +173.7 ps, the DMA's
-  sub-units +89.9 ps and more, `mk_fstep` +349 ps) and the tests of `make
-  test`, but the builds' synthesis, the layouts and equivalence proofs of
-  these units and the gate-level runs were not run again, and the figures
-  under "Measured results" remain those of the RTL each row names.
+  `mk_agu` +355.0 ps, `mk_swr` +314.6 ps, `mk_crr` +173.7 ps, the DMA's
+  sub-units +89.9 ps and more, `mk_fstep` +349 ps; the butterfly changed
+  only in an assertion), but the builds' synthesis, the layouts and
+  equivalence proofs of these units and the gate-level runs were not run
+  again, and the figures under "Measured results" remain those of the RTL
+  each row names.
+- (1.1) The DMA's integer chunk loads still fetch in rounds of 16 lanes of
+  16 beats, so their zero lanes take gather-buffer room, and one integer
+  chunk load at b = 23 reaches 65.2 % of the bus (`make unit-dma`), where
+  the schedule model assumes rounds of 8 lanes of 32 beats. Linear loads
+  are not yet held in chunk order like chunk loads (design review R39), and
+  the load size check does not yet admit the negacyclic chunk load of the
+  layout build (MaxLogN + 1).
 - `mk_fstep` acts on the abort level that it sees while a large job waits
   for its barrier or runs, and relies on the job queue holding a queue's
   abort until none of its jobs is in flight, as it does. A shorter abort
