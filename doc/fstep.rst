@@ -18,7 +18,7 @@ and its record reaches the queues one cycle after the sequencer gives it. A
 job is large when its log_n lies above MaxLogN and at most MaxLogN + 2 and it
 has neither a descriptor error nor an abort during its fetch. Larger sizes and
 jobs without a descriptor go through as ordinary jobs, and the sequencer
-reports them as it does today.
+reports them as it does any job.
 
 A large job leaves the hold into the job register and passes the descriptor
 checks of ``mk_seq_check`` with its ``LargeJobs`` parameter set, which admits
@@ -34,7 +34,7 @@ Checks of a large job
 ---------------------
 
 The checks keep the sequencer's priority order. With ``LargeJobs`` set they
-differ from the sequencer's in four ways.
+differ from the sequencer's as follows.
 
 .. list-table::
    :header-rows: 1
