@@ -167,6 +167,37 @@ module mk_dma_issue
       (RelWidth + 1)'(cmd_q.addr[AxiBeatBytesLog2-1:0]);
   assign op_end_far = op_end_sum[RelWidth] || (cmd_q.len[31:RelWidth] != '0);
 
+  // Lane groups of the chunk orders
+  logic [LaneIdxWidth-2:0] group_last;
+  logic [LaneIdxWidth-1:0] group_data;
+  // The layout build's lane offsets are narrower than the plan's stride fields
+  // verilator lint_off UNUSEDSIGNAL
+  logic [PassOffsetWidth-1:0] group_inner, group_outer;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    group_inner = layout_q.chunk.segment_stride;
+    group_outer = layout_q.chunk.quarter_stride;
+    group_last  = (LaneIdxWidth - 1)'((1 << layout_q.chunk.split_log) - 1);
+    group_data  = LaneIdxWidth'(1) << layout_q.chunk.split_log;
+    unique case (layout_q.chunk.order)
+      PlanNegacyclic: begin
+        group_last = (LaneIdxWidth - 1)'((2 << layout_q.chunk.split_log) - 1);
+      end
+      PlanInterleave: begin
+        group_inner = layout_q.chunk.quarter_stride;
+        group_outer = layout_q.chunk.segment_stride;
+        group_last  = (LaneIdxWidth - 1)'((Lanes >> layout_q.chunk.split_log) - 1);
+        group_data  = LaneIdxWidth'(Lanes >> layout_q.chunk.split_log);
+      end
+      default: begin
+        if (cmd_q.is_int) begin
+          group_data = LaneIdxWidth'(1) << (layout_q.chunk.split_log - 1'b1);
+        end
+      end
+    endcase
+  end
+
   // First stage of the plan: clip the lane to the operand. The cycle after a command is taken
   // only forms the first lane's end and the operand's end, so no sum runs from the command port
   // into a register.
@@ -205,34 +236,6 @@ module mk_dma_issue
       linear_fetch_q <= (cmd_q.log_n < log_n_t'(11)) ? BeatCountWidth'(PointRoundBeats)
                       : BeatCountWidth'(1) << (cmd_q.log_n - log_n_t'(7));
     end
-  end
-
-  // Lane groups of the chunk orders
-  logic [LaneIdxWidth-2:0] group_last;
-  logic [LaneIdxWidth-1:0] group_data;
-  logic [PassOffsetWidth-1:0] group_inner, group_outer;
-
-  always_comb begin
-    group_inner = layout_q.chunk.segment_stride;
-    group_outer = layout_q.chunk.quarter_stride;
-    group_last  = (LaneIdxWidth - 1)'((1 << layout_q.chunk.split_log) - 1);
-    group_data  = LaneIdxWidth'(1) << layout_q.chunk.split_log;
-    unique case (layout_q.chunk.order)
-      PlanNegacyclic: begin
-        group_last = (LaneIdxWidth - 1)'((2 << layout_q.chunk.split_log) - 1);
-      end
-      PlanInterleave: begin
-        group_inner = layout_q.chunk.quarter_stride;
-        group_outer = layout_q.chunk.segment_stride;
-        group_last  = (LaneIdxWidth - 1)'((Lanes >> layout_q.chunk.split_log) - 1);
-        group_data  = LaneIdxWidth'(Lanes >> layout_q.chunk.split_log);
-      end
-      default: begin
-        if (cmd_q.is_int) begin
-          group_data = LaneIdxWidth'(1) << (layout_q.chunk.split_log - 1'b1);
-        end
-      end
-    endcase
   end
 
   // Lane walk. Lane l = N2 * g + n2 of a cross chunk starts at row g plus n2 segments, and an
