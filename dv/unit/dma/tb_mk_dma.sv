@@ -337,10 +337,15 @@ module tb_mk_dma;
   end
 
   // Expected load words
+  // The loop bounds are variables so that the checkers are not unrolled at each of their call
+  // sites, which made one generated function of 600,000 lines and 4 GB to compile
+  int unsigned word_lanes = Lanes;
+  int unsigned point_bytes = 8;
+
   function automatic logic [63:0] operand_point(input load_cmd_t c, input longint unsigned n);
     logic [63:0] v = '0;
     if (8 * n < c.len) begin
-      for (int k = 0; k < 8; k++) v[8*k+:8] = get_byte(c.addr + 8 * n + k);
+      for (int k = 0; k < int'(point_bytes); k++) v[8*k+:8] = get_byte(c.addr + 8 * n + k);
     end
     return v;
   endfunction
@@ -377,7 +382,7 @@ module tb_mk_dma;
         end
       end
     end else begin
-      for (int k = 0; k < 8; k++) begin
+      for (int k = 0; k < int'(point_bytes); k++) begin
         if (rel + 8 * j + k < c.len) v[8*k+:8] = get_byte(c.addr + rel + 8 * j + k);
       end
     end
@@ -407,7 +412,7 @@ module tb_mk_dma;
         end
       end
     end else begin
-      for (int k = 0; k < 8; k++) begin
+      for (int k = 0; k < int'(point_bytes); k++) begin
         if (lo + 8 * j + k < hi) v[8*k+:8] = get_byte(c.addr + lo + 8 * j + k);
       end
     end
@@ -418,7 +423,7 @@ module tb_mk_dma;
                                           input int unsigned j, input int s = -1);
     word_t w = '0;
     longint unsigned lane_points = 64'(1) << (c.log_n - 4);
-    for (int l = 0; l < 16; l++) begin
+    for (int l = 0; l < int'(word_lanes); l++) begin
       if (s >= 0 && vec != null && vec.on[s] && !p.linear) begin
         w[l] = run_value(c, vec.lo[s][l], vec.hi[s][l], j);
       end else if (p.linear) begin
@@ -448,15 +453,16 @@ module tb_mk_dma;
         if (ld_valid[s][0] && ld_ready[s]) begin
           for (int k = 0; k < 2; k++) begin
             int unsigned j;
+            word_t expected;
             j = ld_index[s][k];
             check(^ld_index[s][k] == 1'(k), "slot parity");
             if (j < seen[s].size()) begin
               check(!seen[s][j], $sformatf("load %0d word %0d delivered twice", s, j));
               seen[s][j] = 1;
-              if (ld_data[s][k] !== expected_word(active_cmd[s], active_plan[s], j, s)) begin
+              expected = expected_word(active_cmd[s], active_plan[s], j, s);
+              if (ld_data[s][k] !== expected) begin
                 if (word_errors[s] < 4) begin
-                  $display("load %0d word %0d: got %h exp %h", s, j, ld_data[s][k], expected_word(
-                           active_cmd[s], active_plan[s], j, s));
+                  $display("load %0d word %0d: got %h exp %h", s, j, ld_data[s][k], expected);
                 end
                 word_errors[s]++;
               end
