@@ -254,7 +254,14 @@ stands between main and release 1.1, which adds large jobs, is marked (1.1).
 - CI takes about 42 minutes (2,516 s on commit c0b0277), past the half hour
   it aims at. The top-level tests (1,672 s, of which the Verilator builds
   take a large part) and the proofs beside them (1,342 s) set its length,
-  and the mutation run adds 839 s after them.
+  and the mutation run adds 839 s after them. A run of `.ci/run` on a clean
+  clone of commit 3691ac2, with the first parts of large jobs, took 2,756 s:
+  test (1,518 s), coverage, elab and formal (17 of 17 proofs, 1,316 s)
+  passed; lint failed on a declaration order in the DMA's load control
+  (fixed in c9be712), and the mutation run (1,230 s) gave 26 killed, 5
+  proved and 1 waived, but no result for the four DMA rows, because the
+  DMA unit test's build ran out of memory beside seven other rows and a lint
+  run (its checker was made smaller in 1e6261f).
 - (release) The deep proof `agu_n64_full` (the address generator at
   N = 64 with a read bitmap and the backlog bound of 4, by PDR, unbounded)
   has no answer. It timed out at 3,840 s in `make formal-deep` on the final
