@@ -261,7 +261,9 @@ stands between main and release 1.1, which adds large jobs, is marked (1.1).
   (fixed in c9be712), and the mutation run (1,230 s) gave 26 killed, 5
   proved and 1 waived, but no result for the four DMA rows, because the
   DMA unit test's build ran out of memory beside seven other rows and a lint
-  run (its checker was made smaller in 1e6261f).
+  run. Its checker was made smaller in 1e6261f, and the four rows then ran
+  alone with a result each: 41 killed, 22 and 23 proved, 6 waived
+  (`dv/mutants/run.sh 6 22 23 41`, 285 s).
 - (release) The deep proof `agu_n64_full` (the address generator at
   N = 64 with a read bitmap and the backlog bound of 4, by PDR, unbounded)
   has no answer. It timed out at 3,840 s in `make formal-deep` on the final
