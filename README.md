@@ -247,8 +247,9 @@ stands between main and release 1.1, which adds large jobs, is marked (1.1).
   and bit flips by counting operand read beats, which assumes that scratch
   reads use the operand read ID and that each pass reads each line about
   once.
-- `make test-poppy` cannot run the address generator's unit test in the
-  event simulator, because its rule passes no vector file (found by reading
+- The event simulator's run of the unit tests (its rule is in tools/flow.mk)
+  cannot run the address generator's unit test, because that rule passes no
+  vector file (found by reading
   the rule, unchanged this release).
 
 - CI takes about 42 minutes (2,516 s on commit c0b0277), past the half hour
