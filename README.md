@@ -249,8 +249,7 @@ stands between main and release 1.1, which adds large jobs, is marked (1.1).
   once.
 - The event simulator's run of the unit tests (its rule is in tools/flow.mk)
   cannot run the address generator's unit test, because that rule passes no
-  vector file (found by reading
-  the rule, unchanged this release).
+  vector file (found by reading the rule, which is unchanged).
 
 - CI takes about 42 minutes (2,516 s on commit c0b0277), past the half hour
   it aims at. The top-level tests (1,672 s, of which the Verilator builds
