@@ -514,8 +514,10 @@ package mk_pkg;
 
   // Operand load beside load_cmd_t. A chunk load gives all sixteen lanes 2^(log_n-4) points or
   // digits, integers included. A linear load reads the operand as consecutive beats, two to a
-  // word, and ignores the chunk plan.
+  // word, and ignores the chunk plan. A load with datapath set goes through datapath 0 and hands
+  // one word per cycle on slot 0 instead of two.
   typedef struct packed {
+    logic        datapath;
     logic        linear;
     chunk_plan_t chunk;
   } load_plan_t;
