@@ -130,7 +130,7 @@ SYN_LIBS ?= $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 SYN_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_SDC ?= syn/mk_engine.sdc
-SYN_UNITS := mulmod bu twg swr agu spm dma crr jobq seq
+SYN_UNITS := mulmod bu twg swr agu spm dma crr jobq seq fstep
 SYN_THREADS ?= $(JOBS)
 SYN_RUN = env SYN_LIBS='$(SYN_LIBS)' SYN_DONT_USE='$(SYN_DONT_USE)' SYN_THREADS=$(SYN_THREADS) RESET_UNTIMED=1 \
   $(GATESYN) tools/synth.tcl
@@ -155,7 +155,7 @@ synth-builds:
 synth-units: $(addprefix synth-unit-,$(SYN_UNITS))
 	@bash tools/synth_summary.sh $(addprefix $(BUILD)/synth/units/mk_,$(SYN_UNITS))
 
-# The step expander from its own file list, outside synth-units for now
+# The step expander from its own file list, since no build holds it yet
 synth-unit-fstep: | $(BUILD)
 	mkdir -p $(BUILD)/synth/units/mk_fstep
 	$(SYN_RUN) mk_fstep $(BUILD)/synth/units/mk_fstep $(SYN_SDC) rtl/mk_fstep.f \
@@ -175,7 +175,7 @@ EQCHECK ?= eqcheck
 # The DMA is laid out as its sub-units: the read path with its slot RAMs, the
 # write path with the point packer, and one load control and one unpacker,
 # each of the two alike.
-PNR_UNITS ?= agu jobq seq mulmod spm crr swr bu twg dma_issue dma_unpack dma_rd dma_wr
+PNR_UNITS ?= agu jobq seq mulmod spm crr swr bu twg dma_issue dma_unpack dma_rd dma_wr fstep
 PNR_JOBS ?= $(JOBS)
 PNR_DIR = $(abspath $(BUILD))/pnr/mk_$*
 # The flow up to its final report; PNR_TARGET=finish also merges the GDS
@@ -191,7 +191,9 @@ PNR_MACROS_dma_pack := fakeregfile_32x46
 PNR_MACRO_LIBS = $(foreach m,$(PNR_MACROS_$*),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 # Units without the MaxLogN parameter read the sources without the build's setting
 PNR_PLAIN_UNITS := mulmod bu crr swr twg dma_rd dma_wr dma_pack
-PNR_FILES = $(if $(filter $*,$(PNR_PLAIN_UNITS)),rtl/mk_engine,rtl/build_layout)$(if $(PNR_MACROS_$*),_macros).f
+PNR_FILES = $(or $(PNR_FILES_$*),$(if $(filter $*,$(PNR_PLAIN_UNITS)),rtl/mk_engine,rtl/build_layout)$(if $(PNR_MACROS_$*),_macros).f)
+# The step expander is in no build yet, so it reads its own list at the layout build's MaxLogN
+PNR_FILES_fstep := syn/mk_fstep_layout.f
 # Units synthesized with these modules kept apart, each built once with the
 # ports of its text, so that the netlist is proved module by module
 SYN_KEEP_twg := mk_twg_base mk_twg_shift mk_twg_queue mk_twg_load
