@@ -13,6 +13,7 @@ module mk_tb_cover
   import mk_pkg::*;
 #(
     parameter int unsigned NumDatapaths = 2,
+    parameter int unsigned MaxLogN = 16,
     parameter int unsigned AddrWidth = 48,
     parameter int unsigned IdWidth = 4
 ) (
@@ -97,6 +98,7 @@ module mk_tb_cover
   // Sampled values
   logic [7:0] job_opcode;
   logic [7:0] job_log_n;
+  int unsigned job_size_step;
   logic [7:0] record_status;
   int unsigned record_queue;
   int unsigned weight;
@@ -134,6 +136,19 @@ module mk_tb_cover
     }
     x_type_n: cross cp_type, cp_n;
     x_type_radix: cross cp_type, cp_radix;
+  endgroup
+
+  // Large jobs by their size past the largest transform on chip
+  covergroup cg_large;
+    cp_type: coverpoint job_opcode {
+      bins int_mul = {OpIntMul};
+      bins poly_cyclic = {OpPolyCyclic};
+      bins poly_negacyclic = {OpPolyNegacyclic};
+      bins ntt_fwd = {OpNttForward};
+      bins ntt_inv = {OpNttInverse};
+    }
+    cp_size: coverpoint job_size_step {bins twice_n1 = {1}; bins four_n1 = {2};}
+    x_type_size: cross cp_type, cp_size;
   endgroup
 
   covergroup cg_status;
@@ -235,6 +250,7 @@ module mk_tb_cover
   endgroup
 
   cg_job job_cover = new;
+  cg_large large_cover = new;
   cg_status status_cover = new;
   cg_queue queue_cover = new;
   cg_weight weight_cover = new;
@@ -290,6 +306,10 @@ module mk_tb_cover
     job_opcode = job.opcode;
     job_log_n  = job.log_n;
     job_cover.sample();
+    if (job.log_n > 8'(MaxLogN)) begin
+      job_size_step = int'(job.log_n) - MaxLogN;
+      large_cover.sample();
+    end
     sample_range(RangeOperand, job.a_addr, 64'(job.a_len));
     if (job.opcode != OpNttForward && job.opcode != OpNttInverse) begin
       sample_range(RangeOperand, job.b_addr, 64'(job.b_len));
@@ -461,12 +481,15 @@ module mk_tb_cover
         else result_writes--;
       end
 
-      // Compute phases, one job at a time in acceptance order
+      // Compute phases, one job at a time in acceptance order. A large job
+      // runs several compute phases of its own and stays first in order until
+      // its record, so the phases meanwhile are given to no job.
       comp_active_q <= comp_active_i;
       if (comp_active_i && !comp_active_q) begin
         comp_valid  = 1'b0;
         comp_cycles = 0;
         for (int i = 0; i < jobs.size(); i++) begin
+          if (!jobs[i].computed && jobs[i].log_n > 8'(MaxLogN)) break;
           if (!jobs[i].computed) begin
             jobs[i].computed = 1'b1;
             comp_job = jobs[i];

@@ -344,6 +344,7 @@ module tb_top
 
   mk_tb_cover #(
       .NumDatapaths(NumDatapaths),
+      .MaxLogN(MaxLogN),
       .AddrWidth(AxiAddrWidth),
       .IdWidth(AxiIdWidth)
   ) u_cover (
