@@ -114,6 +114,7 @@ module mk_dma
   logic [MaxDatapaths-1:0][SlotAddrWidth-1:0] burst_addr;
   logic [MaxDatapaths-1:0] read_error, drained;
   logic [MaxDatapaths-1:0] plan_clear, plan_start, plan_is_int, plan_narrow, plan_linear, halt;
+  logic [MaxDatapaths-1:0] plan_datapath;
   digit_bits_t [MaxDatapaths-1:0] plan_digit_bits;
   log_n_t [MaxDatapaths-1:0] plan_log_n;
   logic [MaxDatapaths-1:0][RoundCountWidth-1:0] plan_rounds;
@@ -221,6 +222,7 @@ module mk_dma
         .plan_is_int_o        (plan_is_int[s]),
         .plan_narrow_o        (plan_narrow[s]),
         .plan_linear_o        (plan_linear[s]),
+        .plan_datapath_o      (plan_datapath[s]),
         .plan_digit_bits_o    (plan_digit_bits[s]),
         .plan_log_n_o         (plan_log_n[s]),
         .plan_rounds_o        (plan_rounds[s]),
@@ -255,6 +257,7 @@ module mk_dma
         .plan_is_int_i    (plan_is_int[s]),
         .plan_narrow_i    (plan_narrow[s]),
         .plan_linear_i    (plan_linear[s]),
+        .plan_datapath_i  (plan_datapath[s]),
         .plan_digit_bits_i(plan_digit_bits[s]),
         .plan_log_n_i     (plan_log_n[s]),
         .plan_rounds_i    (plan_rounds[s]),
@@ -335,7 +338,8 @@ module mk_dma
   for (genvar s = 0; s < 2; s++) begin : g_load_checks
     `MK_ASSERT_HANDSHAKE(LoadRequest, load_valid_i[s], load_ready_o[s], {
                          load_cmd_i[s], load_plan_i[s]}, clk_i, rst_ni)
-    `MK_ASSERT(LoadSlotsBoth, ld_valid_o[s][0] == ld_valid_o[s][1], clk_i, rst_ni)
+    `MK_ASSERT(LoadSlotsBoth, ld_valid_o[s][0] == ld_valid_o[s][1] || plan_datapath[s], clk_i,
+               rst_ni)
   end
   `MK_ASSERT_HANDSHAKE(StoreRequest, store_valid_i, store_ready_o, {store_cmd_i, store_runs_i},
                        clk_i, rst_ni)

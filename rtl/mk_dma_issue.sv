@@ -39,6 +39,7 @@ module mk_dma_issue
     output logic                                                    plan_is_int_o,
     output logic                                                    plan_narrow_o,
     output logic                                                    plan_linear_o,
+    output logic                                                    plan_datapath_o,
     output digit_bits_t                                             plan_digit_bits_o,
     output log_n_t                                                  plan_log_n_o,
     output logic        [RoundCountWidth-1:0]                       plan_rounds_o,
@@ -557,6 +558,7 @@ module mk_dma_issue
   assign plan_is_int_o = cmd_q.is_int;
   assign plan_narrow_o = narrow;
   assign plan_linear_o = layout_q.linear;
+  assign plan_datapath_o = layout_q.datapath;
   assign plan_digit_bits_o = cmd_q.digit_bits;
   assign plan_log_n_o = cmd_q.log_n;
   assign plan_rounds_o = narrow ? RoundCountWidth'((max_fetch_q + BeatCountWidth'(31)) >> 5)

@@ -6,7 +6,8 @@
 // on the slot of its bank parity. Lanes past the operand's end are filled with zero beats.
 // A linear load reads its beats in memory order, and every four of them make the two words of
 // one step: the first three wait in the windows of lanes 0 to 2, and the fourth goes straight
-// into the output stage with them.
+// into the output stage with them. A load through the datapath hands the two words of a step
+// one per cycle, lower location first, on slot 0.
 
 `include "mk_assert.svh"
 
@@ -27,6 +28,7 @@ module mk_dma_unpack
     input logic                                                    plan_is_int_i,
     input logic                                                    plan_narrow_i,
     input logic                                                    plan_linear_i,
+    input logic                                                    plan_datapath_i,
     input digit_bits_t                                             plan_digit_bits_i,
     input log_n_t                                                  plan_log_n_i,
     input logic        [RoundCountWidth-1:0]                       plan_rounds_i,
@@ -310,7 +312,12 @@ module mk_dma_unpack
   word_t [1:0] s2_word;
   logic s2_bad;
 
-  assign enable = !s2_valid_q || (ld_ready_i && !s2_bad_q);
+  // One word per cycle through the datapath: the pair leaves after its second word
+  logic s2_half_q;
+  logic s2_last;
+
+  assign s2_last = !plan_datapath_i || s2_half_q;
+  assign enable = !s2_valid_q || (ld_ready_i && !s2_bad_q && s2_last);
   assign step   = run_q && !halt_i && enable && (pairs_issued_q != pairs_total) && (&lane_ready) &&
       !plan_linear_i;
 
@@ -373,8 +380,11 @@ module mk_dma_unpack
     end
   end
 
+  logic handed;
   logic delivered;
-  assign delivered = s2_valid_q && !s2_bad_q && !halt_i && ld_ready_i;
+
+  assign handed = s2_valid_q && !s2_bad_q && !halt_i && ld_ready_i;
+  assign delivered = handed && s2_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -383,6 +393,7 @@ module mk_dma_unpack
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
       s2_bad_q <= 1'b0;
+      s2_half_q <= 1'b0;
       pairs_issued_q <= '0;
       pairs_done_q <= '0;
       linear_requested_q <= '0;
@@ -393,6 +404,7 @@ module mk_dma_unpack
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
       s2_bad_q <= 1'b0;
+      s2_half_q <= 1'b0;
       pairs_issued_q <= '0;
       pairs_done_q <= '0;
       linear_requested_q <= '0;
@@ -421,6 +433,11 @@ module mk_dma_unpack
       if (linear_return) begin
         linear_returned_q <= linear_returned_q + 1'b1;
       end
+      if (handed && plan_datapath_i) begin
+        s2_half_q <= !s2_half_q;
+      end else if (enable) begin
+        s2_half_q <= 1'b0;
+      end
       if (delivered) begin
         pairs_done_q <= pairs_done_q + 1'b1;
         if (pairs_done_q + 1'b1 == pairs_total) begin
@@ -430,19 +447,26 @@ module mk_dma_unpack
     end
   end
 
-  // Word j on the slot of its bank parity
+  // Word j on the slot of its bank parity, or both words in turn on slot 0
   loc_t first_index;
   logic first_parity;
+  logic offer;
 
-  assign first_index  = loc_t'({s2_pair_q, 1'b0});
+  assign first_index = loc_t'({s2_pair_q, 1'b0});
   assign first_parity = ^first_index;
+  assign offer = s2_valid_q && !s2_bad_q && !halt_i;
 
   always_comb begin
-    ld_valid_o = {2{s2_valid_q && !s2_bad_q && !halt_i}};
+    ld_valid_o = {2{offer}};
     ld_index_o[first_parity] = first_index;
     ld_index_o[!first_parity] = first_index | loc_t'(1);
     ld_data_o[first_parity] = s2_word_q[0];
     ld_data_o[!first_parity] = s2_word_q[1];
+    if (plan_datapath_i) begin
+      ld_valid_o[1] = 1'b0;
+      ld_index_o[0] = loc_t'({s2_pair_q, s2_half_q});
+      ld_data_o[0]  = s2_word_q[s2_half_q];
+    end
   end
 
   assign finished_o = finished_q;
@@ -460,7 +484,12 @@ module mk_dma_unpack
   // A halted load withdraws the words on offer, and the load path drops them with the load
   `MK_ASSERT(LoadWordsHold, ld_valid_o[0] && !ld_ready_i |=> halt_i || (ld_valid_o[0] && $stable
                             ({ld_index_o, ld_data_o})), clk_i, rst_ni)
-  `MK_ASSERT(SlotParity, ld_valid_o[0] |-> !(^ld_index_o[0]) && (^ld_index_o[1]), clk_i, rst_ni)
+  `MK_ASSERT(SlotParity,
+             ld_valid_o[0] && !plan_datapath_i |-> !(^ld_index_o[0]) && (^ld_index_o[1]), clk_i,
+             rst_ni)
+  `MK_ASSERT(SlotsTogether, ld_valid_o[1] |-> ld_valid_o[0], clk_i, rst_ni)
+  `MK_ASSERT(DatapathOneSlot, plan_datapath_i |-> !ld_valid_o[1], clk_i, rst_ni)
+  `MK_ASSERT(DatapathHalfHeld, s2_half_q |-> s2_valid_q && plan_datapath_i, clk_i, rst_ni)
   `MK_ASSERT(PairsInRange,
              run_q |-> pairs_done_q <= pairs_issued_q && pairs_issued_q <= pairs_total, clk_i,
              rst_ni)

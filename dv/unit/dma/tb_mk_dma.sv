@@ -450,16 +450,26 @@ module tb_mk_dma;
   for (genvar s = 0; s < 2; s++) begin : g_mon
     always @(posedge clk) begin
       if (rst_n) begin
+        // A load through the datapath hands its words in order on slot 0 alone
+        if (active_plan[s].datapath) begin
+          check(!ld_valid[s][1], $sformatf("load %0d: slot 1 offered through the datapath", s));
+        end
         if (ld_valid[s][0] && ld_ready[s]) begin
           for (int k = 0; k < 2; k++) begin
             int unsigned j;
             word_t expected;
+            if (!ld_valid[s][k]) continue;
             j = ld_index[s][k];
-            check(^ld_index[s][k] == 1'(k), "slot parity");
+            if (active_plan[s].datapath) begin
+              check(j == words_got[s], $sformatf(
+                    "load %0d: word %0d handed as word %0d", s, j, words_got[s]));
+            end else begin
+              check(^ld_index[s][k] == 1'(k), "slot parity");
+            end
             if (j < seen[s].size()) begin
               check(!seen[s][j], $sformatf("load %0d word %0d delivered twice", s, j));
               seen[s][j] = 1;
-              expected = expected_word(active_cmd[s], active_plan[s], j, s);
+              expected   = expected_word(active_cmd[s], active_plan[s], j, s);
               if (ld_data[s][k] !== expected) begin
                 if (word_errors[s] < 4) begin
                   $display("load %0d word %0d: got %h exp %h", s, j, ld_data[s][k], expected);
@@ -834,13 +844,15 @@ module tb_mk_dma;
     return p;
   endfunction
 
-  task automatic chunk_load(
-      input int s, input bit is_int, input int unsigned b, input int unsigned r_points,
-      input int unsigned split_log, input longint unsigned addr, input int unsigned len,
-      input int unsigned chunk_index, input status_e exp_status, input string name);
+  task automatic chunk_load(input int s, input bit is_int, input int unsigned b,
+                            input int unsigned r_points, input int unsigned split_log,
+                            input longint unsigned addr, input int unsigned len,
+                            input int unsigned chunk_index, input status_e exp_status,
+                            input string name, input bit datapath = 0);
     load_cmd_t  c;
     load_plan_t p;
     p = chunk_plan(is_int, b, r_points, split_log, chunk_index);
+    p.datapath = datapath;
     c = is_int ? int_cmd(addr, len, b, log2_of(16 * r_points)) :
         point_cmd(addr, len, log2_of(16 * r_points));
     // Canonical points on every run the lanes read, inside the operand
@@ -867,9 +879,10 @@ module tb_mk_dma;
   endtask
 
   task automatic linear_load(input int s, input longint unsigned addr, input int unsigned m,
-                             input status_e exp_status, input string name);
+                             input status_e exp_status, input string name, input bit datapath = 0);
     load_plan_t p = '0;
-    p.linear = 1'b1;
+    p.linear   = 1'b1;
+    p.datapath = datapath;
     start_load(s, point_cmd(addr, 8 << m, m), p);
     wait_load(s, exp_status, $sformatf("linear load N=%0d addr=%0h%s", 1 << m, addr, name));
   endtask
@@ -1584,10 +1597,134 @@ module tb_mk_dma;
       check(npair == 2, "chunk load pair in the vectors");
     end
 
+    datapath_loads();
+
     $display("dma: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "dma: failures");
     $finish;
   end
+
+  // Loads through the datapath, one word per cycle on slot 0: chunk loads of every order and
+  // linear loads, their error paths, and the bus use of a chunk load, which stays bound by the
+  // bus because a point word is two beats
+  task automatic datapath_loads();
+    set_random_stalls(1);
+    latency = 200;
+    fill_points(64'hC000_0fc0, 4096);
+    chunk_load(0, 0, 0, 256, 1, 64'hA000_0000, 8 * 2 * SegmentPoints, 3, StOk,
+               ", through the datapath", 1);
+    chunk_load(1, 1, 23, 64, 2, 64'hB000_0003, 23 * 4 * SegmentPoints / 16 - 5, 11, StOk,
+               ", through the datapath", 1);
+    chunk_load(0, 0, 0, 16, 2, 64'hA000_0008, 8 * 4 * SegmentPoints, 77, StOk,
+               ", through the datapath", 1);
+    linear_load(1, 64'hC000_0fc0, 12, StOk, ", through the datapath", 1);
+    linear_load(0, 64'hC000_0fc0, 8, StOk, ", through the datapath", 1);
+    fork
+      chunk_load(0, 0, 0, 256, 2, 64'hA000_0000, 8 * 4 * SegmentPoints, 5, StOk,
+                 ", through the datapath beside a linear load", 1);
+      linear_load(1, 64'hC000_0fc0, 12, StOk, ", beside a chunk load through the datapath");
+    join
+
+    // Error paths
+    set_byte(64'hC000_0fc0 + 8 * 700 + 7, 8'hff);
+    set_byte(64'hC000_0fc0 + 8 * 700 + 6, 8'hff);
+    set_byte(64'hC000_0fc0 + 8 * 700 + 5, 8'hff);
+    set_byte(64'hC000_0fc0 + 8 * 700 + 4, 8'hff);
+    linear_load(0, 64'hC000_0fc0, 12, StNoncanonical, ", noncanonical point through the datapath",
+                1);
+    fill_points(64'hC000_0fc0, 4096);
+    read_err_lo = 64'hC000_0fc0 + 64 * 500;
+    read_err_hi = read_err_lo + 64;
+    linear_load(1, 64'hC000_0fc0, 12, StReadError, ", read error through the datapath", 1);
+    read_err_lo = 0;
+    read_err_hi = 0;
+    begin
+      load_plan_t p;
+      p = chunk_plan(0, 0, 1024, 2, 1);
+      p.datapath = 1'b1;
+      for (int l = 0; l < 16; l++) fill_points(64'hA000_0000 + chunk_lane_start(p, l), 1024);
+      start_load(0, point_cmd(64'hA000_0000, 8 * 4 * SegmentPoints, 14), p);
+      repeat (500) @(posedge clk);
+      load_abort[0] <= 1'b1;
+      @(posedge clk);
+      load_abort[0] <= 1'b0;
+      wait_load(0, StAborted, "chunk load abort through the datapath");
+    end
+    chunk_load(0, 0, 0, 64, 2, 64'hA000_0000, 8 * 4 * SegmentPoints, 2, StOk,
+               ", through the datapath after an aborted one", 1);
+
+    // The schedule model's chunk and linear loads, and the chunk pair, through the datapath
+    begin
+      string vec_path, tag, rest;
+      int fd, code;
+      int unsigned count = 0;
+      vec_load_t pair[2];
+      int unsigned npair = 0;
+      if (!$value$plusargs("chunk_vectors=%s", vec_path)) vec_path = "chunk_vectors.txt";
+      fd = $fopen(vec_path, "r");
+      check(fd != 0, "chunk vectors open");
+      while (fd != 0) begin
+        code = $fscanf(fd, "%s", tag);
+        if (code != 1 || tag == "E") break;
+        if (tag == "L") begin
+          vec_load_t v;
+          v = read_vec_load(fd);
+          v.plan.datapath = 1'b1;
+          fill_vec_load(v);
+          start_vec_load(count % 2, v);
+          wait_load(count % 2, StOk, {"model load ", v.name, ", through the datapath"});
+          vec.on[count%2] = 0;
+          count++;
+        end else if (tag == "P") begin
+          pair[npair] = read_vec_load(fd);
+          pair[npair].plan.datapath = 1'b1;
+          pair[npair].name = {pair[npair].name, ", through the datapath"};
+          npair++;
+          if (npair == 2) run_pair(pair);
+          set_random_stalls(1);
+        end else begin
+          code = $fgets(rest, fd);
+        end
+      end
+      if (fd != 0) $fclose(fd);
+      check(npair == 2, "chunk load pair through the datapath in the vectors");
+    end
+
+    // Bus use of a point chunk load through the datapath
+    set_random_stalls(0);
+    begin
+      longint unsigned beats;
+      load_plan_t p;
+      load_cmd_t c;
+      p = chunk_plan(0, 0, 1024, 2, 6);
+      c = point_cmd(64'hA000_0008, 8 * 4 * SegmentPoints, 14);
+      beats = 0;
+      for (int l = 0; l < 16; l++) begin
+        longint unsigned lo, hi;
+        lo = c.addr + chunk_lane_start(p, l);
+        hi = lo + 8 * 1024;
+        if (hi > c.addr + c.len) hi = c.addr + c.len;
+        if (hi > lo) beats += (hi + 63) / 64 - lo / 64;
+      end
+      measuring = 1;
+      first_ar  = 0;
+      r_beats   = 0;
+      chunk_load(1, 0, 0, 1024, 2, c.addr, c.len, 6, StOk, ", through the datapath, latency 200",
+                 1);
+      measuring = 0;
+      span = last_r - first_ar + 1;
+      $display(
+          "dma: throughput point chunk load through the datapath C=16384 N2=4, latency 200 %0d beats in %0d cycles (%0.1f%%)",
+          r_beats, span, 100.0 * r_beats / span);
+      check(r_beats == beats && span * 10 <= (beats + latency) * 11, $sformatf(
+            "chunk load through the datapath: %0d beats in %0d cycles, bound %0d",
+            r_beats,
+            span,
+            (beats + latency) * 11 / 10
+            ));
+      if (r_beats == beats && span * 10 <= (beats + latency) * 11) passed++;
+    end
+  endtask
 
   // Two chunk loads of a pass started together, each of 8 rounds, whose words are taken one
   // chunk after the other. Alternating slot grants would fill all three slots with the second
