@@ -88,7 +88,8 @@ module tb_top
     CmdSkipUnlessReg = 8'd54,
     CmdSweep = 8'd55,
     CmdStep = 8'd56,
-    CmdBusIdle = 8'd57
+    CmdBusIdle = 8'd57,
+    CmdPerfRegion = 8'd58
   } cmd_e;
 
   // Operations of CmdSweep
@@ -468,6 +469,67 @@ module tb_top
   int records_in_flight = 0;
   logic [AxiIdWidth-1:0] write_ids[$];
   bit armed = 1'b0;
+
+  // Bus use of a large job by address region, from each burst's start address
+  localparam int unsigned PerfRegions = 4;
+  logic [63:0] region_base[PerfRegions];
+  logic [63:0] region_bytes[PerfRegions];
+  longint unsigned region_reads[PerfRegions];
+  longint unsigned region_writes[PerfRegions];
+  longint unsigned region_first[PerfRegions];
+  longint unsigned region_last[PerfRegions];
+  logic [AxiAddrWidth-1:0] operand_read_addrs[$];
+  logic [AxiAddrWidth-1:0] burst_write_addrs[$];
+
+  function automatic int region_of(input logic [AxiAddrWidth-1:0] addr);
+    for (int i = 0; i < PerfRegions; i++) begin
+      if (region_bytes[i] != 0 && 64'(addr) >= region_base[i] &&
+          64'(addr) - region_base[i] < region_bytes[i]) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void region_beat(input int region, input bit write);
+    if (region < 0) return;
+    if (region_reads[region] + region_writes[region] == 0) region_first[region] = cycle;
+    region_last[region] = cycle;
+    if (write) region_writes[region]++;
+    else region_reads[region]++;
+  endfunction
+
+  function automatic string region_name(input int region);
+    case (region)
+      0: return "a";
+      1: return "b";
+      2: return "scratch";
+      default: return "result";
+    endcase
+  endfunction
+
+  // The burst addresses are followed from reset, so that arming with bursts
+  // in flight does not shift them against their beats
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      operand_read_addrs.delete();
+      burst_write_addrs.delete();
+    end else begin
+      if (axi_arvalid && axi_arready && axi_arid == AxiIdWidth'(RdIdOperand)) begin
+        operand_read_addrs.push_back(axi_araddr);
+      end
+      if (axi_awvalid && axi_awready) burst_write_addrs.push_back(axi_awaddr);
+      if (axi_rvalid && axi_rready && axi_rid == AxiIdWidth'(RdIdOperand) &&
+          operand_read_addrs.size() > 0) begin
+        if (armed) region_beat(region_of(operand_read_addrs[0]), 1'b0);
+        if (axi_rlast) void'(operand_read_addrs.pop_front());
+      end
+      if (axi_wvalid && axi_wready && burst_write_addrs.size() > 0) begin
+        if (armed) region_beat(region_of(burst_write_addrs[0]), 1'b1);
+        if (axi_wlast) void'(burst_write_addrs.pop_front());
+      end
+    end
+  end
 
   // Record writes between their AW and B handshakes
   always @(posedge clk or negedge rst_n) begin
@@ -1138,6 +1200,17 @@ module tb_top
     write_beats = 0;
     write_beats_window = 0;
     write_ids.delete();
+    for (int i = 0; i < PerfRegions; i++) set_region(i, 0, 0);
+  endfunction
+
+  function automatic void set_region(input int region, input logic [63:0] base,
+                                     input logic [63:0] bytes);
+    region_base[region]   = base;
+    region_bytes[region]  = bytes;
+    region_reads[region]  = 0;
+    region_writes[region] = 0;
+    region_first[region]  = 0;
+    region_last[region]   = 0;
   endfunction
 
   function automatic string name_of(input logic [63:0] low, input logic [63:0] high);
@@ -1201,6 +1274,16 @@ module tb_top
           $display("perf: %s cycles=%0d read_beats=%0d write_beats=%0d r_busy=%0.3f w_busy=%0.3f",
                    name, span, read_beats, write_beats, fraction,
                    span == 0 ? 0.0 : real'(write_beats) / real'(span));
+        end
+        for (int i = 0; i < PerfRegions; i++) begin
+          longint unsigned region_span;
+          if (region_bytes[i] == 0 || region_reads[i] + region_writes[i] == 0) continue;
+          region_span = region_last[i] - region_first[i] + 1;
+          $display("perf: %s %s reads=%0d writes=%0d from=%0d to=%0d r_busy=%0.3f w_busy=%0.3f",
+                   name, region_name(i), region_reads[i], region_writes[i],
+                   region_first[i] - doorbell_cycle, region_last[i] - doorbell_cycle,
+                   real'(region_reads[i]) / real'(region_span),
+                   real'(region_writes[i]) / real'(region_span));
         end
         report(record_cycle > doorbell_cycle && doorbell_cycle != 0, $sformatf(
                "%s: no doorbell and record to time", name));
@@ -1452,6 +1535,7 @@ module tb_top
         end
         CmdFlipAll: flip_all(a, b);
         CmdPerf: perf(a, name_of(b, c), d);
+        CmdPerfRegion: set_region(int'(a), b, c);
         CmdByteIn: begin
           logic [7:0] value;
           value = u_mem.read_byte(a);
