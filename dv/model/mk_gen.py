@@ -29,7 +29,7 @@ WAIT_COMPUTE, IN_COMPUTE, WORD_IN, WAIT_STORE, WAIT_RECORD, COMPARE, CHECK_EITHE
 FETCH_LOG, FETCH_CHECK, ACCESS_PAIR, FETCH_BOUND, LITE_RESET, IRQ_WATCH, IRQ_SEEN, IRQ_TALLY, FETCH_SPAN = range(35, 44)
 FETCH_QUIET, SWEEP_TALLY, FETCH_RUN, SKIP_UNLESS_FETCHED, SWEEP_READ, RESET_HELD = range(44, 50)
 ORDER_MARK, SWEEP_ORDER, SKIP_UNLESS_STEP, ACCESS_SAME = range(50, 54)
-SKIP_UNLESS_REG, SWEEP, STEP, BUS_IDLE = range(54, 58)
+SKIP_UNLESS_REG, SWEEP, STEP, BUS_IDLE, PERF_REGION = range(54, 59)
 
 # Operations of SWEEP
 SWEEP_START, SWEEP_ORIGIN, SWEEP_MARK, SWEEP_OUTCOME, SWEEP_COUNT, SWEEP_FIXED = range(6)
@@ -232,6 +232,13 @@ class Scenario:
         size = m.scratch_size(d)
         self.cmd(ALLOW, d.scratch_addr, size)
         self.undefined.append((d.scratch_addr, d.scratch_addr + size))
+        # A large job reads only lines that hold bytes of its operands or its
+        # area, so the lines on either side of them fail the test when read
+        for addr, length in m.operand_ranges(d) + [(d.scratch_addr, size)]:
+            lo, hi = m.lines_of(addr, length)
+            for line in (lo - m.BEAT, hi):
+                if 0 <= line < TOP:
+                    self.error_range(line, m.BEAT, RD_FORBIDDEN)
         if d.scratch_addr >= 64:
             queue.unchecked.append(("bytes", d.scratch_addr - 64, 64))
         if d.scratch_addr + size + 64 <= TOP:
@@ -3789,9 +3796,9 @@ def test_large_negacyclic(s, case):
 # Aborts of queue 0 while its large job runs a given kind of step, with a job
 # of queue 1 accepted behind the barrier. The abort is written once the
 # operand read beats since the doorbell reach the count of the steps before
-# it plus half of the step's own reads: A and B of the forward passes, N1
-# points of each scratch segment that a sub-job loads, and N points for an
-# inverse pass, a reorder or the carry pass. Reads of a step before its last
+# it plus half of the step's own reads: A and B of the forward and
+# de-interleave passes, N1 points of each scratch segment that a sub-job
+# loads, and N points for an inverse pass, a reorder or the carry pass. Reads of a step before its last
 # are still under way then, so the job must end ABORTED. In a last step the
 # record may already have been issued, and then the job keeps OK and its
 # result.
@@ -3810,8 +3817,12 @@ def test_large_abort(s, case):
     n = 1 << high
     desc = large_point_job(s, m.POLY_CYCLIC, high, s.points(n), s.points(n), 0xAB10)
     rounds.append(("forward cross pass", desc, lines(desc.a_addr, desc.a_len) // 2, [m.ABORTED]))
+    desc = large_point_job(s, m.NTT_INV, high, s.points(n), b"", 0xAB18)
+    rounds.append(("de-interleave pass", desc, lines(desc.a_addr, desc.a_len) // 2, [m.ABORTED]))
     desc = large_product(s, high, 0xAB20)
     rounds.append(("sub-product", desc, operand_lines(desc) + 2 * segment, [m.ABORTED]))
+    desc = large_point_job(s, m.NTT_FWD, low, s.points(1 << low), b"", 0xAB28)
+    rounds.append(("sub-transform", desc, operand_lines(desc) + segment // 2, [m.ABORTED]))
     n = 1 << low
     desc = large_point_job(s, m.POLY_NEGACYCLIC, low, s.points(n), s.points(n), 0xAB30)
     rounds.append(("inverse cross pass", desc, operand_lines(desc) + 2 * 2 * segment + n // 16, [m.OK, m.ABORTED]))
@@ -4175,6 +4186,16 @@ def perf_large(s, name, estimate=0):
     s.perf(PERF_LARGE, name, estimate)
 
 
+def perf_regions(s, desc):
+    """Operands, scratch area and result of a large job, whose beats the perf line counts apart."""
+    regions = [(desc.a_addr, desc.a_len), (desc.b_addr, desc.b_len), (desc.scratch_addr, m.scratch_size(desc)),
+               m.result_range(desc)]
+    for index, (addr, length) in enumerate(regions):
+        if length:
+            lo, hi = m.lines_of(addr, length)
+            s.cmd(PERF_REGION, index, lo, hi - lo)
+
+
 # INT_MUL at 2^(MaxLogN + 2) points: random operands of N/2 digits at b = 9,
 # then all-ones operands at b_max, each timed from its doorbell to its record
 def test_perf_large_mul(s, case):
@@ -4188,6 +4209,7 @@ def test_perf_large_mul(s, case):
         a, b = (b"\xff" * full, b"\xff" * full) if ones else (rng.randbytes(full), rng.randbytes(full))
         desc = large_int_mul(s, log_n, bits, a, b, 0x7700 + bits)
         s.cmd(ARM)
+        perf_regions(s, desc)
         s.submit(0, [desc])
         s.wait_done(0)
         perf_large(s, f"large_mul_{'ones' if ones else 'b'}{bits}", PLAN_LARGE_MUL_CYCLES)
@@ -4201,6 +4223,7 @@ def test_perf_large_negacyclic(s, case):
     s.setup_queue(0)
     desc = large_point_job(s, m.POLY_NEGACYCLIC, log_n, s.points(n), s.points(n), 0x7800)
     s.cmd(ARM)
+    perf_regions(s, desc)
     s.submit(0, [desc])
     s.wait_done(0)
     perf_large(s, "large_negacyclic")
@@ -4220,16 +4243,55 @@ def test_perf_large_ntt(s, case):
     forward = m.Desc(m.NTT_FWD, 0, log_n, 0, 0x7900, a_addr, 0, large_result_buffer(s, 8 * n), 8 * n, 0,
                      scratch_area(s, m.NTT_FWD, log_n))
     s.cmd(ARM)
+    perf_regions(s, forward)
     s.submit(0, [forward])
     s.wait_done(0)
     perf_large(s, "large_ntt_fwd")
     inverse = m.Desc(m.NTT_INV, 0, log_n, 0, 0x7901, forward.r_addr, 0, large_result_buffer(s, 8 * n), 8 * n, 0,
                      scratch_area(s, m.NTT_INV, log_n))
     s.cmd(ARM)
+    perf_regions(s, inverse)
     s.submit(0, [inverse])
     s.wait_done(0)
     perf_large(s, "large_ntt_inv")
 
+
+
+# Every job type at 2·N1, with full operands but for the inverse transform,
+# on the builds whose large jobs take too long for CI. The two polynomial
+# products read the same operands, so that each test fits the testbench's
+# staged bytes. Without carry resolution the INT_MUL completes UNSUPPORTED.
+def large_long_test(products):
+    def test(s, case):
+        rng = s.rng
+        s.cfg(rd_latency=80, rd_jitter=8, r_gap=3, w_stall=3, b_latency=30, interleave=1)
+        s.cmd(BUDGET, 4_000_000)
+        s.setup_queue(0, irq_enable=1)
+        log_n = s.build.max_log_n + 1
+        n = 1 << log_n
+        if products:
+            bits = m.b_max(log_n)
+            full = (n // 2) * bits // 8
+            jobs = [large_int_mul(s, log_n, bits, rng.randbytes(full), rng.randbytes(full - 13), 0x1700,
+                                  offsets=(5, 18, 29))]
+            cyclic = large_point_job(s, m.POLY_CYCLIC, log_n, s.points(n), s.points(n), 0x1701)
+            negacyclic = m.Desc(m.POLY_NEGACYCLIC, 1, log_n, 0, 0x1702, cyclic.a_addr, cyclic.b_addr,
+                                large_result_buffer(s, 8 * n, 16), 8 * n, 8 * n,
+                                scratch_area(s, m.POLY_NEGACYCLIC, log_n))
+            jobs += [cyclic, negacyclic]
+        else:
+            a_addr = s.operand(s.points(n), 8)
+            forward = m.Desc(m.NTT_FWD, 1, log_n, 0, 0x1703, a_addr, 0, large_result_buffer(s, 8 * n, 8), 8 * n, 0,
+                             scratch_area(s, m.NTT_FWD, log_n))
+            inverse = m.Desc(m.NTT_INV, 0, log_n, 0, 0x1704, s.operand(s.points(n // 2 + 7), 24), 0,
+                             large_result_buffer(s, 8 * n, 40), 8 * (n // 2 + 7), 0,
+                             scratch_area(s, m.NTT_INV, log_n))
+            jobs = [forward, inverse]
+        s.submit(0, jobs)
+        s.wait_done(0)
+        s.rd32(qreg(0, IRQ_STATUS), 1)
+        s.rd32(qreg(0, STATUS), 1, 0x703)
+    return test
 
 TESTS = {
     "regs": lambda s, case: test_regs(s),
@@ -4324,6 +4386,8 @@ TESTS = {
     "perf_large_mul": test_perf_large_mul,
     "perf_large_negacyclic": test_perf_large_negacyclic,
     "perf_large_ntt": test_perf_large_ntt,
+    "large_long_products": large_long_test(True),
+    "large_long_ntt": large_long_test(False),
 }
 
 
