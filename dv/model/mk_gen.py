@@ -3861,6 +3861,67 @@ def test_large_abort(s, case):
     s.wait_done(0)
 
 
+# Aborts that meet a large job from the other side of its barrier. First
+# queue 1 is aborted while its job waits behind queue 0's large job. The large
+# job must run on to OK, the waiting job must end ABORTED without an operand
+# read, and queue 1 may enter STOPPED only once every write of the large job
+# has its B response, so the large job's whole result is in memory by then
+# (writes are committed at B). Then queue 0 is aborted while its large job
+# waits behind a job of queue 1 that was accepted first, so the large job must
+# end ABORTED without an operand read, and queue 1's job must complete.
+def test_large_abort_other(s, case):
+    s.cfg(rd_latency=40, b_latency=60, commit_at_b=1, lite_delay=0)
+    s.cmd(BUDGET, 4_000_000)
+    s.setup_queue(0)
+    s.setup_queue(1)
+    low = large_sizes(s)[0]
+
+    def forbid_reads(desc):
+        for addr, length in m.operand_ranges(desc):
+            lo, hi = m.lines_of(addr, length)
+            s.error_range(lo, hi - lo, RD_FORBIDDEN)
+
+    big = large_product(s, low, 0xA0E0)
+    waiting = s.product(8, 16, 0xA0E1, full_size=False)
+    forbid_reads(waiting)
+    s.cmd(ARM)
+    s.submit(0, [big])
+    s.submit(1, [waiting])
+    s.expect_status(1, [m.ABORTED])
+    s.poll(qreg(1, SQ_HEAD), 1, 0xFFFF)
+    s.cmd(WAIT_BEATS, lines(big.a_addr, big.a_len) // 2, 400_000, 0)
+    s.wr32(qreg(1, ABORT), 1)
+    s.poll(qreg(1, STATUS), 2, 0x703)
+    r_addr, length = m.result_range(big)
+    s.check(r_addr, length)
+    s.rd32(qreg(1, IRQ_STATUS), 2, 2)
+    s.check_deferred(1)
+    s.wait_done(0)
+
+    s.wr32(qreg(1, IRQ_STATUS), 7)
+    s.wr32(qreg(1, CONTROL), 1)
+    s.rd32(qreg(1, STATUS), 1, 0x3)
+    ahead = s.product(12, 20, 0xA0E2)
+    big = large_product(s, low, 0xA0E3)
+    s.cmd(ARM)
+    s.submit(1, [ahead])
+    s.submit(0, [big])
+    s.expect_status(0, [m.ABORTED])
+    forbid_reads(big)
+    s.poll(qreg(0, SQ_HEAD), s.queues[0].sq_tail, 0xFFFF)
+    s.wr32(qreg(0, ABORT), 1)
+    s.cmd(NO_STORE)
+    s.poll(qreg(0, STATUS), 2, 0x703)
+    s.rd32(qreg(0, IRQ_STATUS), 2, 2)
+    s.check_deferred(0)
+    s.wait_done(1)
+
+    # Queue 0 runs again
+    s.wr32(qreg(0, CONTROL), 1)
+    s.submit(0, [s.product(8, 20, 0xA0E4, full_size=False)])
+    s.wait_done(0)
+
+
 # Bus errors on each kind of traffic of a large job, each followed by a good
 # job: an operand read, a scratch read in a sub-product, a scratch write of
 # the first pass and a result write. Two jobs have two errors, and the one
@@ -4376,6 +4437,7 @@ TESTS = {
     "large_int_mul_ones": test_large_int_mul_ones,
     "large_negacyclic": test_large_negacyclic,
     "large_abort": test_large_abort,
+    "large_abort_other": test_large_abort_other,
     "large_bus_errors": test_large_bus_errors,
     "large_ecc_double": test_large_ecc_double,
     "large_checks": test_large_checks,
