@@ -42,5 +42,8 @@ rtl/mk_seq_check.sv
 rtl/mk_seq_xform.sv
 rtl/mk_seq_pass.sv
 rtl/mk_seq_store.sv
+rtl/mk_seq_chunk.sv
 rtl/mk_seq.sv
+rtl/mk_fstep_plan.sv
+rtl/mk_fstep.sv
 rtl/mk_engine.sv

@@ -6,7 +6,10 @@
 // forward phase), so the next job's B load runs under the previous inverse.
 // With one datapath, A's forward stages run first, then B's on scratchpad 1,
 // whose last stage is fused with the product, and twisted loads wait for the
-// datapath to be free.
+// datapath to be free. The steps of a large job are items of the table too.
+// A sub-job is an ordinary job whose passes carry the large job's factors,
+// and a chunk step is run by the chunk engine once it is the oldest item,
+// while the phases above wait at it.
 `include "mk_assert.svh"
 
 module mk_seq
@@ -22,7 +25,7 @@ module mk_seq
     input  logic                                                    rst_ni,
     // Jobs from the queues
     input  logic                                                    job_valid_i,
-    input  job_t                                                    job_i,
+    input  step_job_t                                               job_i,
     output logic                                                    done_valid_o,
     input  logic                                                    done_ready_i,
     output job_done_t                                               done_o,
@@ -31,6 +34,7 @@ module mk_seq
     output logic        [       NumSpms-1:0]                        load_valid_o,
     input  logic        [       NumSpms-1:0]                        load_ready_i,
     output load_cmd_t   [       NumSpms-1:0]                        load_cmd_o,
+    output load_plan_t  [       NumSpms-1:0]                        load_plan_o,
     output logic        [       NumSpms-1:0]                        load_abort_o,
     input  logic        [       NumSpms-1:0]                        load_done_i,
     input  status_e     [       NumSpms-1:0]                        load_status_i,
@@ -44,6 +48,7 @@ module mk_seq
     output logic                                                    store_valid_o,
     input  logic                                                    store_ready_i,
     output store_cmd_t                                              store_cmd_o,
+    output chunk_plan_t                                             store_runs_o,
     output logic                                                    store_abort_o,
     input  logic                                                    store_done_i,
     input  status_e                                                 store_status_i,
@@ -52,9 +57,12 @@ module mk_seq
     output digit_bits_t                                             crr_digit_bits_o,
     output log_n_t                                                  crr_log_n_o,
     output logic        [ResultLenWidth-1:0]                        crr_out_bytes_o,
+    output logic                                                    crr_chain_o,
+    output logic                                                    crr_more_o,
     input  logic                                                    crr_done_i,
     input  logic                                                    crr_overflow_i,
-    // Store read routing: scratchpad 0 to carry resolution or straight to the DMA
+    // Store reads of scratchpad st_spm_o to carry resolution or straight to the DMA
+    output logic                                                    st_spm_o,
     input  logic                                                    spm_st_issue_i,
     input  logic                                                    spm_st_valid_i,
     input  logic                                                    crr_in_ready_i,
@@ -69,7 +77,7 @@ module mk_seq
     input  logic        [       NumSpms-1:0][EccWordCountWidth-1:0] ecc_corrected_i,
     // Twiddle generator
     output logic                                                    tw_flush_o,
-    // Scratchpad of datapath 0, one-datapath build
+    // Scratchpad of datapath 0
     output dp_route_e                                               dp_route_o
 );
 
@@ -104,6 +112,12 @@ module mk_seq
     logic [EndWidth-1:0]        a_end;
     logic [EndWidth-1:0]        b_end;
     logic [EndWidth-1:0]        r_end;
+    logic                       internal;
+    step_kind_e                 kind;
+    logic                       chunk;
+    log_n_t                     big_log_n;
+    logic                       negacyclic;
+    pass_large_t                large_job;
   } slot_t;
 
   typedef logic [JobIdxWidth-1:0] slot_idx_t;
@@ -113,6 +127,7 @@ module mk_seq
   logic    [JobSlots-1:0] valid_q;
   logic [JobSlots-1:0] load_a_done_q, load_b_done_q, compute_done_q, store_done_q;
   logic [JobSlots-1:0][EccJobWidth-1:0] ecc_q;
+  logic [JobSlots-1:0] chunk_done_q;
 
   slot_idx_t head_q, tail_q;
   slot_idx_t load_a_ptr_q, load_b_ptr_q, compute_ptr_q;
@@ -122,6 +137,28 @@ module mk_seq
   job_t    chk_job;
   status_e chk_status;
   logic [EndWidth-1:0] chk_a_end, chk_b_end, chk_r_end;
+  logic step_valid_q;
+  step_t step_in_q, chk_step;
+  logic chk_chunk;
+
+  // Chunk engine
+  logic chunk_active, chunk_done, chunk_waiting, chunk_start, chunk_skip;
+  logic [JobSlots-1:0] chunk_done_set;
+  logic [NumSpms-1:0] chunk_load_valid, chunk_load_abort;
+  load_cmd_t  chunk_load_cmd;
+  load_plan_t chunk_load_plan;
+  logic [NumSpms-1:0] chunk_pass_offer, chunk_pass_grant, chunk_pass_taken, chunk_pass_abort;
+  pass_cmd_t [NumSpms-1:0] chunk_pass_cmd;
+  logic chunk_store_valid, chunk_store_abort;
+  store_cmd_t  chunk_store_cmd;
+  chunk_plan_t chunk_store_runs;
+  logic chunk_crr_start, chunk_crr_chain, chunk_crr_more, chunk_crr_last;
+  digit_bits_t chunk_crr_digit_bits;
+  log_n_t chunk_crr_log_n;
+  logic [ResultLenWidth-1:0] chunk_crr_out_bytes;
+  logic chunk_st_spm, chunk_st_int, chunk_route_turn, chunk_route_spm, chunk_tw_flush;
+  logic st_reads_idle;
+  logic [JobSlots-1:0] slot_ok_next;
 
   mk_seq_check #(
       .CarrySupport(CarrySupport),
@@ -131,7 +168,7 @@ module mk_seq
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .job_valid_i(job_valid_i),
-      .job_i      (job_i),
+      .job_i      (job_i.job),
       .job_valid_o(chk_valid),
       .job_o      (chk_job),
       .status_o   (chk_status),
@@ -140,13 +177,52 @@ module mk_seq
       .r_end_o    (chk_r_end)
   );
 
+  // The step travels beside the job through the checks' first two stages
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_valid_q <= 1'b0;
+    end else begin
+      step_valid_q <= job_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_valid_i) begin
+      step_in_q <= job_i.step;
+    end
+    if (step_valid_q) begin
+      chk_step <= step_in_q;
+    end
+  end
+
+  // Chunk steps were checked as the large job, where their sizes are legal
+  assign chk_chunk = chk_step.internal && (chk_step.kind != StepJob);
+
   function automatic logic is_two_operand(input opcode_e opcode);
     return (opcode == OpIntMul) || (opcode == OpPolyCyclic) || (opcode == OpPolyNegacyclic);
   endfunction
 
-  function automatic slot_t make_slot(input job_t job, input logic [EndWidth-1:0] a_end,
-                                      input logic [EndWidth-1:0] b_end,
-                                      input logic [EndWidth-1:0] r_end);
+  // Factors that every pass of a sub-job carries
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic pass_large_t large_of(input step_t step);
+    pass_large_t factors;
+    factors = '0;
+    if (step.internal && (step.kind == StepJob)) begin
+      factors = '{
+          sub_job: 1'b1,
+          split_log: SplitLogWidth'(step.big_log_n - log_n_t'(MaxLogN)),
+          segment: step.segment,
+          negacyclic: step.negacyclic,
+          chunk: '0
+      };
+    end
+    return factors;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic slot_t make_slot(
+      input job_t job, input step_t step, input logic [EndWidth-1:0] a_end,
+      input logic [EndWidth-1:0] b_end, input logic [EndWidth-1:0] r_end);
     slot_t slot;
     logic  no_desc;
     no_desc = job.desc_error || job.fetch_aborted;
@@ -168,6 +244,12 @@ module mk_seq
     slot.a_end = a_end;
     slot.b_end = b_end;
     slot.r_end = r_end;
+    slot.internal = step.internal;
+    slot.kind = step.kind;
+    slot.chunk = step.internal && (step.kind != StepJob);
+    slot.big_log_n = step.big_log_n;
+    slot.negacyclic = step.negacyclic;
+    slot.large_job = large_of(step);
     return slot;
   endfunction
 
@@ -198,6 +280,16 @@ module mk_seq
         hazard_a_q[e] <= 1'b0;
         hazard_b_q[e] <= 1'b0;
         for (int k = 0; k < JobSlots; k++) begin
+          // A failed step of a large job holds the later items until its
+          // record is taken, when the step expander has seen the error
+          if (valid_q[k] && slot_q[k].internal && (status_q[k] != StOk) && (age(
+                  slot_idx_t'(k), head_q
+              ) < age(
+                  slot_idx_t'(e), head_q
+              ))) begin
+            hazard_a_q[e] <= 1'b1;
+            hazard_b_q[e] <= 1'b1;
+          end
           if (valid_q[k] && !store_done_q[k] && (writes_open[k] || (status_q[k] == StOk)) && (age(
                   slot_idx_t'(k), head_q
               ) < age(
@@ -317,17 +409,19 @@ module mk_seq
       compute_done_q <= '0;
       store_done_q <= '0;
       ecc_q <= '0;
+      chunk_done_q <= '0;
       head_q <= '0;
       tail_q <= '0;
     end else begin
       if (alloc) begin
         valid_q[tail_q] <= 1'b1;
-        status_q[tail_q] <= chk_status;
+        status_q[tail_q] <= chk_chunk ? StOk : chk_status;
         load_a_done_q[tail_q] <= 1'b0;
         load_b_done_q[tail_q] <= 1'b0;
         compute_done_q[tail_q] <= 1'b0;
         store_done_q[tail_q] <= 1'b0;
         ecc_q[tail_q] <= '0;
+        chunk_done_q[tail_q] <= 1'b0;
         tail_q <= tail_q + 1'b1;
       end
       for (int e = 0; e < JobSlots; e++) begin
@@ -348,6 +442,9 @@ module mk_seq
         if (store_done_set[e]) begin
           store_done_q[e] <= 1'b1;
         end
+        if (chunk_done_set[e]) begin
+          chunk_done_q[e] <= 1'b1;
+        end
         if (valid_q[e]) begin
           ecc_q[e] <= ecc_next[e];
         end
@@ -361,7 +458,7 @@ module mk_seq
 
   always_ff @(posedge clk_i) begin
     if (alloc) begin
-      slot_q[tail_q] <= make_slot(chk_job, chk_a_end, chk_b_end, chk_r_end);
+      slot_q[tail_q] <= make_slot(chk_job, chk_step, chk_a_end, chk_b_end, chk_r_end);
     end
   end
 
@@ -373,11 +470,12 @@ module mk_seq
     for (int s = 0; s < NumSpms; s++) begin
       automatic slot_idx_t e = load_ptr[s];
       automatic logic has_job = valid_q[e] && ((s == 0) ? !load_a_done_q[e] : !load_b_done_q[e]);
-      load_needed[s] = has_job && (status_q[e] == StOk) &&
+      load_needed[s] = has_job && (status_q[e] == StOk) && !slot_q[e].chunk &&
           ((s == 0) || is_two_operand(slot_q[e].opcode));
       load_twist[s] = slot_q[e].opcode == OpPolyNegacyclic;
-      // A job that needs no load here passes straight on
-      load_ptr_advance[s] = has_job && !load_needed[s] && (load_state_q[s] == LoadIdle);
+      // A job that needs no load here passes straight on, a chunk step once it has run
+      load_ptr_advance[s] = has_job && !load_needed[s] && (load_state_q[s] == LoadIdle) &&
+          (!slot_q[e].chunk || chunk_done_q[e]);
     end
   end
 
@@ -484,10 +582,16 @@ module mk_seq
       load_cmd_o[s].digit_bits = job.digit_bits;
       load_cmd_o[s].log_n = job.log_n;
       load_cmd_o[s].twist = job.opcode == OpPolyNegacyclic;
-      load_valid_o[s] = (load_state_q[s] == LoadRun) && !load_cmd_sent_q[s] &&
-          (status_q[load_ptr[s]] == StOk);
-      load_abort_o[s] = (load_state_q[s] != LoadIdle) &&
-          ((status_q[load_ptr[s]] != StOk) || load_fail[s] || (load_state_q[s] == LoadDrain));
+      load_plan_o[s] = '0;
+      if (chunk_active) begin
+        load_cmd_o[s]  = chunk_load_cmd;
+        load_plan_o[s] = chunk_load_plan;
+      end
+      load_valid_o[s] = ((load_state_q[s] == LoadRun) && !load_cmd_sent_q[s] &&
+          (status_q[load_ptr[s]] == StOk)) || chunk_load_valid[s];
+      load_abort_o[s] = ((load_state_q[s] != LoadIdle) &&
+          ((status_q[load_ptr[s]] != StOk) || load_fail[s] || (load_state_q[s] == LoadDrain))) ||
+          chunk_load_abort[s];
     end
   end
 
@@ -495,8 +599,9 @@ module mk_seq
   // Forward and inverse phases
   // Copies of the opcode and size at the load and compute pointers
   typedef struct packed {
-    opcode_e opcode;
-    log_n_t  log_n;
+    opcode_e     opcode;
+    log_n_t      log_n;
+    pass_large_t large_job;
   } pass_job_t;
 
   pass_job_t [PassJobCopies-1:0] pass_job_q;
@@ -517,8 +622,10 @@ module mk_seq
 
   assign comp_has_job = valid_q[compute_ptr_q] && !compute_done_q[compute_ptr_q] &&
       load_a_done_q[compute_ptr_q] && load_b_done_q[compute_ptr_q];
-  assign comp_skip = comp_has_job && (status_q[compute_ptr_q] != StOk);
-  assign comp_ready = comp_has_job && (status_q[compute_ptr_q] == StOk);
+  assign comp_skip = comp_has_job &&
+      ((status_q[compute_ptr_q] != StOk) || slot_q[compute_ptr_q].chunk);
+  assign comp_ready = comp_has_job && (status_q[compute_ptr_q] == StOk) &&
+      !slot_q[compute_ptr_q].chunk;
   assign comp_failed = status_q[compute_ptr_q] != StOk;
 
   mk_seq_xform #(
@@ -564,6 +671,7 @@ module mk_seq
 
   assign new_pass_job.opcode = opcode_e'(chk_job.desc.opcode);
   assign new_pass_job.log_n = log_n_t'(chk_job.desc.log_n);
+  assign new_pass_job.large_job = large_of(chk_step);
   assign pass_ptr = {compute_ptr_q, load_b_ptr_q, load_a_ptr_q};
   assign pass_step = {
     comp_finish || (!comp_active && comp_skip),
@@ -578,8 +686,20 @@ module mk_seq
       for (int p = 0; p < PassJobCopies; p++) begin
         automatic slot_idx_t here = pass_ptr[p];
         automatic slot_idx_t ahead = pass_ptr[p] + 1'b1;
-        automatic pass_job_t stay = '{opcode: slot_q[here].opcode, log_n: slot_q[here].log_n};
-        automatic pass_job_t move = '{opcode: slot_q[ahead].opcode, log_n: slot_q[ahead].log_n};
+        automatic
+        pass_job_t
+        stay = '{
+            opcode: slot_q[here].opcode,
+            log_n: slot_q[here].log_n,
+            large_job: slot_q[here].large_job
+        };
+        automatic
+        pass_job_t
+        move = '{
+            opcode: slot_q[ahead].opcode,
+            log_n: slot_q[ahead].log_n,
+            large_job: slot_q[ahead].large_job
+        };
         if (alloc && tail_q == here) begin
           stay = new_pass_job;
         end
@@ -619,16 +739,20 @@ module mk_seq
   end
 
   // Datapath 0 follows the last pass that was given to it
+  // A chunk step turns it for each chunk load and leaves it on scratchpad 0,
+  // where ordinary jobs of the two-datapath build keep it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dp_route_q <= RouteSpm0;
-    end else if (!Solo) begin
+    end else if (chunk_route_turn) begin
+      dp_route_q <= chunk_route_spm ? RouteSpm1 : RouteSpm0;
+    end else if (chunk_done) begin
       dp_route_q <= RouteSpm0;
-    end else if (comp_issue) begin
+    end else if (Solo && comp_issue) begin
       dp_route_q <= comp_route;
-    end else if (twist_issue[0]) begin
+    end else if (Solo && twist_issue[0]) begin
       dp_route_q <= RouteSpm0;
-    end else if (twist_issue[1]) begin
+    end else if (Solo && twist_issue[1]) begin
       dp_route_q <= RouteSpm1;
     end
   end
@@ -642,7 +766,7 @@ module mk_seq
     end
   end
 
-  assign tw_flush_o = comp_flush;
+  assign tw_flush_o = comp_flush || chunk_tw_flush;
 
   // ---------------------------------------------------------------------------
   // Store
@@ -653,6 +777,11 @@ module mk_seq
   logic store_active;
   logic store_pass_open, store_pass_pending, store_pass_taken;
   logic store_pass_abort;
+  logic ord_store_valid, ord_store_abort, ord_crr_start;
+  store_cmd_t ord_store_cmd;
+  digit_bits_t ord_crr_digit_bits;
+  log_n_t ord_crr_log_n;
+  logic [ResultLenWidth-1:0] ord_crr_out_bytes;
 
   assign store_job = slot_q[store_ptr];
 
@@ -665,6 +794,7 @@ module mk_seq
       .job_stored_i    (store_done_q[store_ptr]),
       .job_status_i    (status_q[store_ptr]),
       .job_loaded_a_i  (slot_loaded_a[store_ptr]),
+      .job_chunk_i     (store_job.chunk),
       .job_opcode_i    (store_job.opcode),
       .job_log_n_i     (store_job.log_n),
       .job_digit_bits_i(store_job.digit_bits),
@@ -679,15 +809,15 @@ module mk_seq
       .pass_done_i     (pass_done_i[0]),
       .pass_abort_o    (store_pass_abort),
       .spm0_release_o  (spm0_release),
-      .store_valid_o   (store_valid_o),
+      .store_valid_o   (ord_store_valid),
       .store_ready_i   (store_ready_i),
-      .store_cmd_o     (store_cmd_o),
-      .store_abort_o   (store_abort_o),
+      .store_cmd_o     (ord_store_cmd),
+      .store_abort_o   (ord_store_abort),
       .store_done_i    (store_done_i),
-      .crr_start_o     (crr_start_o),
-      .crr_digit_bits_o(crr_digit_bits_o),
-      .crr_log_n_o     (crr_log_n_o),
-      .crr_out_bytes_o (crr_out_bytes_o),
+      .crr_start_o     (ord_crr_start),
+      .crr_digit_bits_o(ord_crr_digit_bits),
+      .crr_log_n_o     (ord_crr_log_n),
+      .crr_out_bytes_o (ord_crr_out_bytes),
       .crr_done_i      (crr_done_i),
       .spm_st_issue_i  (spm_st_issue_i),
       .spm_st_valid_i  (spm_st_valid_i),
@@ -697,7 +827,96 @@ module mk_seq
       .crr_in_valid_o  (crr_in_valid_o),
       .dma_pts_issue_o (dma_pts_issue_o),
       .dma_pts_valid_o (dma_pts_valid_o),
-      .st_ready_o      (st_ready_o)
+      .st_ready_o      (st_ready_o),
+      .chunk_active_i  (chunk_active),
+      .chunk_int_i     (chunk_st_int),
+      .reads_idle_o    (st_reads_idle)
+  );
+
+  // Store and carry resolution of the chunk engine, whose outputs are flops
+  // and which runs alone, so a registered select is all they add
+  assign store_valid_o = ord_store_valid || chunk_store_valid;
+  assign store_cmd_o = chunk_active ? chunk_store_cmd : ord_store_cmd;
+  assign store_runs_o = chunk_active ? chunk_store_runs : '0;
+  assign store_abort_o = ord_store_abort || chunk_store_abort;
+  assign crr_start_o = ord_crr_start || chunk_crr_start;
+  assign crr_chain_o = chunk_crr_chain;
+  assign crr_more_o = chunk_crr_more;
+  assign crr_digit_bits_o = chunk_active ? chunk_crr_digit_bits : ord_crr_digit_bits;
+  assign crr_log_n_o = chunk_active ? chunk_crr_log_n : ord_crr_log_n;
+  assign crr_out_bytes_o = chunk_active ? chunk_crr_out_bytes : ord_crr_out_bytes;
+  assign st_spm_o = chunk_st_spm;
+
+  // ---------------------------------------------------------------------------
+  // Chunk steps, each run alone once it is the oldest item
+  // verilator lint_off UNUSEDSIGNAL
+  slot_t head_job;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign head_job = slot_q[head_q];
+  assign chunk_waiting = valid_q[head_q] && head_job.chunk && !chunk_done_q[head_q] &&
+      !chunk_active;
+  assign chunk_start = chunk_waiting && slot_ok_next[head_q];
+  assign chunk_skip = chunk_waiting && !slot_ok_next[head_q];
+
+  always_comb begin
+    chunk_done_set = '0;
+    if (chunk_done || chunk_skip) begin
+      chunk_done_set[head_q] = 1'b1;
+    end
+  end
+
+  mk_seq_chunk #(
+      .MaxLogN(MaxLogN)
+  ) u_chunk (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (chunk_start),
+      .kind_i          (head_job.kind),
+      .negacyclic_i    (head_job.negacyclic),
+      .big_log_n_i     (head_job.big_log_n),
+      .is_int_i        (head_job.opcode == OpIntMul),
+      .digit_bits_i    (head_job.digit_bits),
+      .src_addr_i      (head_job.a_addr),
+      .src_len_i       (head_job.a_len),
+      .dst_addr_i      (head_job.r_addr),
+      .out_bytes_i     (head_job.r_len),
+      .ok_i            (slot_ok_next[head_q]),
+      .failed_i        (status_q[head_q] != StOk),
+      .active_o        (chunk_active),
+      .done_o          (chunk_done),
+      .load_valid_o    (chunk_load_valid),
+      .load_ready_i    (load_ready_i),
+      .load_cmd_o      (chunk_load_cmd),
+      .load_plan_o     (chunk_load_plan),
+      .load_abort_o    (chunk_load_abort),
+      .load_done_i     (load_done_i),
+      .pass_offer_o    (chunk_pass_offer),
+      .pass_cmd_o      (chunk_pass_cmd),
+      .pass_grant_i    (chunk_pass_grant),
+      .pass_taken_i    (chunk_pass_taken),
+      .pass_abort_o    (chunk_pass_abort),
+      .pass_done_i     (pass_done_i),
+      .store_valid_o   (chunk_store_valid),
+      .store_ready_i   (store_ready_i),
+      .store_cmd_o     (chunk_store_cmd),
+      .store_runs_o    (chunk_store_runs),
+      .store_abort_o   (chunk_store_abort),
+      .store_done_i    (store_done_i),
+      .crr_start_o     (chunk_crr_start),
+      .crr_chain_o     (chunk_crr_chain),
+      .crr_more_o      (chunk_crr_more),
+      .crr_last_o      (chunk_crr_last),
+      .crr_digit_bits_o(chunk_crr_digit_bits),
+      .crr_log_n_o     (chunk_crr_log_n),
+      .crr_out_bytes_o (chunk_crr_out_bytes),
+      .crr_done_i      (crr_done_i),
+      .reads_idle_i    (st_reads_idle),
+      .st_spm_o        (chunk_st_spm),
+      .st_int_o        (chunk_st_int),
+      .route_turn_o    (chunk_route_turn),
+      .route_spm_o     (chunk_route_spm),
+      .tw_flush_o      (chunk_tw_flush)
   );
 
 
@@ -750,13 +969,13 @@ module mk_seq
   // An offer is made only while its job's status is good now and after this
   // edge, so a pass is never taken after its job has failed or been aborted.
   logic [NumSpms-1:0] load_pass_open;
-  logic [JobSlots-1:0] slot_ok_next;
   logic [NumSpms-1:0] load_offer;
   logic store_offer;
   logic [NumSpms-1:0] stage_room;
   logic [NumSpms-1:0] stage_taken;
   opcode_e [NumSpms-1:0] load_opcode;
   log_n_t [NumSpms-1:0] load_log_n;
+  pass_large_t [NumSpms-1:0] load_large;
 
   always_comb begin
     for (int e = 0; e < JobSlots; e++) begin
@@ -770,6 +989,7 @@ module mk_seq
     assign load_offer[s] = load_pass_open[s] && slot_ok_next[load_ptr[s]];
     assign load_opcode[s] = pass_job_q[s].opcode;
     assign load_log_n[s] = pass_job_q[s].log_n;
+    assign load_large[s] = pass_job_q[s].large_job;
   end
 
   assign store_offer = store_pass_open && slot_ok_next[store_ptr];
@@ -783,6 +1003,7 @@ module mk_seq
       .load_offer_i     (load_offer),
       .load_opcode_i    (load_opcode),
       .load_log_n_i     (load_log_n),
+      .load_large_i     (load_large),
       .load_pending_o   (load_pass_pending),
       .load_taken_o     (load_pass_taken),
       .stage_room_o     (stage_room),
@@ -790,6 +1011,7 @@ module mk_seq
       .stage_use_i      (comp_use),
       .stage_opcode_i   (pass_job_q[ComputeCopy].opcode),
       .stage_log_n_i    (pass_job_q[ComputeCopy].log_n),
+      .stage_large_i    (pass_job_q[ComputeCopy].large_job),
       .stage_i          (comp_stage),
       .stage_xform_i    (comp_xform),
       .stage_operand_b_i(comp_operand_b),
@@ -797,8 +1019,13 @@ module mk_seq
       .store_offer_i    (store_offer),
       .store_opcode_i   (store_job.opcode),
       .store_log_n_i    (store_job.log_n),
+      .store_large_i    (store_job.large_job),
       .store_pending_o  (store_pass_pending),
       .store_taken_o    (store_pass_taken),
+      .chunk_offer_i    (chunk_pass_offer),
+      .chunk_cmd_i      (chunk_pass_cmd),
+      .chunk_grant_o    (chunk_pass_grant),
+      .chunk_taken_o    (chunk_pass_taken),
       .pass_valid_o     (pass_valid_o),
       .pass_ready_i     (pass_ready_i),
       .pass_cmd_o       (pass_cmd_o)
@@ -806,7 +1033,7 @@ module mk_seq
 
   // Aborts of taken passes
   always_comb begin
-    pass_abort_o = comp_abort;
+    pass_abort_o = comp_abort | chunk_pass_abort;
     for (int s = 0; s < NumSpms; s++) begin
       if (load_state_q[s] != LoadIdle && load_pass_sent_q[s] && load_abort_o[s]) begin
         pass_abort_o[s] = 1'b1;
@@ -842,6 +1069,29 @@ module mk_seq
         status_err_value[store_ptr] = StEccError;
       end
       ecc_add[store_ptr] = EccLowWidth'(ecc_corrected_i[0]);
+    end else if (chunk_active) begin
+      // A chunk step reads only the scratchpad it stores from
+      if (|ecc_fatal_i) begin
+        status_err_set[head_q]   = 1'b1;
+        status_err_value[head_q] = StEccError;
+      end
+      ecc_add[head_q] = EccLowWidth'(ecc_corrected_i[0]) + EccLowWidth'(ecc_corrected_i[1]);
+    end
+    if (chunk_active) begin
+      for (int s = 0; s < NumSpms; s++) begin
+        if (load_fail[s]) begin
+          status_err_set[head_q]   = 1'b1;
+          status_err_value[head_q] = load_fail_status[s];
+        end
+      end
+      if (store_done_i && (store_status_i != StOk)) begin
+        status_err_set[head_q]   = 1'b1;
+        status_err_value[head_q] = store_status_i;
+      end
+      if (crr_done_i && crr_overflow_i && chunk_crr_last) begin
+        status_err_set[head_q]   = 1'b1;
+        status_err_value[head_q] = StEccError;
+      end
     end
     if (store_active && store_done_i && (store_status_i != StOk)) begin
       status_err_set[store_ptr]   = 1'b1;

@@ -1,7 +1,8 @@
-// Pass command registers of the two address generators. Loads, stages and
-// the store offer passes, a fixed priority (load, stage, store) picks one
-// offer per generator, and the winner is written into that generator's
-// register, so the address generators decode from flops. A register takes an
+// Pass command registers of the two address generators. Loads, stages,
+// the store and the chunk engine offer passes, a fixed priority (load,
+// stage, store, chunk) picks one offer per generator, and the winner is
+// written into that generator's register, so the address generators decode
+// from flops. A register takes an
 // offer only while it is empty and its generator is ready, so every offer is
 // taken in the next cycle, and both halves of a lockstep stage together.
 
@@ -13,34 +14,42 @@ module mk_seq_pass
     parameter int unsigned NumDatapaths = 2,
     localparam int unsigned NumSpms = 2
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     // Loads, one per scratchpad
-    input  logic      [      NumSpms-1:0] load_offer_i,
-    input  opcode_e   [      NumSpms-1:0] load_opcode_i,
-    input  log_n_t    [      NumSpms-1:0] load_log_n_i,
-    output logic      [      NumSpms-1:0] load_pending_o,
-    output logic      [      NumSpms-1:0] load_taken_o,
+    input  logic        [      NumSpms-1:0] load_offer_i,
+    input  opcode_e     [      NumSpms-1:0] load_opcode_i,
+    input  log_n_t      [      NumSpms-1:0] load_log_n_i,
+    input  pass_large_t [      NumSpms-1:0] load_large_i,
+    output logic        [      NumSpms-1:0] load_pending_o,
+    output logic        [      NumSpms-1:0] load_taken_o,
     // Stages of the forward and inverse phases
-    output logic      [      NumSpms-1:0] stage_room_o,
-    input  logic                          stage_issue_i,
-    input  logic      [      NumSpms-1:0] stage_use_i,
-    input  opcode_e                       stage_opcode_i,
-    input  log_n_t                        stage_log_n_i,
-    input  logic      [StageIdxWidth-1:0] stage_i,
-    input  xform_e                        stage_xform_i,
-    input  logic                          stage_operand_b_i,
-    output logic      [      NumSpms-1:0] stage_taken_o,
+    output logic        [      NumSpms-1:0] stage_room_o,
+    input  logic                            stage_issue_i,
+    input  logic        [      NumSpms-1:0] stage_use_i,
+    input  opcode_e                         stage_opcode_i,
+    input  log_n_t                          stage_log_n_i,
+    input  pass_large_t                     stage_large_i,
+    input  logic        [StageIdxWidth-1:0] stage_i,
+    input  xform_e                          stage_xform_i,
+    input  logic                            stage_operand_b_i,
+    output logic        [      NumSpms-1:0] stage_taken_o,
     // Store, on address generator 0
-    input  logic                          store_offer_i,
-    input  opcode_e                       store_opcode_i,
-    input  log_n_t                        store_log_n_i,
-    output logic                          store_pending_o,
-    output logic                          store_taken_o,
+    input  logic                            store_offer_i,
+    input  opcode_e                         store_opcode_i,
+    input  log_n_t                          store_log_n_i,
+    input  pass_large_t                     store_large_i,
+    output logic                            store_pending_o,
+    output logic                            store_taken_o,
+    // Chunk passes of a large job's chunk steps
+    input  logic        [      NumSpms-1:0] chunk_offer_i,
+    input  pass_cmd_t   [      NumSpms-1:0] chunk_cmd_i,
+    output logic        [      NumSpms-1:0] chunk_grant_o,
+    output logic        [      NumSpms-1:0] chunk_taken_o,
     // Address generators
-    output logic      [      NumSpms-1:0] pass_valid_o,
-    input  logic      [      NumSpms-1:0] pass_ready_i,
-    output pass_cmd_t [      NumSpms-1:0] pass_cmd_o
+    output logic        [      NumSpms-1:0] pass_valid_o,
+    input  logic        [      NumSpms-1:0] pass_ready_i,
+    output pass_cmd_t   [      NumSpms-1:0] pass_cmd_o
 );
 
   localparam bit Solo = (NumDatapaths == 1);
@@ -48,7 +57,8 @@ module mk_seq_pass
   typedef enum logic [1:0] {
     SrcLoad,
     SrcStage,
-    SrcStore
+    SrcStore,
+    SrcChunk
   } pass_src_e;
 
   function automatic logic is_two_operand(input opcode_e opcode);
@@ -62,6 +72,7 @@ module mk_seq_pass
   logic      [NumSpms-1:0] load_grant;
   logic      [NumSpms-1:0] stage_grant;
   logic                    store_grant;
+  logic      [NumSpms-1:0] chunk_grant;
   logic      [NumSpms-1:0] taken;
   pass_cmd_t [NumSpms-1:0] load_cmd;
   pass_cmd_t               stage_cmd;
@@ -80,6 +91,12 @@ module mk_seq_pass
 
   assign store_grant = room[0] && store_offer_i && !load_offer_i[0] && !stage_grant[0];
 
+  // The chunk engine runs alone, so its offers meet no other
+  for (genvar s = 0; s < NumSpms; s++) begin : g_chunk_select
+    assign chunk_grant[s] = room[s] && chunk_offer_i[s] && !load_offer_i[s] && !stage_grant[s] &&
+        !((s == 0) && store_offer_i);
+  end
+
   // Commands
   always_comb begin
     for (int s = 0; s < NumSpms; s++) begin
@@ -89,6 +106,7 @@ module mk_seq_pass
       load_cmd[s].twist = load_opcode_i[s] == OpPolyNegacyclic;
       load_cmd[s].xform = XformMulForward;
       load_cmd[s].solo = Solo && is_two_operand(load_opcode_i[s]);
+      load_cmd[s].large_job = load_large_i[s];
     end
 
     stage_cmd = '0;
@@ -99,11 +117,13 @@ module mk_seq_pass
     stage_cmd.negacyclic = stage_opcode_i == OpPolyNegacyclic;
     stage_cmd.solo = Solo && is_two_operand(stage_opcode_i);
     stage_cmd.operand_b = stage_operand_b_i;
+    stage_cmd.large_job = stage_large_i;
 
     store_cmd = '0;
     store_cmd.op = AguStore;
     store_cmd.log_n = store_log_n_i;
     store_cmd.solo = Solo && is_two_operand(store_opcode_i);
+    store_cmd.large_job = store_large_i;
     unique case (store_opcode_i)
       OpNttForward: store_cmd.xform = XformNttForward;
       OpNttInverse: store_cmd.xform = XformNttInverse;
@@ -131,6 +151,10 @@ module mk_seq_pass
           valid_q[s] <= 1'b1;
           src_q[s]   <= SrcStore;
           cmd_q[s]   <= store_cmd;
+        end else if (chunk_grant[s]) begin
+          valid_q[s] <= 1'b1;
+          src_q[s]   <= SrcChunk;
+          cmd_q[s]   <= chunk_cmd_i[s];
         end else if (taken[s]) begin
           valid_q[s] <= 1'b0;
         end
@@ -145,7 +169,10 @@ module mk_seq_pass
     assign load_pending_o[s] = valid_q[s] && (src_q[s] == SrcLoad);
     assign load_taken_o[s]   = taken[s] && (src_q[s] == SrcLoad);
     assign stage_taken_o[s]  = taken[s] && (src_q[s] == SrcStage);
+    assign chunk_taken_o[s]  = taken[s] && (src_q[s] == SrcChunk);
   end
+
+  assign chunk_grant_o   = chunk_grant;
 
   assign store_pending_o = valid_q[0] && (src_q[0] == SrcStore);
   assign store_taken_o   = taken[0] && (src_q[0] == SrcStore);
@@ -157,7 +184,11 @@ module mk_seq_pass
              rst_ni)
   `MK_ASSERT(LockstepTaken, stage_grant == '1 |=> stage_taken_o == '1, clk_i, rst_ni)
   for (genvar s = 0; s < NumSpms; s++) begin : g_offer_check
-    `MK_ASSERT(OneGrant, $onehot0({load_grant[s], stage_grant[s], (s == 0) && store_grant}), clk_i,
+    `MK_ASSERT(OneGrant, $onehot0(
+               {load_grant[s], stage_grant[s], (s == 0) && store_grant, chunk_grant[s]}), clk_i,
+               rst_ni)
+    `MK_ASSERT(ChunkOfferAlone,
+               chunk_offer_i[s] |-> !load_offer_i[s] && !stage_issue_i && !store_offer_i, clk_i,
                rst_ni)
     `MK_ASSERT(GrantIntoRoom, (load_grant[s] || stage_grant[s]) |-> room[s], clk_i, rst_ni)
     `MK_ASSERT(OfferHeld,

@@ -2,7 +2,9 @@
 // the result store to the DMA and the store pass to address generator 0, and
 // for integer products starts carry resolution and routes the scratchpad's
 // reads to it. A job that fails during its store drains what it issued
-// before the store pointer moves on.
+// before the store pointer moves on. A chunk step has stored its chunks
+// before the pointer reaches it and is passed over, and while the chunk
+// engine runs its store reads are routed by the engine's own flag.
 
 `include "mk_assert.svh"
 
@@ -18,6 +20,7 @@ module mk_seq_store
     input  logic                             job_stored_i,
     input  status_e                          job_status_i,
     input  logic                             job_loaded_a_i,
+    input  logic                             job_chunk_i,
     input  opcode_e                          job_opcode_i,
     input  log_n_t                           job_log_n_i,
     input  digit_bits_t                      job_digit_bits_i,
@@ -55,7 +58,11 @@ module mk_seq_store
     output logic                             crr_in_valid_o,
     output logic                             dma_pts_issue_o,
     output logic                             dma_pts_valid_o,
-    output logic                             st_ready_o
+    output logic                             st_ready_o,
+    // Chunk engine
+    input  logic                             chunk_active_i,
+    input  logic                             chunk_int_i,
+    output logic                             reads_idle_o
 );
 
   localparam int unsigned StoreReadCountWidth = $clog2(SpmReadLatency + 2) + 1;
@@ -78,7 +85,7 @@ module mk_seq_store
   logic [JobSlots-1:0] store_done_set;
 
   assign store_has_job = job_valid_i && job_computed_i && !job_stored_i;
-  assign store_skip = store_has_job && (job_status_i != StOk);
+  assign store_skip = store_has_job && ((job_status_i != StOk) || job_chunk_i);
   assign store_is_int = job_opcode_i == OpIntMul;
 
   // Store reads in flight
@@ -99,6 +106,7 @@ module mk_seq_store
   end
 
   assign store_reads_idle = (store_reads_q == '0) && !spm_st_issue_i;
+  assign reads_idle_o = store_reads_idle;
 
   // Store state machine
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -219,11 +227,14 @@ module mk_seq_store
   // table read at the store pointer is too slow for carry resolution's
   // credit. Store reads happen only between that start and the pointer's
   // next step.
-  assign crr_in_issue_o = spm_st_issue_i && store_int_q;
-  assign crr_in_valid_o = spm_st_valid_i && store_int_q;
-  assign dma_pts_issue_o = spm_st_issue_i && !store_int_q;
-  assign dma_pts_valid_o = spm_st_valid_i && !store_int_q;
-  assign st_ready_o = store_int_q ? crr_in_ready_i : dma_pts_ready_i;
+  logic route_int;
+
+  assign route_int = chunk_active_i ? chunk_int_i : store_int_q;
+  assign crr_in_issue_o = spm_st_issue_i && route_int;
+  assign crr_in_valid_o = spm_st_valid_i && route_int;
+  assign dma_pts_issue_o = spm_st_issue_i && !route_int;
+  assign dma_pts_valid_o = spm_st_valid_i && !route_int;
+  assign st_ready_o = route_int ? crr_in_ready_i : dma_pts_ready_i;
 
   // Store pass
   assign pass_open_o = (store_state_q == StoreIssue) && store_cmd_sent_q &&
@@ -255,10 +266,14 @@ module mk_seq_store
   `MK_ASSERT(StoreAfterCompute, store_has_job |-> job_computed_i, clk_i, rst_ni)
   `MK_ASSERT(StoreTakenWhileGood,
              pass_taken_i |-> store_state_q == StoreIssue && job_status_i == StOk, clk_i, rst_ni)
-  `MK_ASSERT(StoreWordInItsStore, spm_st_valid_i |-> store_state_q != StoreIdle, clk_i, rst_ni)
-  `MK_ASSERT(StoreReadsCounted, spm_st_valid_i |-> store_reads_q != '0, clk_i, rst_ni)
-  `MK_ASSERT(StoreRouteKept, (spm_st_issue_i || spm_st_valid_i) |-> store_int_q == store_is_int,
+  `MK_ASSERT(StoreWordInItsStore, spm_st_valid_i |-> store_state_q != StoreIdle || chunk_active_i,
              clk_i, rst_ni)
+  `MK_ASSERT(StoreReadsCounted, spm_st_valid_i |-> store_reads_q != '0, clk_i, rst_ni)
+  `MK_ASSERT(StoreRouteKept,
+             (spm_st_issue_i || spm_st_valid_i) && !chunk_active_i |-> store_int_q == store_is_int,
+             clk_i, rst_ni)
+  `MK_ASSERT(ChunkSkippedIdle, job_chunk_i && store_has_job |-> store_state_q == StoreIdle, clk_i,
+             rst_ni)
   // The store read count above is sized for this latency. The check waits
   // for that many cycles after a reset, because a read issued before a short
   // reset is dropped by the scratchpad.
