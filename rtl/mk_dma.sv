@@ -179,14 +179,14 @@ module mk_dma
       .arrive_lane_o   (arrive_lane)
   );
 
-  // Chunk loads take round slots in chunk order. A chunk load taken while the other channel's
-  // is still open waits behind it, and of two taken together channel 1 waits, because the
-  // sequencer starts a pass on channel 0. Ordinary and linear loads are never held.
+  // Chunk and linear loads take round slots in chunk order. One taken while the other
+  // channel's is still open waits behind it, and of two taken together channel 1 waits, because
+  // the sequencer starts a pass on channel 0. Ordinary loads are never held.
   logic [MaxDatapaths-1:0] chunk_take;
 
   for (genvar s = 0; s < 2; s++) begin : g_chunk_order
     assign chunk_take[s] = load_valid_i[s] && load_ready_o[s] &&
-        (load_plan_i[s].chunk.split_log != '0) && !load_plan_i[s].linear;
+        ((load_plan_i[s].chunk.split_log != '0) || load_plan_i[s].linear);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

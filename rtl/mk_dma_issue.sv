@@ -96,6 +96,8 @@ module mk_dma_issue
   // A linear load's virtual lane steps one round of all lanes, 256 beats, between its rounds
   localparam int unsigned LinearRoundBeats = Lanes * PointRoundBeats;
   localparam int unsigned LinearRoundBits = $clog2(LinearRoundBeats);
+  // A chunk of N1 points has lanes of N1/8 points in the negacyclic forward cross
+  localparam int unsigned ChunkMaxLogN = (MaxLogN < MaxLogNLimit) ? MaxLogN + 1 : MaxLogNLimit;
 
   load_state_e state_q, state_d;
   status_e status_q, status_d;
@@ -130,12 +132,14 @@ module mk_dma_issue
   logic plan_done;
   logic stop;
   logic accept;
+  logic chunk_load;
 
-  assign stop   = (status_q != StOk);
+  assign stop = (status_q != StOk);
   assign accept = (state_q == LoadIdle) && load_valid_i;
+  assign chunk_load = (load_plan_i.chunk.split_log != '0) && !load_plan_i.linear;
 
   // Chunk loads put integers on all 16 lanes, in point rounds
-  assign wide   = (layout_q.chunk.split_log != '0) && !layout_q.linear;
+  assign wide = (layout_q.chunk.split_log != '0) && !layout_q.linear;
   assign narrow = cmd_q.is_int && !wide;
 
   // Lane geometry
@@ -531,8 +535,8 @@ module mk_dma_issue
   assign round_active_o = (state_q == LoadIssue);
   assign halt_o = stop;
 
-  // Chunk order. A chunk load stays open until its last round has been granted, and the other
-  // channel's chunk load holds its requests meanwhile. Counting the grants rather than waiting
+  // Chunk order. A chunk or linear load stays open until its last round has been granted, and
+  // the other channel's holds its requests meanwhile. Counting the grants rather than waiting
   // for the issue to end lets the next chunk take a slot while the last round is still sent.
   logic chunk_q;
   logic [RoundCountWidth-1:0] granted_q;
@@ -542,7 +546,7 @@ module mk_dma_issue
       chunk_q   <= 1'b0;
       granted_q <= '0;
     end else if (accept) begin
-      chunk_q   <= (load_plan_i.chunk.split_log != '0) && !load_plan_i.linear;
+      chunk_q   <= (load_plan_i.chunk.split_log != '0) || load_plan_i.linear;
       granted_q <= '0;
     end else if (round_gnt_i) begin
       granted_q <= granted_q + 1'b1;
@@ -587,15 +591,16 @@ module mk_dma_issue
              rst_ni)
   `MK_ASSERT(GrantOnlyOnRequest, round_gnt_i |-> round_req_o, clk_i, rst_ni)
   `MK_ASSERT(GrantsWithinPlan, round_gnt_i |-> granted_q < plan_rounds_o, clk_i, rst_ni)
-  // The relative plan holds every lane of a load within 2^(MaxLogN+4) bytes
+  // The relative plan holds every lane of a load within 2^(MaxLogN+4) bytes. A chunk load may
+  // be one size larger, for the negacyclic forward cross of a chunk of N1 points.
   `MK_ASSERT(
       LoadSizeRange,
-      load_valid_i |-> load_cmd_i.log_n >= log_n_t'(MinLogN) && 32'(load_cmd_i.log_n) <= MaxLogN && (!load_cmd_i.is_int || 32'(load_cmd_i.digit_bits) <= MaxDigitBits),
+      load_valid_i |-> load_cmd_i.log_n >= log_n_t'(MinLogN) && 32'(load_cmd_i.log_n) <= (chunk_load ? ChunkMaxLogN : MaxLogN) && (!load_cmd_i.is_int || 32'(load_cmd_i.digit_bits) <= MaxDigitBits),
       clk_i, rst_ni)
   // Chunk lanes lie inside one scratch region, and a linear load is a whole aligned point operand
   `MK_ASSERT(
       ChunkPlanRange,
-      load_valid_i && load_plan_i.chunk.split_log != '0 && !load_plan_i.linear |-> 32'(load_plan_i.chunk.split_log) <= MaxSplitLog && ((load_plan_i.chunk.offset | load_plan_i.chunk.segment_stride | load_plan_i.chunk.quarter_stride) >> (RelWidth - 2)) == '0 && load_plan_i.chunk.order != PlanSegments,
+      load_valid_i && chunk_load |-> 32'(load_plan_i.chunk.split_log) <= MaxSplitLog && ((load_plan_i.chunk.offset | load_plan_i.chunk.segment_stride | load_plan_i.chunk.quarter_stride) >> (RelWidth - 2)) == '0 && load_plan_i.chunk.order != PlanSegments,
       clk_i, rst_ni)
   `MK_ASSERT(
       LinearOperand,

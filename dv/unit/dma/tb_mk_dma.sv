@@ -2,12 +2,14 @@
 
 `timescale 1ns / 1ps
 
-module tb_mk_dma;
+// The layout build's size (MaxLogN = 12) runs a shorter sequence of its own
+module tb_mk_dma #(
+    parameter int unsigned MaxLogN = 16
+);
   import mk_pkg::*;
 
   localparam int unsigned AxiAddrWidth = 48;
   localparam int unsigned AxiIdWidth = 4;
-  localparam int unsigned MaxLogN = 16;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -1168,6 +1170,12 @@ module tb_mk_dma;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (5) @(posedge clk);
+    if (MaxLogN != 16) begin
+      layout_loads();
+      $display("dma: %0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "dma: failures");
+      $finish;
+    end
 
     // Integer loads at N = 256, with descriptor reads alongside
     latency = 20;
@@ -1654,41 +1662,14 @@ module tb_mk_dma;
                ", through the datapath after an aborted one", 1);
 
     // The schedule model's chunk and linear loads, and the chunk pair, through the datapath
-    begin
-      string vec_path, tag, rest;
-      int fd, code;
-      int unsigned count = 0;
-      vec_load_t pair[2];
-      int unsigned npair = 0;
-      if (!$value$plusargs("chunk_vectors=%s", vec_path)) vec_path = "chunk_vectors.txt";
-      fd = $fopen(vec_path, "r");
-      check(fd != 0, "chunk vectors open");
-      while (fd != 0) begin
-        code = $fscanf(fd, "%s", tag);
-        if (code != 1 || tag == "E") break;
-        if (tag == "L") begin
-          vec_load_t v;
-          v = read_vec_load(fd);
-          v.plan.datapath = 1'b1;
-          fill_vec_load(v);
-          start_vec_load(count % 2, v);
-          wait_load(count % 2, StOk, {"model load ", v.name, ", through the datapath"});
-          vec.on[count%2] = 0;
-          count++;
-        end else if (tag == "P") begin
-          pair[npair] = read_vec_load(fd);
-          pair[npair].plan.datapath = 1'b1;
-          pair[npair].name = {pair[npair].name, ", through the datapath"};
-          npair++;
-          if (npair == 2) run_pair(pair);
-          set_random_stalls(1);
-        end else begin
-          code = $fgets(rest, fd);
-        end
-      end
-      if (fd != 0) $fclose(fd);
-      check(npair == 2, "chunk load pair through the datapath in the vectors");
-    end
+    vector_loads("", 1'b1, 1'b0);
+
+    // Linear loads of two chunks started together, whose words are taken one chunk after the
+    // other, as the de-interleave hands them to datapath 0. Each has 8 rounds, so alternating
+    // slot grants would fill all three slots with the second chunk's rounds.
+    fill_points(64'hC200_0000, 2 * 16384);
+    linear_pair(64'hC200_0000, 14);
+    linear_pair(64'hC200_0000 + 8 * 16384, 12);
 
     // Bus use of a point chunk load through the datapath
     set_random_stalls(0);
@@ -1724,6 +1705,130 @@ module tb_mk_dma;
             ));
       if (r_beats == beats && span * 10 <= (beats + latency) * 11) passed++;
     end
+  endtask
+
+  function automatic bit has_text(input string text, input string part);
+    if (part.len() == 0) return 1;
+    for (int i = 0; i + part.len() <= text.len(); i++) begin
+      if (text.substr(i, i + part.len() - 1) == part) return 1;
+    end
+    return 0;
+  endfunction
+
+  // The schedule model's loads whose names hold only, alternating between the channels, and
+  // its stores when stores is set. The chunk pair runs where its name holds only.
+  task automatic vector_loads(input string only, input bit datapath, input bit stores);
+    string vec_path, tag, name, rest, how;
+    int fd, code;
+    int unsigned count = 0;
+    vec_load_t pair[2];
+    int unsigned npair = 0;
+    how = datapath ? ", through the datapath" : "";
+    if (!$value$plusargs("chunk_vectors=%s", vec_path)) vec_path = "chunk_vectors.txt";
+    fd = $fopen(vec_path, "r");
+    check(fd != 0, "chunk vectors open");
+    while (fd != 0) begin
+      code = $fscanf(fd, "%s", tag);
+      if (code != 1 || tag == "E") break;
+      if (tag == "L") begin
+        vec_load_t v;
+        v = read_vec_load(fd);
+        if (!has_text(v.name, only)) continue;
+        v.plan.datapath = datapath;
+        fill_vec_load(v);
+        start_vec_load(count % 2, v);
+        wait_load(count % 2, StOk, {"model load ", v.name, how});
+        vec.on[count%2] = 0;
+        count++;
+      end else if (tag == "P") begin
+        pair[npair] = read_vec_load(fd);
+        pair[npair].plan.datapath = datapath;
+        pair[npair].name = {pair[npair].name, how};
+        npair++;
+        if (npair == 2 && has_text(pair[0].name, only)) begin
+          run_pair(pair);
+          set_random_stalls(1);
+        end
+      end else if (tag == "S" && stores) begin
+        longint unsigned beats;
+        code = $fscanf(fd, "%s", name);
+        if (has_text(name, only)) vec_store(fd, name, beats);
+        else code = $fgets(rest, fd);
+      end else begin
+        code = $fgets(rest, fd);
+      end
+    end
+    if (fd != 0) $fclose(fd);
+    check(count != 0, $sformatf("chunk vectors with %s", only));
+  endtask
+
+  // Linear loads of two consecutive chunks of 2^m points on the two channels, the second one's
+  // words taken only once the first load has ended
+  task automatic linear_pair(input longint unsigned addr, input int unsigned m);
+    load_plan_t p = '0;
+    bit finished = 0;
+    longint unsigned started = cycle;
+    p.linear   = 1'b1;
+    p.datapath = 1'b1;
+    set_random_stalls(0);
+    ld_stall[1] = 100;
+    fork
+      begin
+        fork
+          start_load(0, point_cmd(addr, 8 << m, m), p);
+          start_load(1, point_cmd(addr + (8 << m), 8 << m, m), p);
+        join
+        fork
+          begin
+            wait_load(0, StOk, $sformatf(
+                      "linear load N=%0d through the datapath, started with the next chunk", 1 << m
+                      ));
+            ld_stall[1] = 0;
+          end
+          wait_load(
+              1, StOk, $sformatf(
+              "linear load N=%0d through the datapath, started with the previous chunk", 1 << m));
+        join
+        finished = 1;
+      end
+      begin
+        repeat (20000) @(posedge clk);
+      end
+    join_any
+    disable fork;
+    check(finished, $sformatf("linear load pair ended within 20000 cycles (%0d)", cycle - started));
+    if (!finished) $fatal(1, "dma: linear load pair hung");
+    ld_stall = '{0, 0};
+  endtask
+
+  // Layout build: loads and stores at N1 = 4,096, with chunks of N1 and the negacyclic forward
+  // cross's lanes of N1/8 points (log_n = MaxLogN + 1)
+  task automatic layout_loads();
+    latency = 20;
+    set_random_stalls(1);
+    int_load(0, 64'h1000_0003, 300, 8, 8);
+    int_load(1, 64'h1007_0005, 13000, 26, 12);
+    point_load(0, 64'h3200_0018, 4096, 12);
+    point_load(1, 64'h3300_0000, 3000, 12);
+    run_store(64'h6100_0008, 8 * 4096, 0, 12, StOk, "point store N=4096 unaligned");
+    run_store(64'h2100_0fe3, 777, 1, 8, StOk, "int store across 4 KiB");
+    for (int unsigned split_log = 1; split_log <= 2; split_log++) begin
+      chunk_load(0, 0, 0, 256, split_log, 64'hA000_0000, 8 * SegmentPoints << split_log, 0, StOk,
+                 "");
+      chunk_load(1, 0, 0, 256, split_log, 64'hA000_0008, 8 * SegmentPoints << split_log, 0, StOk,
+                 ", through the datapath", 1);
+      chunk_load(0, 1, 26 - split_log, 256, split_log, 64'hB000_0003,
+                 (26 - split_log) * (SegmentPoints << split_log) / 16 - 3, 0, StOk,
+                 ", through the datapath", 1);
+    end
+    fill_points(64'hC000_0fc0, 4096);
+    linear_load(0, 64'hC000_0fc0, 12, StOk, "");
+    linear_load(1, 64'hC000_0fc0, 12, StOk, ", through the datapath", 1);
+    latency = 200;
+    vector_loads("N1=4096", 1'b0, 1'b1);
+    vector_loads("N1=4096", 1'b1, 1'b0);
+    fill_points(64'hC200_0000, 2 * 4096);
+    linear_pair(64'hC200_0000, 12);
   endtask
 
   // Two chunk loads of a pass started together, each of 8 rounds, whose words are taken one
