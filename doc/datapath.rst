@@ -1248,6 +1248,66 @@ model. Before writing a request it checks that the lane exponents the
 twiddle generator forms from it, by the request table above, are the
 model's.
 
+Steps in the sequencer
+~~~~~~~~~~~~~~~~~~~~~~
+
+``mk_fstep`` hands the steps to ``mk_seq`` as items of its job table. A
+sub-job is an ordinary job of N1 points, and every pass command of it (loads,
+stages and store) carries ``large_job`` with ``sub_job`` set, the split, its
+segment and the negacyclic flag. The address generator uses them only in the
+last inverse pass. A chunk step skips the sequencer's own checks, because its
+log_n is the large job's and ``mk_fstep`` has checked that job already. The
+load, compute and store phases stop at a chunk step until it has run and then
+pass over it, so nothing behind it starts meanwhile.
+
+The chunk engine ``mk_seq_chunk`` starts a chunk step once it is the oldest
+item of the table, so every earlier step has had its writes answered. It
+then owns both load slots, both address generators, the store, carry
+resolution and the route. Chunk c uses DMA load slot, address generator and
+scratchpad s = c mod 2, and each action waits as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Action of chunk c
+     - Starts when
+   * - DMA load on slot s
+     - chunk c − 1's load has been offered and scratchpad s is free, that
+       is, chunk c − 2's store has ended
+   * - load pass on address generator s
+     - its DMA load has been offered, address generator s is idle and, except
+       in the carry step, chunk c − 1's load pass has ended. The route turns
+       to scratchpad s in the same cycle.
+   * - store
+     - chunk c's DMA load and load pass have ended and chunk c − 1's store has
+       ended. The DMA store (or, in the carry step, ``crr_start_o``) comes
+       first and the store pass of address generator s follows.
+   * - end of the store
+     - the store pass has ended, the DMA store (in the carry step, carry
+       resolution's chunk) is done and no store read is in flight. Scratchpad
+       s is free again.
+
+So chunk c's store runs beside chunk c + 1's load, and the route never turns
+while datapath 0 holds a word, because a load pass ends only after its last
+write. ``st_spm_o`` names scratchpad s from the start of a chunk's store to
+its end and is 0 otherwise. The carry step issues its one integer store when
+it starts, then per chunk a linear load into the scratchpad and a store pass
+into carry resolution with ``crr_chain_o`` on every chunk but the first and
+``crr_more_o`` on every chunk but the last. A carry past the result is an
+ECC_ERROR only at the end of the last chunk. The de-interleave's linear
+loads stop at the operand's end, so a chunk past the end of a short operand
+has a shorter length, down to zero.
+
+An error of any load, store, read or carry check, or an abort of the step's
+queue, stops the issue at once. Offers not yet taken by an address generator
+are withdrawn, and loads, passes and the store that were taken are aborted
+and waited for, along with the store reads in flight. The abort of the store
+also ends carry resolution's chain, and it is held until the store reads have
+landed. The twiddle channel is then flushed and the step gives its record.
+The chunk engine's outputs are flops, and the sequencer selects them by a
+flop that is set while the engine runs, so the select adds one gate to the
+existing paths.
+
 What the model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
