@@ -89,7 +89,8 @@ module tb_top
     CmdSweep = 8'd55,
     CmdStep = 8'd56,
     CmdBusIdle = 8'd57,
-    CmdPerfRegion = 8'd58
+    CmdPerfRegion = 8'd58,
+    CmdWaitRegion = 8'd59
   } cmd_e;
 
   // Operations of CmdSweep
@@ -497,6 +498,13 @@ module tb_top
     region_last[region] = cycle;
     if (write) region_writes[region]++;
     else region_reads[region]++;
+  endfunction
+
+  function automatic bit region_used(input logic [63:0] mask);
+    for (int i = 0; i < PerfRegions; i++) begin
+      if (mask[i] && region_reads[i] + region_writes[i] != 0) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic string region_name(input int region);
@@ -1536,6 +1544,16 @@ module tb_top
         CmdFlipAll: flip_all(a, b);
         CmdPerf: perf(a, name_of(b, c), d);
         CmdPerfRegion: set_region(int'(a), b, c);
+        // Until a beat in one of the regions of mask a
+        CmdWaitRegion: begin
+          longint unsigned waited = 0;
+          while (waited < b) begin
+            if (region_used(a)) break;
+            @(posedge clk);
+            waited++;
+          end
+          report(waited < b, $sformatf("no beat in the regions of mask %0h", a));
+        end
         CmdByteIn: begin
           logic [7:0] value;
           value = u_mem.read_byte(a);
