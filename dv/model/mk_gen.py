@@ -29,7 +29,7 @@ WAIT_COMPUTE, IN_COMPUTE, WORD_IN, WAIT_STORE, WAIT_RECORD, COMPARE, CHECK_EITHE
 FETCH_LOG, FETCH_CHECK, ACCESS_PAIR, FETCH_BOUND, LITE_RESET, IRQ_WATCH, IRQ_SEEN, IRQ_TALLY, FETCH_SPAN = range(35, 44)
 FETCH_QUIET, SWEEP_TALLY, FETCH_RUN, SKIP_UNLESS_FETCHED, SWEEP_READ, RESET_HELD = range(44, 50)
 ORDER_MARK, SWEEP_ORDER, SKIP_UNLESS_STEP, ACCESS_SAME = range(50, 54)
-SKIP_UNLESS_REG, SWEEP, STEP, BUS_IDLE, PERF_REGION = range(54, 59)
+SKIP_UNLESS_REG, SWEEP, STEP, BUS_IDLE, PERF_REGION, WAIT_REGION = range(54, 60)
 
 # Operations of SWEEP
 SWEEP_START, SWEEP_ORIGIN, SWEEP_MARK, SWEEP_OUTCOME, SWEEP_COUNT, SWEEP_FIXED = range(6)
@@ -4211,13 +4211,15 @@ def test_large_then_256(s, case):
     s.wait_done(0)
 
 
-# Records in order around a large job on two queues. Queue 1's job and queue
-# 0's first two jobs come before the large job, whose first operand beats
-# must therefore follow their records. Queue 1's later jobs, submitted once
-# the large job reads its operands, must wait for its record, and so must
-# queue 0's job behind it.
+# Order around a large job on two queues. Queue 1's job and queue 0's first
+# two jobs come before the large job, so their results must be in memory,
+# with writes committed at their B response, at the first beat that the
+# large job reads from its operands. Their records are left out of that order
+# and may still be on their way. Queue 1's later jobs, submitted once the large job
+# reads its operands, must wait for its record, and so must queue 0's job
+# behind it.
 def test_large_barrier(s, case):
-    s.cfg(rd_latency=40, lite_delay=0)
+    s.cfg(rd_latency=40, lite_delay=0, commit_at_b=1)
     s.cmd(BUDGET, 4_000_000)
     s.setup_queue(0)
     s.setup_queue(1)
@@ -4226,13 +4228,14 @@ def test_large_barrier(s, case):
     early = [s.product(8, 20, 0xBA00, full_size=False), s.point_job(m.NTT_FWD, 9, s.points(300), b"", 0xBA01)]
     big = large_product(s, high, 0xBA02)
     s.cmd(ARM)
+    for index, (addr, length) in enumerate(m.operand_ranges(big)):
+        lo, hi = m.lines_of(addr, length)
+        s.cmd(PERF_REGION, index, lo, hi - lo)
     s.submit(1, [before])
     s.submit(0, early + [big])
-    beats = sum(s.operand_beats(desc) for desc in early + [before])
-    s.cmd(WAIT_BEATS, beats + 4, 200_000, 0)
-    s.rd32(qreg(1, CQ_TAIL), s.cq_tail_value(1))
-    s.rd32(qreg(0, CQ_TAIL), 2 | 1 << 16)
-    s.check_queue(1)
+    s.cmd(WAIT_REGION, 0b11, 200_000)
+    for desc in early + [before]:
+        s.check(*m.result_range(desc))
     s.submit(1, [s.product(8, 24, 0xBA11, full_size=False), s.point_job(m.POLY_CYCLIC, 8, s.points(9),
                                                                          s.points(4), 0xBA12)])
     s.submit(0, [s.product(8, 12, 0xBA03, full_size=False)])
