@@ -1,8 +1,9 @@
-// Makiling-NTT top level: queues, sequencer, DMA, two scratchpads with their
-// address generators, the NTT datapaths, the twiddle generator and carry
-// resolution, connected by name. The only logic here is the choice of the
-// lane multipliers' factor between the stage and load-twist channels, which
-// the one-datapath build leaves to its router.
+// Makiling-NTT top level: queues, step expander, sequencer, DMA, two
+// scratchpads with their address generators, the NTT datapaths, the twiddle
+// generator and carry resolution, connected by name. The logic here is small:
+// datapath 1's lane factor and its rest while datapath 0 holds scratchpad 1,
+// and the choice of the scratchpad whose store reads feed the point packer
+// and carry resolution.
 
 `include "mk_assert.svh"
 
@@ -87,9 +88,17 @@ module mk_engine
   job_done_t done;
   logic [NumQueues-1:0] queue_abort;
 
+  // Step expander to sequencer
+  logic step_valid;
+  step_job_t step;
+  logic step_done_valid, step_done_ready;
+  job_done_t step_done;
+  logic [NumQueues-1:0] seq_abort;
+
   // Loads and stores
   logic [1:0] load_valid, load_ready, load_abort, load_done;
   load_cmd_t [1:0] load_cmd;
+  load_plan_t [1:0] load_plan;
   status_e [1:0] load_status;
   logic [1:0][1:0] dma_ld_valid;
   logic [1:0] dma_ld_ready;
@@ -97,6 +106,7 @@ module mk_engine
   word_t [1:0][1:0] dma_ld_data;
   logic store_valid, store_ready, store_abort, store_done;
   store_cmd_t store_cmd;
+  chunk_plan_t store_runs;
   status_e store_status;
   logic pts_issue, pts_valid, pts_ready;
   logic res_valid, res_ready, res_last;
@@ -104,7 +114,7 @@ module mk_engine
   logic [BeatBytesWidth-1:0] res_bytes;
 
   // Carry resolution
-  logic crr_start, crr_done, crr_overflow;
+  logic crr_start, crr_chain, crr_more, crr_done, crr_overflow;
   digit_bits_t crr_digit_bits;
   log_n_t crr_log_n;
   logic [ResultLenWidth-1:0] crr_out_bytes;
@@ -128,16 +138,15 @@ module mk_engine
   logic [1:0] st_valid, st_ready;
   spm_loc_t [1:0] st_loc;
   logic st_ready_route;
+  logic st_spm;
+  word_t st_data;
 
   logic [1:0] wr_done;
   logic [1:0] wb_room;
 
   // Twiddles
   logic [1:0] tw_req_valid, tw_req_ready, tw_claim, tw_pop;
-  // Only datapath 0's address generator requests twiddles in the default build
-  // verilator lint_off UNUSEDSIGNAL
   tw_req_t [1:0] tw_req;
-  // verilator lint_on UNUSEDSIGNAL
   logic twg_req_valid, twg_req_ready, twg_claim, twg_pop;
   tw_req_t twg_req;
   logic tw_avail, tw_flush;
@@ -150,11 +159,8 @@ module mk_engine
   // Scratchpads
   logic [1:0] spm_rd_valid;
   word_t [1:0] spm_rd_data;
-  // Results are stored from scratchpad 0 only
-  // verilator lint_off UNUSEDSIGNAL
   logic [1:0] spm_st_valid;
   word_t [1:0] spm_st_data;
-  // verilator lint_on UNUSEDSIGNAL
   logic [1:0][EccWordCountWidth-1:0] ecc_corrected;
   logic [1:0] ecc_fatal;
   logic [1:0] spm_wr_valid;
@@ -233,6 +239,28 @@ module mk_engine
       .irq_o           (irq_o)
   );
 
+  mk_fstep #(
+      .NumDatapaths(NumDatapaths),
+      .CarrySupport(CarrySupport),
+      .MaxLogN     (MaxLogN),
+      .AxiAddrWidth(AxiAddrWidth)
+  ) u_fstep (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .job_valid_i      (job_valid),
+      .job_i            (job),
+      .done_valid_o     (done_valid),
+      .done_ready_i     (done_ready),
+      .done_o           (done),
+      .abort_i          (queue_abort),
+      .step_valid_o     (step_valid),
+      .step_o           (step),
+      .step_done_valid_i(step_done_valid),
+      .step_done_ready_o(step_done_ready),
+      .step_done_i      (step_done),
+      .seq_abort_o      (seq_abort)
+  );
+
   mk_seq #(
       .NumDatapaths(NumDatapaths),
       .CarrySupport(CarrySupport),
@@ -241,15 +269,16 @@ module mk_engine
   ) u_seq (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .job_valid_i     (job_valid),
-      .job_i           (job),
-      .done_valid_o    (done_valid),
-      .done_ready_i    (done_ready),
-      .done_o          (done),
-      .abort_i         (queue_abort),
+      .job_valid_i     (step_valid),
+      .job_i           (step),
+      .done_valid_o    (step_done_valid),
+      .done_ready_i    (step_done_ready),
+      .done_o          (step_done),
+      .abort_i         (seq_abort),
       .load_valid_o    (load_valid),
       .load_ready_i    (load_ready),
       .load_cmd_o      (load_cmd),
+      .load_plan_o     (load_plan),
       .load_abort_o    (load_abort),
       .load_done_i     (load_done),
       .load_status_i   (load_status),
@@ -261,17 +290,20 @@ module mk_engine
       .store_valid_o   (store_valid),
       .store_ready_i   (store_ready),
       .store_cmd_o     (store_cmd),
+      .store_runs_o    (store_runs),
       .store_abort_o   (store_abort),
       .store_done_i    (store_done),
       .store_status_i  (store_status),
       .crr_start_o     (crr_start),
+      .crr_chain_o     (crr_chain),
+      .crr_more_o      (crr_more),
       .crr_digit_bits_o(crr_digit_bits),
       .crr_log_n_o     (crr_log_n),
       .crr_out_bytes_o (crr_out_bytes),
       .crr_done_i      (crr_done),
       .crr_overflow_i  (crr_overflow),
-      .spm_st_issue_i  (st_valid[0]),
-      .spm_st_valid_i  (spm_st_valid[0]),
+      .spm_st_issue_i  (st_valid[st_spm]),
+      .spm_st_valid_i  (spm_st_valid[st_spm]),
       .crr_in_ready_i  (crr_in_ready),
       .dma_pts_ready_i (pts_ready),
       .crr_in_issue_o  (crr_in_issue),
@@ -279,6 +311,7 @@ module mk_engine
       .dma_pts_issue_o (pts_issue),
       .dma_pts_valid_o (pts_valid),
       .st_ready_o      (st_ready_route),
+      .st_spm_o        (st_spm),
       .ecc_fatal_i     (ecc_fatal),
       .ecc_corrected_i (ecc_corrected),
       .tw_flush_o      (tw_flush),
@@ -336,7 +369,7 @@ module mk_engine
       .load_valid_i    (load_valid),
       .load_ready_o    (load_ready),
       .load_cmd_i      (load_cmd),
-      .load_plan_i     ('0),
+      .load_plan_i     (load_plan),
       .load_abort_i    (load_abort),
       .load_done_o     (load_done),
       .load_status_o   (load_status),
@@ -347,13 +380,13 @@ module mk_engine
       .store_valid_i   (store_valid),
       .store_ready_o   (store_ready),
       .store_cmd_i     (store_cmd),
-      .store_runs_i    ('0),
+      .store_runs_i    (store_runs),
       .store_abort_i   (store_abort),
       .store_done_o    (store_done),
       .store_status_o  (store_status),
       .pts_issue_i     (pts_issue),
       .pts_valid_i     (pts_valid),
-      .pts_data_i      (spm_st_data[0]),
+      .pts_data_i      (st_data),
       .pts_ready_o     (pts_ready),
       .res_valid_i     (res_valid),
       .res_ready_o     (res_ready),
@@ -436,9 +469,10 @@ module mk_engine
     );
   end
 
-  // Only scratchpad 0 is ever stored from
-  assign st_ready[0] = st_ready_route;
-  assign st_ready[1] = 1'b0;
+  // Store reads of the scratchpad the sequencer names
+  assign st_ready[0] = st_ready_route && !st_spm;
+  assign st_ready[1] = st_ready_route && st_spm;
+  assign st_data = spm_st_data[st_spm];
 
   // ---------------------------------------------------------------------------
   // Datapaths
@@ -508,64 +542,68 @@ module mk_engine
   assign mm_partner[0] = bu_y[1];
   assign mm_partner[1] = '0;
 
-  // Datapath inputs, scratchpad writes and stage twiddles
-  if (NumDatapaths == 1) begin : g_route
-    // Datapath 0 serves both scratchpads
-    mk_dp_route u_route (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .route_i       (dp_route),
-        .rd_valid_i    (rd_valid),
-        .rd_loc_i      (rd_loc),
-        .bu_mode_i     (bu_mode),
-        .mm_sel_i      (mm_sel),
-        .swr_mode_i    (swr_mode),
-        .swr_valid_i   (swr_in_valid),
-        .swr_tag_i     (swr_in_tag),
-        .wr_done_o     (wr_done),
-        .wb_room_o     (wb_room),
-        .tl_valid_i    (tl_valid),
-        .tl_data_i     (tl_data),
-        .abort_i       (pass_abort),
-        .tw_req_valid_i(tw_req_valid),
-        .tw_req_ready_o(tw_req_ready),
-        .tw_req_i      (tw_req),
-        .tw_claim_i    (tw_claim),
-        .tw_pop_i      (tw_pop),
-        .tw_req_valid_o(twg_req_valid),
-        .tw_req_ready_i(twg_req_ready),
-        .tw_req_o      (twg_req),
-        .tw_claim_o    (twg_claim),
-        .tw_pop_o      (twg_pop),
-        .tw_factor_i   (tw_factor),
-        .tw_ld_pop_i   ({tw_ld_pop[1], tw_ld_pop[0]}),
-        .tw_ld_factor_i({tw_ld_factor[1], tw_ld_factor[0]}),
-        .spm_rd_valid_i(spm_rd_valid),
-        .spm_rd_data_i (spm_rd_data),
-        .spm_wr_valid_o(spm_wr_valid),
-        .spm_wr_loc_o  (spm_wr_loc),
-        .spm_wr_data_o (spm_wr_data),
-        .bu_rd_valid_o (dp_rd_valid[0]),
-        .bu_rd_data_o  (dp_rd_data[0]),
-        .bu_ld_valid_o (dp_ld_valid[0]),
-        .bu_ld_data_o  (dp_ld_data[0]),
-        .bu_mode_o     (dp_bu_mode[0]),
-        .bu_side_o     (dp_side[0]),
-        .mm_sel_o      (dp_mm_sel[0]),
-        .mm_factor_o   (mm_factor[0]),
-        .swr_mode_o    (dp_swr_mode[0]),
-        .swr_valid_o   (dp_swr_valid[0]),
-        .swr_tag_o     (dp_swr_tag[0]),
-        .swr_rd_valid_o(dp_swr_rd_valid[0]),
-        .swr_rd_bank_o (dp_swr_rd_bank[0]),
-        .swr_flush_o   (dp_flush[0]),
-        .swr_room_i    (swr_room[0]),
-        .swr_wr_valid_i(swr_wr_valid[0]),
-        .swr_wr_loc_i  (swr_wr_loc[0]),
-        .swr_wr_data_i (swr_wr_data[0])
-    );
+  // Datapath 0's inputs, scratchpad writes and stage twiddles
+  mk_dp_route #(
+      .NumDatapaths(NumDatapaths)
+  ) u_route (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .route_i        (dp_route),
+      .rd_valid_i     (rd_valid),
+      .rd_loc_i       (rd_loc),
+      .bu_mode_i      (bu_mode),
+      .mm_sel_i       (mm_sel),
+      .swr_mode_i     (swr_mode),
+      .swr_valid_i    (swr_in_valid),
+      .swr_tag_i      (swr_in_tag),
+      .wr_done_o      (wr_done),
+      .wb_room_o      (wb_room),
+      .tl_valid_i     (tl_valid),
+      .tl_data_i      (tl_data),
+      .abort_i        (pass_abort),
+      .tw_req_valid_i (tw_req_valid),
+      .tw_req_ready_o (tw_req_ready),
+      .tw_req_i       (tw_req),
+      .tw_claim_i     (tw_claim),
+      .tw_pop_i       (tw_pop),
+      .tw_req_valid_o (twg_req_valid),
+      .tw_req_ready_i (twg_req_ready),
+      .tw_req_o       (twg_req),
+      .tw_claim_o     (twg_claim),
+      .tw_pop_o       (twg_pop),
+      .tw_factor_i    (tw_factor),
+      .tw_ld_pop_i    ({tw_ld_pop[1], tw_ld_pop[0]}),
+      .tw_ld_factor_i ({tw_ld_factor[1], tw_ld_factor[0]}),
+      .spm_rd_valid_i (spm_rd_valid),
+      .spm_rd_data_i  (spm_rd_data),
+      .spm_wr_valid_o (spm_wr_valid),
+      .spm_wr_loc_o   (spm_wr_loc),
+      .spm_wr_data_o  (spm_wr_data),
+      .bu_rd_valid_o  (dp_rd_valid[0]),
+      .bu_rd_data_o   (dp_rd_data[0]),
+      .bu_ld_valid_o  (dp_ld_valid[0]),
+      .bu_ld_data_o   (dp_ld_data[0]),
+      .bu_mode_o      (dp_bu_mode[0]),
+      .bu_side_o      (dp_side[0]),
+      .mm_sel_o       (dp_mm_sel[0]),
+      .mm_factor_o    (mm_factor[0]),
+      .swr_mode_o     (dp_swr_mode[0]),
+      .swr_valid_o    (dp_swr_valid[0]),
+      .swr_tag_o      (dp_swr_tag[0]),
+      .swr_rd_valid_o (dp_swr_rd_valid[0]),
+      .swr_rd_bank_o  (dp_swr_rd_bank[0]),
+      .swr_flush_o    (dp_flush[0]),
+      .swr_room_i     (swr_room[0]),
+      .swr_wr_valid_i (swr_wr_valid[0]),
+      .swr_wr_loc_i   (swr_wr_loc[0]),
+      .swr_wr_data_i  (swr_wr_data[0]),
+      .swr1_room_i    (swr_room[1]),
+      .swr1_wr_valid_i(swr_wr_valid[1]),
+      .swr1_wr_loc_i  (swr_wr_loc[1]),
+      .swr1_wr_data_i (swr_wr_data[1])
+  );
 
-    // Datapath 1 is absent
+  if (NumDatapaths == 1) begin : g_dp1_off
     assign dp_rd_valid[1] = 1'b0;
     assign dp_rd_data[1] = '0;
     assign dp_ld_valid[1] = 1'b0;
@@ -580,42 +618,34 @@ module mk_engine
     assign dp_swr_rd_valid[1] = 1'b0;
     assign dp_swr_rd_bank[1] = 1'b0;
     assign dp_flush[1] = 1'b0;
-  end else begin : g_direct
-    // Datapath d serves scratchpad d
-    for (genvar d = 0; d < 2; d++) begin : g_path
-      assign dp_rd_valid[d] = spm_rd_valid[d];
-      assign dp_rd_data[d] = spm_rd_data[d];
-      assign dp_ld_valid[d] = tl_valid[d];
-      assign dp_ld_data[d] = tl_data[d];
-      assign dp_bu_mode[d] = bu_mode[d];
-      assign dp_side[d] = '0;
-      assign dp_mm_sel[d] = mm_sel[d];
-      // The load-twist channel is popped exactly when its factor is consumed
-      assign mm_factor[d] = tw_ld_pop[d] ? tw_ld_factor[d] : tw_factor;
-      assign dp_swr_mode[d] = swr_mode[d];
-      assign dp_swr_valid[d] = swr_in_valid[d];
-      assign dp_swr_tag[d] = swr_in_tag[d];
-      assign dp_swr_rd_valid[d] = rd_valid[d];
-      assign dp_swr_rd_bank[d] = rd_loc[d].bank;
-      assign dp_flush[d] = pass_abort[d];
-      assign spm_wr_valid[d] = swr_wr_valid[d];
-      assign spm_wr_loc[d] = swr_wr_loc[d];
-      assign spm_wr_data[d] = swr_wr_data[d];
-      assign wr_done[d] = swr_wr_valid[d];
-      assign tw_req_ready[d] = (d == 0) ? twg_req_ready : 1'b0;
-    end
+  end else begin : g_dp1_on
+    // Datapath 1 serves address generator 1 and scratchpad 1. Its valids are
+    // held off while the route lends them to datapath 0, because generator 1
+    // then drives chunk load words that datapath 1 must not write.
+    logic dp1_on;
 
-    // Both generators share the leader's twiddle stream, so they wait on both switchers
-    assign wb_room = {2{&swr_room}};
+    assign dp1_on = (dp_route != RouteSpm1);
 
-    assign twg_req_valid = tw_req_valid[0];
-    assign twg_req = tw_req[0];
-    assign twg_claim = tw_claim[0];
-    assign twg_pop = tw_pop[0];
+    assign dp_rd_valid[1] = spm_rd_valid[1] && dp1_on;
+    assign dp_rd_data[1] = spm_rd_data[1];
+    assign dp_ld_valid[1] = tl_valid[1] && dp1_on;
+    assign dp_ld_data[1] = tl_data[1];
+    assign dp_bu_mode[1] = bu_mode[1];
+    assign dp_side[1] = '0;
+    assign dp_mm_sel[1] = mm_sel[1];
+    // The load-twist channel is popped exactly when its factor is consumed
+    assign mm_factor[1] = tw_ld_pop[1] ? tw_ld_factor[1] : tw_factor;
+    assign dp_swr_mode[1] = swr_mode[1];
+    assign dp_swr_valid[1] = swr_in_valid[1] && dp1_on;
+    assign dp_swr_tag[1] = swr_in_tag[1];
+    assign dp_swr_rd_valid[1] = rd_valid[1] && dp1_on;
+    assign dp_swr_rd_bank[1] = rd_loc[1].bank;
+    assign dp_flush[1] = pass_abort[1];
 
-    `MK_ASSERT(OnlyLeaderRequestsTwiddles, !tw_req_valid[1] && !tw_claim[1] && !tw_pop[1], clk_i,
-               rst_ni)
-    `MK_ASSERT(RouteFixed, dp_route == RouteSpm0, clk_i, rst_ni)
+    `MK_ASSERT(OnlyLeaderRequestsTwiddles,
+               tw_req_valid[1] || tw_claim[1] || tw_pop[1] |-> dp_route == RouteSpm1, clk_i, rst_ni)
+    `MK_ASSERT(SpmOneFromRoute, dp_route == RouteSpm1 |-> !swr_wr_valid[1], clk_i, rst_ni)
+    `MK_ASSERT(DatapathOneEmptyOnSpm1, dp_route == RouteSpm1 |-> !mm_valid[1][0], clk_i, rst_ni)
   end
 
   // ---------------------------------------------------------------------------
@@ -653,11 +683,11 @@ module mk_engine
         .digit_bits_i(crr_digit_bits),
         .log_n_i     (crr_log_n),
         .out_bytes_i (crr_out_bytes),
-        .chain_i     (1'b0),
-        .more_i      (1'b0),
+        .chain_i     (crr_chain),
+        .more_i      (crr_more),
         .in_issue_i  (crr_in_issue),
         .in_valid_i  (crr_in_valid),
-        .in_data_i   (spm_st_data[0]),
+        .in_data_i   (st_data),
         .in_ready_o  (crr_in_ready),
         .out_valid_o (res_valid),
         .out_ready_i (res_ready),
@@ -679,6 +709,27 @@ module mk_engine
 
   `MK_ASSERT_INIT(DatapathCount, NumDatapaths == 1 || NumDatapaths == 2)
   `MK_ASSERT_INIT(MaxLogNRange, MaxLogN >= 12 && MaxLogN <= MaxLogNLimit)
+  // Store reads in flight per scratchpad, counted for the checks of st_spm
+`ifdef MK_ASSERT_ON
+  localparam int unsigned StoreReadsWidth = $clog2(SpmReadLatency + 2) + 1;
+
+  for (genvar s = 0; s < 2; s++) begin : g_store_reads
+    logic [StoreReadsWidth-1:0] reads_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        reads_q <= '0;
+      end else begin
+        reads_q <= reads_q + StoreReadsWidth'(st_valid[s]) - StoreReadsWidth'(spm_st_valid[s]);
+      end
+    end
+
+    `MK_ASSERT(StoreReadOfSource, st_valid[s] |-> st_spm == 1'(s), clk_i, rst_ni)
+    `MK_ASSERT(StoreSourceHeld, reads_q != '0 |-> st_spm == 1'(s), clk_i, rst_ni)
+    `MK_ASSERT(StoreDataCounted, spm_st_valid[s] |-> reads_q != '0, clk_i, rst_ni)
+  end
+`endif
+
   // The lane multipliers and the address generator's tag delay line must agree
   for (genvar d = 0; d < NumDatapaths; d++) begin : g_check
     `MK_ASSERT(TagAlignedWithProducts, dp_swr_valid[d] |-> mm_valid[d][0], clk_i, rst_ni)
