@@ -30,7 +30,7 @@ include tools/flow.mk
 
 # ---------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on every shipped build, and on the step
-# expander, which no build instantiates yet
+# expander alone as a unit check
 lint: $(addprefix lint-,$(BUILDS)) lint-fstep
 
 LINT_EXTRA_dp1 := dv/lint/reduced.vlt

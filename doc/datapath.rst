@@ -700,6 +700,18 @@ k1 = c·Q + d·R + j0 + a, so output word d holds the 16 consecutive result
 points from N2·(c·Q + d·R + j0). For the de-interleave, r = N2 and output
 word d holds 16 consecutive points of segment d.
 
+Chunk loads run on datapath 0 in every build, so the default build has
+``mk_dp_route`` as well, with the routes ``RouteSpm0`` and ``RouteSpm1``
+only and no side path. Datapath 1 stays on address generator 1 and
+scratchpad 1. While the route is ``RouteSpm1``, address generator 1 drives
+chunk load words into datapath 0, and scratchpad 1's write port, address
+generator 1's write count and write-back room and the stage twiddle channel
+follow datapath 0. Datapath 1's valids are held off on that route, because
+it sees the same tags and load words. A chunk is stored from either
+scratchpad. The sequencer names the one being stored (``st_spm_o``), only
+its address generator gets the store ready, and the point packer and carry
+resolution take its store word.
+
 Factors
 ~~~~~~~
 

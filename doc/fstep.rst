@@ -4,9 +4,9 @@ Step expander
 The step expander ``mk_fstep`` sits between the job queues and the sequencer
 and turns a large job, of N = 2^(MaxLogN+1) or 2^(MaxLogN+2) points, into the
 steps of the four-step method. Every other job passes through it unchanged.
-No build instantiates it yet, because the sequencer cannot run steps so far;
-it is linted, checked by the synthesis tool's elaboration rules and tested on
-its own.
+Every build places it between ``mk_jobq`` and ``mk_seq``, and it is also
+linted, checked by the synthesis tool's elaboration rules and tested on its
+own.
 
 Operation
 ---------

@@ -73,7 +73,7 @@ map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 
 | command | what it does |
 |---|---|
-| `make lint` | Verilator -Wall and slang on each of the four builds and on the step expander mk_fstep, which no build instantiates yet (waivers with reasons in dv/lint/) |
+| `make lint` | Verilator -Wall and slang on each of the four builds and on the step expander mk_fstep alone (waivers with reasons in dv/lint/) |
 | `make elab` | the synthesis tool reads each build whole and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | reference model self-check, the quick run of the four-step schedule model, the ten unit testbenches, the top-level tests of dv/tests/top_tests.txt on the default, one-datapath and no-carry builds in the event simulator, the large-job list of dv/tests/fstep_tests.txt on the layout build in the event simulator, the same tests under Verilator for coverage (the whole list on the default build, dv/tests/reduced_tests.txt on the two reduced builds, which reaches the code only they have), each from a random initial state, and the performance tests of dv/tests/perf_tests.txt, which check the cycle and bus targets. One job of each type at N = 16,384, 32,768 and 65,536 (dv/tests/large_tests.txt) runs under Verilator on the default build so that coverage counts it, and the performance tests of that list run only there |
 | `make coverage` | line and branch coverage of rtl/ per unit and the test plan's cover points, merged from the coverage files that `make test` leaves (dv/tests/README.rst) |
@@ -205,17 +205,14 @@ no bank FIFO is written when full, which the backlog proofs show.
 What stands between main and release 1.0 is marked (release), and what
 stands between main and release 1.1, which adds large jobs, is marked (1.1).
 
-- (1.1) Large jobs are not built. The sequencer runs no step and no build
-  instantiates the step expander `mk_fstep`, so a descriptor with `log_n` of
-  MaxLogN + 1 or MaxLogN + 2 completes with `BAD_SIZE`, or with
-  `BAD_RESERVED` when its scratch address is not zero. `mk_fstep` is linted,
+- (1.1) Large jobs do not run yet. Every build passes its jobs through the
+  step expander `mk_fstep`, but the sequencer does not yet run the steps of
+  a descriptor with `log_n` of MaxLogN + 1 or MaxLogN + 2. `mk_fstep` is linted,
   unit-tested at MaxLogN 16 and 12 (`make unit-fstep`), proved to 10 cycles
   in `make formal` and to 12 to 30 cycles in `make formal-deep` (whole large
   jobs only in a directed setup, dv/formal/README.rst), and has rows 35 to 40
   of the mutation table. Still to be built: the sequencer's chunk passes and
-  sub-jobs, the route from datapath 0 to scratchpad 1 and the store from
-  either scratchpad in every build (design review R33), `mk_fstep` in the
-  engine, the cover points of the new sizes, and the top-level and
+  sub-jobs, the cover points of the new sizes, and the top-level and
   performance runs of dv/tests/fstep_tests.txt and perf_large_tests.txt,
   which fail today for this reason. The schedule model gives 345,801 cycles
   for an `INT_MUL` of two 1,179,648-bit operands at 2^18 in the default
