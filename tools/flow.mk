@@ -17,7 +17,7 @@ elab-%: | $(BUILD)
 	  >$(BUILD)/elab/$*.log 2>&1 || { cat $(BUILD)/elab/$*.log; exit 1; }
 	@tail -3 $(BUILD)/elab/$*.log
 
-# The step expander on its own, since no build instantiates it yet
+# The step expander on its own as well, as a unit check
 elab: elab-fstep
 
 elab-fstep: | $(BUILD)
