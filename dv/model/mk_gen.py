@@ -4027,6 +4027,112 @@ def test_large_ecc_double(s, case):
     s.rd32(ECC_COUNT, 0)
 
 
+# One flipped bit in every scratchpad word once the first sub-product has
+# loaded its two segments. The job must end OK with its result, and its
+# record's ecc_count and ECC_COUNT must be at least one. How many corrections
+# the flips give depends on the scratchpad layout, which is not specified.
+def test_large_ecc_single(s, case):
+    s.cfg(rd_latency=40)
+    s.cmd(BUDGET, 4_000_000)
+    s.setup_queue(0)
+    s.rd32(ECC_COUNT, 0)
+    log_n = s.build.max_log_n + 1
+    n = 1 << log_n
+    a_addr = s.operand(s.points(n))
+    b_addr = s.operand(s.points(n))
+    desc = m.Desc(m.POLY_NEGACYCLIC, 0, log_n, 0, 0xECE0, a_addr, b_addr, s.result_buffer(8 * n), 8 * n, 8 * n,
+                  scratch_area(s, m.POLY_NEGACYCLIC, log_n))
+    s.cmd(ARM)
+    s.submit(0, [desc])
+    slot, record = s.last_record(0)
+    s.queues[0].unchecked.remove(("record", slot, 16))
+    segment = (8 << s.build.max_log_n) // m.BEAT
+    s.cmd(WAIT_BEATS, 2 * n // 8 + 2 * segment, 400_000, 20)
+    s.cmd(FLIP_ALL, 7, 7)
+    s.wait_done(0)
+    s.check_bytes(slot, record[:8])
+    s.check_bytes(slot + 12, record[12:16])
+    s.cmd(MEM_GE, slot + 8, 1)
+    s.cmd(RD32_GE, ECC_COUNT, 1, 0xFFFF_FFFF)
+    s.wr32(ECC_COUNT, 0)
+    s.submit(0, [s.product(8, 16, 0xECE1, full_size=False)])
+    s.wait_done(0)
+    s.rd32(ECC_COUNT, 0)
+
+
+# Operand points at or above p in each pass that reads a point operand: A of
+# a cyclic product, the last point of B of a negacyclic product, the first
+# point of a forward transform and a middle point of an inverse transform.
+# Each must end NONCANONICAL with its result range untouched, because no step
+# after the failing pass runs, and a good job follows each.
+def test_large_noncanonical(s, case):
+    rng = s.rng
+    s.cfg(rd_latency=40, r_gap=5)
+    s.cmd(BUDGET, 4_000_000)
+    s.setup_queue(0, sq_log=4, cq_log=4)
+    low, high = large_sizes(s)
+
+    def with_point(count, index, value):
+        points = bytearray(s.points(count))
+        points[8 * index:8 * index + 8] = value.to_bytes(8, "little")
+        return bytes(points)
+
+    def good(tag):
+        return s.product(8, 16, tag, full_size=False)
+
+    n = 1 << low
+    jobs = [large_point_job(s, m.POLY_CYCLIC, low, with_point(n, rng.randrange(n), m.P), s.points(n), 0x9C10),
+            good(0x9C11)]
+    n = 1 << high
+    jobs += [large_point_job(s, m.POLY_NEGACYCLIC, high, s.points(n), with_point(n - 5, n - 6, (1 << 64) - 1),
+                             0x9C20), good(0x9C21)]
+    jobs += [large_point_job(s, m.NTT_FWD, high, with_point(n, 0, m.P + 1), b"", 0x9C30), good(0x9C31)]
+    n = 1 << low
+    a_addr = s.operand(with_point(n, n // 2 + 3, m.P + (1 << 31)))
+    jobs += [m.Desc(m.NTT_INV, 0, low, 0, 0x9C40, a_addr, 0, s.result_buffer(8 * n), 8 * n, 0,
+                    scratch_area(s, m.NTT_INV, low)), good(0x9C41)]
+    before = len(s.log)
+    s.submit(0, jobs)
+    got = [int(line.split("status ")[1]) for line in s.log[before:]]
+    assert got == [m.NONCANONICAL, m.OK] * 4, got
+    s.wait_done(0)
+    next_record_clean(s, 0)
+
+
+# Reset while a large product runs its first sub-product, with a job of queue
+# 1 waiting behind it. No record or write may follow the reset, every
+# register must read its reset value, and once the rings are programmed again
+# a large job and an ordinary one must complete correctly.
+def test_large_reset(s, case):
+    s.cfg(rd_latency=50, lite_delay=0)
+    s.cmd(BUDGET, 4_000_000)
+    s.setup_queue(0)
+    s.setup_queue(1)
+    low = large_sizes(s)[0]
+    n = 1 << low
+    desc = large_point_job(s, m.POLY_CYCLIC, low, s.points(n), s.points(n), 0x8E00)
+    s.cmd(ARM)
+    s.submit(0, [desc])
+    s.submit(1, [s.product(8, 16, 0x8E01, full_size=False)])
+    segment = (8 << s.build.max_log_n) // m.BEAT
+    s.cmd(WAIT_BEATS, 2 * n // 8 + segment, 400_000, 0)
+    s.cmd(ALLOW_CLEAR)
+    s.cmd(RESET, 10)
+    s.drop_jobs(0)
+    s.drop_jobs(1)
+    s.cmd(WAIT, 500)
+    s.cmd(IRQ_EXPECT, 0)
+    s.rd32(qreg(0, STATUS), 0)
+    s.rd32(qreg(1, STATUS), 0)
+    s.rd32(ECC_COUNT, 0)
+    s.check_queue(0)
+    s.check_queue(1)
+    s.setup_queue(0)
+    s.submit(0, [large_point_job(s, m.NTT_FWD, low, s.points(n), b"", 0x8E02),
+                 s.product(8, 20, 0x8E03, full_size=False)])
+    s.wait_done(0)
+
+
 def large_check_refusals(s):
     """Descriptors of large sizes that fail one of the checks, or two in a known order."""
     top = 1 << s.build.axi_addr_width
@@ -4443,6 +4549,9 @@ TESTS = {
     "large_abort_other": test_large_abort_other,
     "large_bus_errors": test_large_bus_errors,
     "large_ecc_double": test_large_ecc_double,
+    "large_ecc_single": test_large_ecc_single,
+    "large_noncanonical": test_large_noncanonical,
+    "large_reset": test_large_reset,
     "large_checks": test_large_checks,
     "large_refusals": test_large_refusals,
     "large_chained": test_large_chained,
