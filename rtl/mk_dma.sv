@@ -115,6 +115,7 @@ module mk_dma
   logic [MaxDatapaths-1:0] read_error, drained;
   logic [MaxDatapaths-1:0] plan_clear, plan_start, plan_is_int, plan_narrow, plan_linear, halt;
   logic [MaxDatapaths-1:0] plan_datapath;
+  logic [MaxDatapaths-1:0][SplitLogWidth-1:0] plan_spread;
   digit_bits_t [MaxDatapaths-1:0] plan_digit_bits;
   log_n_t [MaxDatapaths-1:0] plan_log_n;
   logic [MaxDatapaths-1:0][RoundCountWidth-1:0] plan_rounds;
@@ -223,6 +224,7 @@ module mk_dma
         .plan_narrow_o        (plan_narrow[s]),
         .plan_linear_o        (plan_linear[s]),
         .plan_datapath_o      (plan_datapath[s]),
+        .plan_spread_o        (plan_spread[s]),
         .plan_digit_bits_o    (plan_digit_bits[s]),
         .plan_log_n_o         (plan_log_n[s]),
         .plan_rounds_o        (plan_rounds[s]),
@@ -258,6 +260,7 @@ module mk_dma
         .plan_narrow_i    (plan_narrow[s]),
         .plan_linear_i    (plan_linear[s]),
         .plan_datapath_i  (plan_datapath[s]),
+        .plan_spread_i    (plan_spread[s]),
         .plan_digit_bits_i(plan_digit_bits[s]),
         .plan_log_n_i     (plan_log_n[s]),
         .plan_rounds_i    (plan_rounds[s]),

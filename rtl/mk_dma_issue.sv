@@ -5,9 +5,11 @@
 // rounds, one round slot of the gather buffer per round. A point round is 16 beats of each of
 // the 16 lanes. An integer load has 8 lanes, so its rounds are 32 beats deep to fill the slot.
 // Errors, noncanonical points and aborts stop the issue, and the load ends once its reads have
-// drained. Chunk loads of a large job place their lanes by the chunk plan, with integers on all
-// 16 lanes, and a linear load reads round r of lane l from beat 256r + 16l of the operand. The
-// plan's order picks which stride steps inside a group of lanes and which lanes stay zero.
+// drained. Chunk loads of a large job place their lanes by the chunk plan, and a linear load
+// reads round r of lane l from beat 256r + 16l of the operand. The plan's order picks which
+// stride steps inside a group of lanes and which lanes stay zero. An integer chunk load has data
+// only on the 8 lanes of segments below N2/2, so we walk just those, as the integer rounds'
+// lanes 0 to 7, and the unpacker spreads them back to their word lanes.
 
 `include "mk_assert.svh"
 
@@ -40,6 +42,7 @@ module mk_dma_issue
     output logic                                                    plan_narrow_o,
     output logic                                                    plan_linear_o,
     output logic                                                    plan_datapath_o,
+    output logic        [  SplitLogWidth-1:0]                       plan_spread_o,
     output digit_bits_t                                             plan_digit_bits_o,
     output log_n_t                                                  plan_log_n_o,
     output logic        [RoundCountWidth-1:0]                       plan_rounds_o,
@@ -138,9 +141,9 @@ module mk_dma_issue
   assign accept = (state_q == LoadIdle) && load_valid_i;
   assign chunk_load = (load_plan_i.chunk.split_log != '0) && !load_plan_i.linear;
 
-  // Chunk loads put integers on all 16 lanes, in point rounds
+  // Integer loads take rounds of 32 beats on 8 lanes, chunk loads included
   assign wide = (layout_q.chunk.split_log != '0) && !layout_q.linear;
-  assign narrow = cmd_q.is_int && !wide;
+  assign narrow = cmd_q.is_int;
 
   // Lane geometry
   // verilator lint_off UNUSEDSIGNAL  // only the size fields matter here
@@ -197,6 +200,7 @@ module mk_dma_issue
       end
       default: begin
         if (cmd_q.is_int) begin
+          group_last = (LaneIdxWidth - 1)'((1 << (layout_q.chunk.split_log - 1'b1)) - 1);
           group_data = LaneIdxWidth'(1) << (layout_q.chunk.split_log - 1'b1);
         end
       end
@@ -563,6 +567,7 @@ module mk_dma_issue
   assign plan_narrow_o = narrow;
   assign plan_linear_o = layout_q.linear;
   assign plan_datapath_o = layout_q.datapath;
+  assign plan_spread_o = (wide && cmd_q.is_int) ? layout_q.chunk.split_log : '0;
   assign plan_digit_bits_o = cmd_q.digit_bits;
   assign plan_log_n_o = cmd_q.log_n;
   assign plan_rounds_o = narrow ? RoundCountWidth'((max_fetch_q + BeatCountWidth'(31)) >> 5)
@@ -605,6 +610,11 @@ module mk_dma_issue
   `MK_ASSERT(
       LinearOperand,
       load_valid_i && load_plan_i.linear |-> !load_cmd_i.is_int && load_cmd_i.addr[AxiBeatBytesLog2-1:0] == '0 && load_cmd_i.len == OperandLenWidth'(8) << load_cmd_i.log_n,
+      clk_i, rst_ni)
+  // Integer operands reach chunk loads only through the cyclic forward cross
+  `MK_ASSERT(
+      IntChunkCross,
+      load_valid_i && chunk_load && load_cmd_i.is_int |-> load_plan_i.chunk.order == PlanCross,
       clk_i, rst_ni)
   `MK_ASSERT(LinearJumpAtRoundEnd, burst_fire && out_jump_q |-> out_lane_end_q, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(LoadValidKnown, load_valid_i, clk_i, rst_ni)

@@ -29,6 +29,7 @@ module mk_dma_unpack
     input logic                                                    plan_narrow_i,
     input logic                                                    plan_linear_i,
     input logic                                                    plan_datapath_i,
+    input logic        [  SplitLogWidth-1:0]                       plan_spread_i,
     input digit_bits_t                                             plan_digit_bits_i,
     input log_n_t                                                  plan_log_n_i,
     input logic        [RoundCountWidth-1:0]                       plan_rounds_i,
@@ -322,15 +323,44 @@ module mk_dma_unpack
       !plan_linear_i;
 
 
-  always_ff @(posedge clk_i) begin
+  // Integer chunk loads read their 8 data lanes as lanes 0 to 7, and word lane l takes its
+  // digits from lane source[l]: l = 2g from lane g at N2 = 2, l = 4g + n2 from lane 2g + n2 at
+  // N2 = 4, n2 < 2. The other lanes of such a word stay zero.
+  logic [Lanes-1:0][2*ChunkBits-1:0] lane_bits;
+  logic [Lanes-1:0][5:0] lane_shift;
+  logic [Lanes-1:0][LaneIdxWidth-1:0] source;
+  logic [Lanes-1:0] word_data;
+
+  always_comb begin
     for (int unsigned l = 0; l < Lanes; l++) begin
       logic [LaneIdxWidth-1:0] chunk;
       logic [Chunks-1:0][ChunkBits-1:0] chunks;
       chunks = window_q[l];
-      chunk  = {head_q[l], pos_q[l][PosWidth-1:6]};
+      chunk = {head_q[l], pos_q[l][PosWidth-1:6]};
+      lane_bits[l] = {chunks[chunk+1'b1], chunks[chunk]};
+      lane_shift[l] = pos_q[l][5:0];
+      unique case (plan_spread_i)
+        2'd1: begin
+          word_data[l] = (l % 2 == 0);
+          source[l] = LaneIdxWidth'(l / 2);
+        end
+        2'd2: begin
+          word_data[l] = (l % 4 < 2);
+          source[l] = LaneIdxWidth'(l / 4 * 2 + l % 2);
+        end
+        default: begin
+          word_data[l] = active[l];
+          source[l] = LaneIdxWidth'(l);
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
       if (step) begin
-        s1_bits_q[l]  <= {chunks[chunk+1'b1], chunks[chunk]};
-        s1_shift_q[l] <= pos_q[l][5:0];
+        s1_bits_q[l]  <= lane_bits[source[l]];
+        s1_shift_q[l] <= lane_shift[source[l]];
       end
     end
     if (step) begin
@@ -351,7 +381,7 @@ module mk_dma_unpack
       aligned = '0;
       upper   = '0;
       if (plan_is_int_i) begin
-        if (active[l]) begin
+        if (word_data[l]) begin
           aligned = s1_bits_q[l] >> s1_shift_q[l];
           upper = (2 * MaxDigitBits)'(aligned) >> plan_digit_bits_i;
           s2_word[0][l] = PointWidth'(aligned[MaxDigitBits-1:0] & digit_mask);
@@ -489,6 +519,7 @@ module mk_dma_unpack
              rst_ni)
   `MK_ASSERT(SlotsTogether, ld_valid_o[1] |-> ld_valid_o[0], clk_i, rst_ni)
   `MK_ASSERT(DatapathOneSlot, plan_datapath_i |-> !ld_valid_o[1], clk_i, rst_ni)
+  `MK_ASSERT(SpreadNarrow, plan_spread_i != '0 |-> plan_narrow_i && plan_is_int_i, clk_i, rst_ni)
   `MK_ASSERT(DatapathHalfHeld, s2_half_q |-> s2_valid_q && plan_datapath_i, clk_i, rst_ni)
   `MK_ASSERT(PairsInRange,
              run_q |-> pairs_done_q <= pairs_issued_q && pairs_issued_q <= pairs_total, clk_i,

@@ -1606,6 +1606,7 @@ module tb_mk_dma #(
     end
 
     datapath_loads();
+    integer_rounds();
 
     $display("dma: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "dma: failures");
@@ -1829,6 +1830,57 @@ module tb_mk_dma #(
     vector_loads("N1=4096", 1'b1, 1'b0);
     fill_points(64'hC200_0000, 2 * 4096);
     linear_pair(64'hC200_0000, 12);
+    integer_rounds();
+  endtask
+
+  // Round grants of each load, from the read engine's grant lines
+  int unsigned rounds_got[2];
+
+  for (genvar s = 0; s < 2; s++) begin : g_rounds
+    always @(posedge clk) begin
+      if (rst_n && load_valid[s] && load_ready[s]) rounds_got[s] = 0;
+      else if (rst_n && dut.round_gnt[s]) rounds_got[s]++;
+    end
+  end
+
+  // Integer chunk loads read the 8 lanes of segments below N2/2 in rounds of 32 beats, so a
+  // round of a lane holds 32 beats of it, and a lane of b * R / 8 bytes takes that over 32
+  // rounds
+  task automatic integer_rounds();
+    set_random_stalls(1);
+    latency = 20;
+    for (int unsigned split_log = 1; split_log <= 2; split_log++) begin
+      foreach (round_bits[i]) begin
+        int unsigned b, r_points, most;
+        load_plan_t p;
+        longint unsigned addr, len;
+        b = round_bits[i];
+        r_points = (MaxLogN > 12 && i % 2 == 1) ? 1024 : 256;
+        addr = 64'hB000_0003 + 64'(i);
+        len = b * (SegmentPoints << split_log) / 16;
+        p = chunk_plan(1, b, r_points, split_log, 1);
+        most = 0;
+        for (int l = 0; l < 16; l++) begin
+          longint unsigned lo, hi;
+          if (l % (1 << split_log) >= (1 << split_log) / 2) continue;
+          lo = addr + chunk_lane_start(p, l);
+          hi = lo + b * r_points / 8;
+          if (hi > addr + len) hi = addr + len;
+          if (hi > lo && (hi + 63) / 64 - lo / 64 > most) most = (hi + 63) / 64 - lo / 64;
+        end
+        chunk_load(i % 2, 1, b, r_points, split_log, addr, len, 1, StOk, ", through the datapath",
+                   1);
+        check(rounds_got[i%2] == (most + 31) / 32, $sformatf(
+              "integer chunk load b=%0d R=%0d N2=%0d: %0d rounds, %0d expected",
+              b,
+              r_points,
+              1 << split_log,
+              rounds_got[i%2],
+              (most + 31) / 32
+              ));
+        if (rounds_got[i%2] == (most + 31) / 32) passed++;
+      end
+    end
   endtask
 
   // Two chunk loads of a pass started together, each of 8 rounds, whose words are taken one
