@@ -4297,6 +4297,41 @@ def test_large_chained(s, case):
     s.wait_done(0)
 
 
+# Large jobs whose result is written over their own operand: a forward
+# transform in place, a negacyclic product over its B, and an INT_MUL over
+# its A with the product running on past A's end. Every operand read must end
+# before the first result write, so each result must match the model, which
+# reads the operands before it writes.
+def test_large_in_place(s, case):
+    rng = s.rng
+    s.cfg(rd_latency=60, b_latency=40, commit_at_b=1)
+    s.cmd(BUDGET, 4_000_000)
+    s.setup_queue(0)
+    low, high = large_sizes(s)
+
+    def over(data, length, offset):
+        addr = large_result_buffer(s, length, offset)
+        s.load(addr, data)
+        return addr
+
+    n = 1 << high
+    x_addr = over(s.points(n), 8 * n, 16)
+    jobs = [m.Desc(m.NTT_FWD, 0, high, 0, 0x1F00, x_addr, 0, x_addr, 8 * n, 0, scratch_area(s, m.NTT_FWD, high))]
+    n = 1 << low
+    b_addr = over(s.points(n - 3), 8 * n, 40)
+    jobs.append(m.Desc(m.POLY_NEGACYCLIC, 0, low, 0, 0x1F01, s.operand(s.points(n), 8), b_addr, b_addr, 8 * n,
+                       8 * (n - 3), scratch_area(s, m.POLY_NEGACYCLIC, low)))
+    if s.build.carry_support:
+        bits = m.b_max(low)
+        full = (n // 2) * bits // 8
+        a, b = rng.randbytes(full - 7), rng.randbytes(full)
+        a_addr = over(a, len(a) + len(b), 5)
+        jobs.append(m.Desc(m.INT_MUL, 0, low, bits, 0x1F02, a_addr, s.operand(b, 3), a_addr, len(a), len(b),
+                           scratch_area(s, m.INT_MUL, low)))
+    s.submit(0, jobs)
+    s.wait_done(0)
+
+
 # N = 256 jobs right behind large jobs, with short operands, so stale
 # scratchpad contents from a sub-product would show in the zero padding
 def test_large_then_256(s, case):
@@ -4555,6 +4590,7 @@ TESTS = {
     "large_checks": test_large_checks,
     "large_refusals": test_large_refusals,
     "large_chained": test_large_chained,
+    "large_in_place": test_large_in_place,
     "large_then_256": test_large_then_256,
     "large_barrier": test_large_barrier,
     "perf_large_mul": test_perf_large_mul,
