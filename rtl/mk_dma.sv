@@ -102,6 +102,8 @@ module mk_dma
   localparam int unsigned BeatAddrWidth = AxiAddrWidth - AxiBeatBytesLog2;
   localparam int unsigned BeatCountWidth = MaxLogN - 5;
   localparam int unsigned RoundCountWidth = BeatCountWidth - 3;
+  localparam int unsigned LinearCountWidth = BeatCountWidth + LaneIdxWidth;
+  localparam int unsigned LinearByteWidth = LinearCountWidth + AxiBeatBytesLog2;
   localparam int unsigned SlotAddrWidth = LaneIdxWidth + $clog2(MaxBurstBeats);
 
   // Load control to read engine and unpackers
@@ -116,6 +118,8 @@ module mk_dma
   logic [MaxDatapaths-1:0] plan_clear, plan_start, plan_is_int, plan_narrow, plan_linear, halt;
   logic [MaxDatapaths-1:0] plan_datapath;
   logic [MaxDatapaths-1:0][SplitLogWidth-1:0] plan_spread;
+  logic [MaxDatapaths-1:0][LinearCountWidth-1:0] plan_linear_beats;
+  logic [MaxDatapaths-1:0][LinearByteWidth-1:0] plan_linear_bytes;
   digit_bits_t [MaxDatapaths-1:0] plan_digit_bits;
   log_n_t [MaxDatapaths-1:0] plan_log_n;
   logic [MaxDatapaths-1:0][RoundCountWidth-1:0] plan_rounds;
@@ -225,6 +229,8 @@ module mk_dma
         .plan_linear_o        (plan_linear[s]),
         .plan_datapath_o      (plan_datapath[s]),
         .plan_spread_o        (plan_spread[s]),
+        .plan_linear_beats_o  (plan_linear_beats[s]),
+        .plan_linear_bytes_o  (plan_linear_bytes[s]),
         .plan_digit_bits_o    (plan_digit_bits[s]),
         .plan_log_n_o         (plan_log_n[s]),
         .plan_rounds_o        (plan_rounds[s]),
@@ -252,37 +258,39 @@ module mk_dma
     mk_dma_unpack #(
         .MaxLogN(MaxLogN)
     ) u_unpack (
-        .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
-        .plan_clear_i     (plan_clear[s]),
-        .plan_start_i     (plan_start[s]),
-        .plan_is_int_i    (plan_is_int[s]),
-        .plan_narrow_i    (plan_narrow[s]),
-        .plan_linear_i    (plan_linear[s]),
-        .plan_datapath_i  (plan_datapath[s]),
-        .plan_spread_i    (plan_spread[s]),
-        .plan_digit_bits_i(plan_digit_bits[s]),
-        .plan_log_n_i     (plan_log_n[s]),
-        .plan_rounds_i    (plan_rounds[s]),
-        .plan_offset_i    (plan_offset[s]),
-        .plan_end_offset_i(plan_end_offset[s]),
-        .plan_fetch_i     (plan_fetch[s]),
-        .halt_i           (halt[s]),
-        .gather_req_o     (gather_req[s]),
-        .gather_round_o   (gather_round[s]),
-        .gather_addr_o    (gather_addr[s]),
-        .gather_gnt_i     (gather_gnt[s]),
-        .gather_valid_i   (gather_valid[s]),
-        .gather_data_i    (gather_data),
-        .arrive_valid_i   (arrive_valid[s]),
-        .arrive_lane_i    (arrive_lane),
-        .release_o        (release_round[s]),
-        .ld_valid_o       (ld_valid_o[s]),
-        .ld_ready_i       (ld_ready_i[s]),
-        .ld_index_o       (ld_index_o[s]),
-        .ld_data_o        (ld_data_o[s]),
-        .finished_o       (unpack_finished[s]),
-        .noncanonical_o   (unpack_noncanonical[s])
+        .clk_i              (clk_i),
+        .rst_ni             (rst_ni),
+        .plan_clear_i       (plan_clear[s]),
+        .plan_start_i       (plan_start[s]),
+        .plan_is_int_i      (plan_is_int[s]),
+        .plan_narrow_i      (plan_narrow[s]),
+        .plan_linear_i      (plan_linear[s]),
+        .plan_datapath_i    (plan_datapath[s]),
+        .plan_spread_i      (plan_spread[s]),
+        .plan_linear_beats_i(plan_linear_beats[s]),
+        .plan_linear_bytes_i(plan_linear_bytes[s]),
+        .plan_digit_bits_i  (plan_digit_bits[s]),
+        .plan_log_n_i       (plan_log_n[s]),
+        .plan_rounds_i      (plan_rounds[s]),
+        .plan_offset_i      (plan_offset[s]),
+        .plan_end_offset_i  (plan_end_offset[s]),
+        .plan_fetch_i       (plan_fetch[s]),
+        .halt_i             (halt[s]),
+        .gather_req_o       (gather_req[s]),
+        .gather_round_o     (gather_round[s]),
+        .gather_addr_o      (gather_addr[s]),
+        .gather_gnt_i       (gather_gnt[s]),
+        .gather_valid_i     (gather_valid[s]),
+        .gather_data_i      (gather_data),
+        .arrive_valid_i     (arrive_valid[s]),
+        .arrive_lane_i      (arrive_lane),
+        .release_o          (release_round[s]),
+        .ld_valid_o         (ld_valid_o[s]),
+        .ld_ready_i         (ld_ready_i[s]),
+        .ld_index_o         (ld_index_o[s]),
+        .ld_data_o          (ld_data_o[s]),
+        .finished_o         (unpack_finished[s]),
+        .noncanonical_o     (unpack_noncanonical[s])
     );
   end
 

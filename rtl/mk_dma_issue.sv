@@ -21,7 +21,9 @@ module mk_dma_issue
     localparam int unsigned BeatAddrWidth = AxiAddrWidth - AxiBeatBytesLog2,
     localparam int unsigned BeatCountWidth = MaxLogN - 5,
     localparam int unsigned RoundCountWidth = BeatCountWidth - 3,
-    localparam int unsigned SlotAddrWidth = LaneIdxWidth + $clog2(MaxBurstBeats)
+    localparam int unsigned SlotAddrWidth = LaneIdxWidth + $clog2(MaxBurstBeats),
+    localparam int unsigned LinearCountWidth = BeatCountWidth + LaneIdxWidth,
+    localparam int unsigned LinearByteWidth = LinearCountWidth + AxiBeatBytesLog2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -36,20 +38,22 @@ module mk_dma_issue
     output status_e    load_status_o,
 
     // Lane plan for the unpacker
-    output logic                                                    plan_clear_o,
-    output logic                                                    plan_start_o,
-    output logic                                                    plan_is_int_o,
-    output logic                                                    plan_narrow_o,
-    output logic                                                    plan_linear_o,
-    output logic                                                    plan_datapath_o,
-    output logic        [  SplitLogWidth-1:0]                       plan_spread_o,
-    output digit_bits_t                                             plan_digit_bits_o,
-    output log_n_t                                                  plan_log_n_o,
-    output logic        [RoundCountWidth-1:0]                       plan_rounds_o,
-    output logic        [          Lanes-1:0][AxiBeatBytesLog2-1:0] plan_offset_o,
-    output logic        [          Lanes-1:0][AxiBeatBytesLog2-1:0] plan_end_offset_o,
-    output logic        [          Lanes-1:0][  BeatCountWidth-1:0] plan_fetch_o,
-    output logic                                                    halt_o,
+    output logic                                                     plan_clear_o,
+    output logic                                                     plan_start_o,
+    output logic                                                     plan_is_int_o,
+    output logic                                                     plan_narrow_o,
+    output logic                                                     plan_linear_o,
+    output logic                                                     plan_datapath_o,
+    output logic        [   SplitLogWidth-1:0]                       plan_spread_o,
+    output logic        [LinearCountWidth-1:0]                       plan_linear_beats_o,
+    output logic        [ LinearByteWidth-1:0]                       plan_linear_bytes_o,
+    output digit_bits_t                                              plan_digit_bits_o,
+    output log_n_t                                                   plan_log_n_o,
+    output logic        [ RoundCountWidth-1:0]                       plan_rounds_o,
+    output logic        [           Lanes-1:0][AxiBeatBytesLog2-1:0] plan_offset_o,
+    output logic        [           Lanes-1:0][AxiBeatBytesLog2-1:0] plan_end_offset_o,
+    output logic        [           Lanes-1:0][  BeatCountWidth-1:0] plan_fetch_o,
+    output logic                                                     halt_o,
 
     // Round slots of the gather buffer
     output logic round_req_o,
@@ -99,6 +103,7 @@ module mk_dma_issue
   // A linear load's virtual lane steps one round of all lanes, 256 beats, between its rounds
   localparam int unsigned LinearRoundBeats = Lanes * PointRoundBeats;
   localparam int unsigned LinearRoundBits = $clog2(LinearRoundBeats);
+  localparam int unsigned PointBytesLog2 = $clog2(PointWidth / 8);
   // A chunk of N1 points has lanes of N1/8 points in the negacyclic forward cross
   localparam int unsigned ChunkMaxLogN = (MaxLogN < MaxLogNLimit) ? MaxLogN + 1 : MaxLogNLimit;
 
@@ -116,7 +121,7 @@ module mk_dma_issue
   logic [RelWidth-1:0] row_start_q, row_end_q, quarter_q, segment_q;
   logic [LaneIdxWidth-2:0] group_lane_q, group_last_q;
   logic [LaneIdxWidth-1:0] group_data_q;
-  logic [BeatCountWidth-1:0] linear_fetch_q;
+  logic [LinearCountWidth-1:0] linear_beats_q;
   logic [BaseHighWidth-1:0] base_high_inc_q;
   logic plan_b_valid_q;
   logic [LaneIdxWidth-1:0] plan_b_lane_q;
@@ -241,9 +246,12 @@ module mk_dma_issue
       segment_q <= RelWidth'(group_inner);
       group_last_q <= wide ? group_last : '0;
       group_data_q <= wide ? group_data : LaneIdxWidth'(1);
-      // A linear lane reads 16 beats a round, over as many rounds as the operand fills
-      linear_fetch_q <= (cmd_q.log_n < log_n_t'(11)) ? BeatCountWidth'(PointRoundBeats)
-                      : BeatCountWidth'(1) << (cmd_q.log_n - log_n_t'(7));
+    end
+    // Beats that a linear operand touches, from its offset in the first beat to its end
+    if (state_q == LoadPlan) begin
+      linear_beats_q <= (cmd_q.len == '0) ? '0 :
+          LinearCountWidth'(op_end_q[RelWidth-1:AxiBeatBytesLog2]) +
+          LinearCountWidth'(op_end_q[AxiBeatBytesLog2-1:0] != '0);
     end
   end
 
@@ -282,7 +290,24 @@ module mk_dma_issue
     end
   end
 
-  // Second stage: beat counts and the lane's first beat
+  // Second stage: beat counts and the lane's first beat. A linear lane takes 16 beats of every
+  // round that the operand's beats fill, and what is left of them in the round they end in.
+  logic [LinearCountWidth-LinearRoundBits-1:0] linear_rounds;
+  logic [LaneIdxWidth-1:0] linear_end_lane;
+  logic [PointIssuedWidth-1:0] linear_end_beats;
+  logic [BeatCountWidth-1:0] linear_fetch;
+
+  assign {linear_rounds, linear_end_lane, linear_end_beats} = linear_beats_q;
+
+  always_comb begin
+    linear_fetch = BeatCountWidth'(linear_rounds) << PointIssuedWidth;
+    if (linear_end_lane > plan_b_lane_q) begin
+      linear_fetch = linear_fetch + BeatCountWidth'(PointRoundBeats);
+    end else if (linear_end_lane == plan_b_lane_q) begin
+      linear_fetch = linear_fetch + BeatCountWidth'(linear_end_beats);
+    end
+  end
+
   logic [RelBeatWidth:0] plan_b_end_beat;
   logic [BeatCountWidth-1:0] plan_b_fetch;
   logic [RelBeatWidth:0] plan_b_low_sum;
@@ -290,8 +315,8 @@ module mk_dma_issue
 
   assign plan_b_end_beat = (RelBeatWidth + 1)'(plan_b_end_q[RelWidth-1:AxiBeatBytesLog2]) +
       (RelBeatWidth + 1)'(plan_b_end_q[AxiBeatBytesLog2-1:0] != '0);
-  assign plan_b_fetch = plan_b_empty_q ? '0
-                      : layout_q.linear ? linear_fetch_q
+  assign plan_b_fetch = layout_q.linear ? linear_fetch
+                      : plan_b_empty_q ? '0
                       : BeatCountWidth'(plan_b_end_beat - (RelBeatWidth + 1)'(plan_b_first_q));
   assign plan_b_low_sum = (RelBeatWidth + 1)'(cmd_q.addr[AxiBeatBytesLog2+:RelBeatWidth]) +
       (RelBeatWidth + 1)'(plan_b_first_q);
@@ -568,6 +593,8 @@ module mk_dma_issue
   assign plan_linear_o = layout_q.linear;
   assign plan_datapath_o = layout_q.datapath;
   assign plan_spread_o = (wide && cmd_q.is_int) ? layout_q.chunk.split_log : '0;
+  assign plan_linear_beats_o = linear_beats_q;
+  assign plan_linear_bytes_o = LinearByteWidth'(cmd_q.len);
   assign plan_digit_bits_o = cmd_q.digit_bits;
   assign plan_log_n_o = cmd_q.log_n;
   assign plan_rounds_o = narrow ? RoundCountWidth'((max_fetch_q + BeatCountWidth'(31)) >> 5)
@@ -602,14 +629,15 @@ module mk_dma_issue
       LoadSizeRange,
       load_valid_i |-> load_cmd_i.log_n >= log_n_t'(MinLogN) && 32'(load_cmd_i.log_n) <= (chunk_load ? ChunkMaxLogN : MaxLogN) && (!load_cmd_i.is_int || 32'(load_cmd_i.digit_bits) <= MaxDigitBits),
       clk_i, rst_ni)
-  // Chunk lanes lie inside one scratch region, and a linear load is a whole aligned point operand
+  // Chunk lanes lie inside one scratch region, and a linear load is a point operand of at most
+  // 2^log_n points
   `MK_ASSERT(
       ChunkPlanRange,
       load_valid_i && chunk_load |-> 32'(load_plan_i.chunk.split_log) <= MaxSplitLog && ((load_plan_i.chunk.offset | load_plan_i.chunk.segment_stride | load_plan_i.chunk.quarter_stride) >> (RelWidth - 2)) == '0 && load_plan_i.chunk.order != PlanSegments,
       clk_i, rst_ni)
   `MK_ASSERT(
       LinearOperand,
-      load_valid_i && load_plan_i.linear |-> !load_cmd_i.is_int && load_cmd_i.addr[AxiBeatBytesLog2-1:0] == '0 && load_cmd_i.len == OperandLenWidth'(8) << load_cmd_i.log_n,
+      load_valid_i && load_plan_i.linear |-> !load_cmd_i.is_int && load_cmd_i.addr[PointBytesLog2-1:0] == '0 && load_cmd_i.len <= OperandLenWidth'(8) << load_cmd_i.log_n,
       clk_i, rst_ni)
   // Integer operands reach chunk loads only through the cyclic forward cross
   `MK_ASSERT(

@@ -4,10 +4,13 @@
 // buffer. Once every lane holds the bits of words j and j+1 (j even), we take one b-bit digit
 // or 64-bit point per lane and word, and hand both words to the scratchpad in one cycle, word j
 // on the slot of its bank parity. Lanes past the operand's end are filled with zero beats.
-// A linear load reads its beats in memory order, and every four of them make the two words of
-// one step: the first three wait in the windows of lanes 0 to 2, and the fourth goes straight
-// into the output stage with them. A load through the datapath hands the two words of a step
-// one per cycle, lower location first, on slot 0.
+// A linear load reads its beats in memory order and shifts each pair of neighbours by the
+// operand's offset in its first beat, one register stage, so that realigned beat r holds bytes
+// 64r to 64r + 63 of the operand, cleared past its length. Beats past the operand's last one are
+// zero and are not read. Every four realigned beats make the two words of one step: the first
+// three wait in the windows of lanes 0 to 2, and the fourth goes straight into the output stage
+// with them. A load through the datapath hands the two words of a step one per cycle, lower
+// location first, on slot 0.
 
 `include "mk_assert.svh"
 
@@ -17,26 +20,30 @@ module mk_dma_unpack
     parameter int unsigned MaxLogN = 16,
     localparam int unsigned BeatCountWidth = MaxLogN - 5,
     localparam int unsigned RoundCountWidth = BeatCountWidth - 3,
-    localparam int unsigned SlotAddrWidth = LaneIdxWidth + $clog2(MaxBurstBeats)
+    localparam int unsigned SlotAddrWidth = LaneIdxWidth + $clog2(MaxBurstBeats),
+    localparam int unsigned LinearCountWidth = BeatCountWidth + LaneIdxWidth,
+    localparam int unsigned LinearByteWidth = LinearCountWidth + AxiBeatBytesLog2
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Lane plan
-    input logic                                                    plan_clear_i,
-    input logic                                                    plan_start_i,
-    input logic                                                    plan_is_int_i,
-    input logic                                                    plan_narrow_i,
-    input logic                                                    plan_linear_i,
-    input logic                                                    plan_datapath_i,
-    input logic        [  SplitLogWidth-1:0]                       plan_spread_i,
-    input digit_bits_t                                             plan_digit_bits_i,
-    input log_n_t                                                  plan_log_n_i,
-    input logic        [RoundCountWidth-1:0]                       plan_rounds_i,
-    input logic        [          Lanes-1:0][AxiBeatBytesLog2-1:0] plan_offset_i,
-    input logic        [          Lanes-1:0][AxiBeatBytesLog2-1:0] plan_end_offset_i,
-    input logic        [          Lanes-1:0][  BeatCountWidth-1:0] plan_fetch_i,
-    input logic                                                    halt_i,
+    input logic                                                     plan_clear_i,
+    input logic                                                     plan_start_i,
+    input logic                                                     plan_is_int_i,
+    input logic                                                     plan_narrow_i,
+    input logic                                                     plan_linear_i,
+    input logic                                                     plan_datapath_i,
+    input logic        [   SplitLogWidth-1:0]                       plan_spread_i,
+    input logic        [LinearCountWidth-1:0]                       plan_linear_beats_i,
+    input logic        [ LinearByteWidth-1:0]                       plan_linear_bytes_i,
+    input digit_bits_t                                              plan_digit_bits_i,
+    input log_n_t                                                   plan_log_n_i,
+    input logic        [ RoundCountWidth-1:0]                       plan_rounds_i,
+    input logic        [           Lanes-1:0][AxiBeatBytesLog2-1:0] plan_offset_i,
+    input logic        [           Lanes-1:0][AxiBeatBytesLog2-1:0] plan_end_offset_i,
+    input logic        [           Lanes-1:0][  BeatCountWidth-1:0] plan_fetch_i,
+    input logic                                                     halt_i,
 
     // Gather buffer
     output logic                     gather_req_o,
@@ -85,19 +92,29 @@ module mk_dma_unpack
   logic [Lanes-1:0] pop;
   logic [Lanes-1:0][PosWidth-1:0] pos_next;
 
-  // Linear reads: beat t of the operand is beat 16 * (t div 256) + t mod 16 of lane t[7:4]. The
-  // last beat of a group of four waits until the output stage is empty, so it can land there.
+  // Linear reads: beat t of the operand is beat 16 * (t div 256) + t mod 16 of lane t[7:4]. Beat
+  // t completes realigned beat t - 1, so a load takes 2^(log_n-3) + 1 beats, the ones past the
+  // operand's last beat as zeros without a read. The beat that completes the last realigned beat
+  // of a group of four waits until the output stage is empty, so that it can land there two
+  // cycles later, which no other landing can reach first because such beats are four apart.
   localparam int unsigned RoundBeatBits = $clog2(MaxBurstBeats);
-  localparam int unsigned LinearCountWidth = BeatCountWidth + LaneIdxWidth;
-  logic [LinearCountWidth-1:0] linear_requested_q, linear_returned_q;
+  localparam int unsigned BeatBytes = AxiDataWidth / 8;
+  localparam int unsigned PointBytesLog2 = $clog2(PointWidth / 8);
+  localparam int unsigned BeatPoints = BeatBytes >> PointBytesLog2;
+  logic [LinearCountWidth-1:0] linear_requested_q, linear_returned_q, linear_total;
+  logic [LinearCountWidth-1:0] realigned_q;
   logic [LaneIdxWidth-1:0] linear_lane;
   logic [Lanes-1:0] linear_pick;
-  logic linear_fourth, linear_land;
+  logic linear_fourth, linear_land, linear_zero, zero_return_q;
   logic s2_valid_q;
 
-  assign linear_lane   = linear_requested_q[RoundBeatBits+:LaneIdxWidth];
-  assign linear_fourth = (linear_requested_q[1:0] == 2'd3);
-  assign linear_pick   = (!linear_fourth || !s2_valid_q) ? Lanes'(1) << linear_lane : '0;
+  assign linear_total = (LinearCountWidth'(1) << (plan_log_n_i - log_n_t'(3))) + 1'b1;
+  assign linear_lane = linear_requested_q[RoundBeatBits+:LaneIdxWidth];
+  assign linear_fourth = (linear_requested_q[1:0] == 2'd0) && (linear_requested_q != '0);
+  assign linear_pick = (!linear_fourth || !s2_valid_q) ? Lanes'(1) << linear_lane : '0;
+  assign linear_zero = run_q && plan_linear_i && !halt_i &&
+      (linear_requested_q >= plan_linear_beats_i) && (linear_requested_q != linear_total) &&
+      (!linear_fourth || !s2_valid_q);
 
   logic [9:0] step_bits;
   logic step;
@@ -186,7 +203,8 @@ module mk_dma_unpack
     logic [AxiBeatBytesLog2-1:0] end_offset;
     end_offset  = plan_end_offset_i[return_lane_q];
     return_data = gather_data_i;
-    if (return_beat_q + 1'b1 == plan_fetch_i[return_lane_q] && end_offset != '0) begin
+    if (return_beat_q + 1'b1 == plan_fetch_i[return_lane_q] && end_offset != '0 &&
+        !plan_linear_i) begin
       for (int unsigned b = 0; b < AxiStrbWidth; b++) begin
         if (AxiBeatBytesLog2'(b) >= end_offset) begin
           return_data[8*b+:8] = '0;
@@ -250,19 +268,71 @@ module mk_dma_unpack
     end
   end
 
-  // Beat k of a linear group, k below 3, waits in the first window slot of lane k
+  // Linear beats shifted by the operand's offset, and cleared from its length on
   logic linear_return;
+  beat_t linear_beat_data, previous_q;
+  logic [2*BeatBits-1:0] linear_pair;
+  beat_t realigned;
+  logic realigned_valid_q;
+  beat_t realigned_data_q;
+  logic [LinearCountWidth-1:0] linear_full_beats;
+  logic [AxiBeatBytesLog2-1:0] linear_tail_bytes;
+  logic [LinearCountWidth-1:0] realign_index;
+
+  assign linear_return = plan_linear_i && (gather_valid_i || zero_return_q);
+  assign linear_beat_data = gather_valid_i ? gather_data_i : '0;
+  assign linear_pair = {linear_beat_data, previous_q};
+  assign {linear_full_beats, linear_tail_bytes} = plan_linear_bytes_i;
+  assign realign_index = linear_returned_q - 1'b1;
+
+  always_comb begin
+    logic [AxiBeatBytesLog2-PointBytesLog2-1:0] offset;
+    offset = plan_offset_i[0][AxiBeatBytesLog2-1:PointBytesLog2];
+    realigned = '0;
+    for (int unsigned k = 0; k < BeatPoints; k++) begin
+      if (offset == (AxiBeatBytesLog2 - PointBytesLog2)'(k)) begin
+        realigned = linear_pair[k*PointWidth+:BeatBits];
+      end
+    end
+    for (int unsigned b = 0; b < BeatBytes; b++) begin
+      if (realign_index > linear_full_beats ||
+          (realign_index == linear_full_beats && AxiBeatBytesLog2'(b) >= linear_tail_bytes)) begin
+        realigned[8*b+:8] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (linear_return) begin
+      previous_q <= linear_beat_data;
+      realigned_data_q <= realigned;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zero_return_q <= 1'b0;
+      realigned_valid_q <= 1'b0;
+    end else if (plan_clear_i) begin
+      zero_return_q <= 1'b0;
+      realigned_valid_q <= 1'b0;
+    end else begin
+      zero_return_q <= linear_zero;
+      realigned_valid_q <= linear_return && (linear_returned_q != '0);
+    end
+  end
+
+  // Realigned beat k of a group, k below 3, waits in the first window slot of lane k
   logic [1:0] linear_beat;
 
-  assign linear_return = plan_linear_i && gather_valid_i;
-  assign linear_beat   = linear_returned_q[1:0];
-  assign linear_land   = linear_return && (linear_beat == 2'd3);
+  assign linear_beat = realigned_q[1:0];
+  assign linear_land = realigned_valid_q && (linear_beat == 2'd3);
 
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < Lanes; l++) begin
       if (plan_linear_i) begin
-        if (linear_return && l < 3 && linear_beat == 2'(l)) begin
-          window_q[l][0] <= return_data;
+        if (realigned_valid_q && l < 3 && linear_beat == 2'(l)) begin
+          window_q[l][0] <= realigned_data_q;
         end
       end else if (gather_valid_i && return_lane_q == LaneIdxWidth'(l)) begin
         window_q[l][tail_q[l]] <= return_data;
@@ -394,7 +464,7 @@ module mk_dma_unpack
         if (plan_linear_i) begin
           s2_word[0][l] = window_q[l/(Lanes/2)][0][(l%(Lanes/2))*ChunkBits+:ChunkBits];
           s2_word[1][l] = (l < Lanes / 2) ? window_q[2][0][l*ChunkBits+:ChunkBits]
-                        : return_data[(l-Lanes/2)*ChunkBits+:ChunkBits];
+                        : realigned_data_q[(l-Lanes/2)*ChunkBits+:ChunkBits];
         end
         if (!canonical(s2_word[0][l]) || !canonical(s2_word[1][l])) begin
           s2_bad = 1'b1;
@@ -406,7 +476,7 @@ module mk_dma_unpack
   always_ff @(posedge clk_i) begin
     if ((enable && s1_valid_q) || linear_land) begin
       s2_word_q <= s2_word;
-      s2_pair_q <= linear_land ? PairWidth'(linear_returned_q >> 2) : s1_pair_q;
+      s2_pair_q <= linear_land ? PairWidth'(realigned_q >> 2) : s1_pair_q;
     end
   end
 
@@ -428,6 +498,7 @@ module mk_dma_unpack
       pairs_done_q <= '0;
       linear_requested_q <= '0;
       linear_returned_q <= '0;
+      realigned_q <= '0;
     end else if (plan_clear_i) begin
       run_q <= 1'b0;
       finished_q <= 1'b0;
@@ -439,6 +510,7 @@ module mk_dma_unpack
       pairs_done_q <= '0;
       linear_requested_q <= '0;
       linear_returned_q <= '0;
+      realigned_q <= '0;
     end else begin
       if (plan_start_i) begin
         run_q <= 1'b1;
@@ -457,11 +529,14 @@ module mk_dma_unpack
       if (step || linear_land) begin
         pairs_issued_q <= pairs_issued_q + 1'b1;
       end
-      if (plan_linear_i && gather_req_o && gather_gnt_i) begin
+      if ((plan_linear_i && gather_req_o && gather_gnt_i) || linear_zero) begin
         linear_requested_q <= linear_requested_q + 1'b1;
       end
       if (linear_return) begin
         linear_returned_q <= linear_returned_q + 1'b1;
+      end
+      if (realigned_valid_q) begin
+        realigned_q <= realigned_q + 1'b1;
       end
       if (handed && plan_datapath_i) begin
         s2_half_q <= !s2_half_q;
@@ -525,6 +600,9 @@ module mk_dma_unpack
              run_q |-> pairs_done_q <= pairs_issued_q && pairs_issued_q <= pairs_total, clk_i,
              rst_ni)
   `MK_ASSERT(LinearLandsEmpty, linear_land |-> !s2_valid_q, clk_i, rst_ni)
+  `MK_ASSERT(LinearZeroAlone, linear_zero |-> !(gather_req_o && gather_gnt_i), clk_i, rst_ni)
+  `MK_ASSERT(LinearReturnsOne, !(gather_valid_i && zero_return_q), clk_i, rst_ni)
+  `MK_ASSERT(LinearWithinTotal, plan_linear_i |-> linear_requested_q <= linear_total, clk_i, rst_ni)
   `MK_ASSERT(LinearInOrder, plan_linear_i && gather_req_o |-> pick == linear_lane, clk_i, rst_ni)
   `MK_ASSERT(ReturnMatchesRequest, gather_valid_i |-> $past(gather_req_o && gather_gnt_i), clk_i,
              rst_ni)

@@ -1607,6 +1607,7 @@ module tb_mk_dma #(
 
     datapath_loads();
     integer_rounds();
+    linear_short_loads();
 
     $display("dma: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "dma: failures");
@@ -1831,6 +1832,68 @@ module tb_mk_dma #(
     fill_points(64'hC200_0000, 2 * 4096);
     linear_pair(64'hC200_0000, 12);
     integer_rounds();
+    linear_short_loads();
+  endtask
+
+  // Linear load of len bytes at any point address, zero past its end, and the beats it reads:
+  // from the one holding its first byte to the one holding its last, none for an empty operand
+  task automatic linear_load_len(input int s, input longint unsigned addr, input int unsigned len,
+                                 input int unsigned m, input bit datapath, input string name,
+                                 input status_e exp_status = StOk);
+    load_plan_t p = '0;
+    longint unsigned beats;
+    p.linear = 1'b1;
+    p.datapath = datapath;
+    beats = (len == 0) ? 0 : (addr + len + 63) / 64 - addr / 64;
+    measuring = 1;
+    r_beats = 0;
+    start_load(s, point_cmd(addr, len, m), p);
+    wait_load(s, exp_status, $sformatf(
+              "linear load N=%0d len=%0d addr=%0h%s%s",
+              1 << m,
+              len,
+              addr,
+              datapath ? ", through the datapath" : "",
+              name
+              ));
+    measuring = 0;
+    if (exp_status == StOk)
+      check(r_beats == beats, $sformatf(
+            "linear load len=%0d addr=%0h: %0d beats read, %0d expected", len, addr, r_beats, beats
+            ));
+  endtask
+
+  // Linear loads off the beat grid and shorter than their chunk, as the de-interleave reads an
+  // operand at any point address and up to its length only
+  task automatic linear_short_loads();
+    int unsigned offsets[4] = '{8, 24, 56, 0};
+    set_random_stalls(1);
+    latency = 20;
+    fill_points(64'hC300_0000, 2 * 16384 + 16);
+    foreach (offsets[i]) begin
+      longint unsigned a;
+      a = 64'hC300_0000 + 64'(offsets[i]);
+      linear_load_len(i % 2, a, 8 * 4096, 12, 1, "");
+      linear_load_len((i + 1) % 2, a, 8 * 1000, 12, i % 2 == 0, "");
+      linear_load_len(i % 2, a, 8 * 2049, 12, 1, "");
+      linear_load_len((i + 1) % 2, a, 8 * 5, 8, 0, "");
+      linear_load_len(i % 2, a, 8 * 255, 8, 1, "");
+      linear_load_len((i + 1) % 2, a, 0, 12, 1, "");
+      if (MaxLogN > 12) linear_load_len(i % 2, a, 8 * (16384 - 3), 14, 1, "");
+    end
+
+    // A noncanonical point just past the end is never read
+    set_byte(64'hC300_0008 + 8 * 1000 + 7, 8'hff);
+    set_byte(64'hC300_0008 + 8 * 1000 + 6, 8'hff);
+    set_byte(64'hC300_0008 + 8 * 1000 + 5, 8'hff);
+    set_byte(64'hC300_0008 + 8 * 1000 + 4, 8'hff);
+    linear_load_len(0, 64'hC300_0008, 8 * 1000, 12, 1, ", noncanonical point past its end");
+    linear_load_len(1, 64'hC300_0008, 8 * 1001, 12, 1, ", noncanonical last point", StNoncanonical);
+    fill_points(64'hC300_0000, 2 * 16384 + 16);
+
+    // Two chunks off the beat grid started together
+    latency = 200;
+    linear_pair(64'hC300_0008, (MaxLogN > 12) ? 14 : 12);
   endtask
 
   // Round grants of each load, from the read engine's grant lines
