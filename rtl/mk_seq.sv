@@ -130,7 +130,7 @@ module mk_seq
   logic [JobSlots-1:0] chunk_done_q;
 
   slot_idx_t head_q, tail_q;
-  slot_idx_t load_a_ptr_q, load_b_ptr_q, compute_ptr_q;
+  slot_idx_t compute_ptr_q;
 
   // Checks
   logic    chk_valid;
@@ -329,21 +329,14 @@ module mk_seq
 
   // ---------------------------------------------------------------------------
   // Phase engines
-  typedef enum logic [1:0] {
-    LoadIdle,
-    LoadRun,
-    LoadDrain
-  } load_state_e;
-
   // Scratchpad ownership
   logic spm0_busy_q, spm1_busy_q;
   logic spm0_release, spm1_release;
   logic [JobSlots-1:0] slot_loaded_a, slot_loaded_b;
 
-  // Load engines, index 0 loads A into scratchpad 0, index 1 loads B into scratchpad 1
-  load_state_e [NumSpms-1:0] load_state_q;
-  logic [NumSpms-1:0] load_dma_done_q, load_agu_done_q;
-  logic [NumSpms-1:0] load_cmd_sent_q, load_pass_sent_q;
+  // Load phases, index 0 loads A into scratchpad 0, index 1 loads B into scratchpad 1
+  logic [NumSpms-1:0] load_idle, load_run, load_pass_sent, load_step;
+  logic [NumSpms-1:0] load_ord_valid, load_ord_abort, load_job_ok;
   logic [NumSpms-1:0] load_pass_pending, load_pass_taken;
   slot_idx_t [NumSpms-1:0] load_ptr;
   logic [NumSpms-1:0] load_done_set;
@@ -354,8 +347,6 @@ module mk_seq
   logic [NumSpms-1:0] load_fail;
   status_e [NumSpms-1:0] load_fail_status;
 
-  assign load_ptr[0] = load_a_ptr_q;
-  assign load_ptr[1] = load_b_ptr_q;
 
   // ---------------------------------------------------------------------------
   // Table bookkeeping
@@ -430,10 +421,10 @@ module mk_seq
         end else if (status_err_set[e] && (status_q[e] == StOk)) begin
           status_q[e] <= status_err_value[e];
         end
-        if (load_done_set[0] && (slot_idx_t'(e) == load_a_ptr_q)) begin
+        if (load_done_set[0] && (slot_idx_t'(e) == load_ptr[0])) begin
           load_a_done_q[e] <= 1'b1;
         end
-        if (load_done_set[1] && (slot_idx_t'(e) == load_b_ptr_q)) begin
+        if (load_done_set[1] && (slot_idx_t'(e) == load_ptr[1])) begin
           load_b_done_q[e] <= 1'b1;
         end
         if (compute_done_set[e]) begin
@@ -474,7 +465,7 @@ module mk_seq
           ((s == 0) || is_two_operand(slot_q[e].opcode));
       load_twist[s] = slot_q[e].opcode == OpPolyNegacyclic;
       // A job that needs no load here passes straight on, a chunk step once it has run
-      load_ptr_advance[s] = has_job && !load_needed[s] && (load_state_q[s] == LoadIdle) &&
+      load_ptr_advance[s] = has_job && !load_needed[s] && load_idle[s] &&
           (!slot_q[e].chunk || chunk_done_q[e]);
     end
   end
@@ -486,89 +477,30 @@ module mk_seq
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      load_state_q <= '{default: LoadIdle};
-      load_dma_done_q <= '0;
-      load_agu_done_q <= '0;
-      load_cmd_sent_q <= '0;
-      load_pass_sent_q <= '0;
-      load_a_ptr_q <= '0;
-      load_b_ptr_q <= '0;
-    end else begin
-      for (int s = 0; s < NumSpms; s++) begin
-        unique case (load_state_q[s])
-          LoadIdle: begin
-            if (load_ready_to_start[s]) begin
-              load_state_q[s] <= LoadRun;
-              load_dma_done_q[s] <= 1'b0;
-              load_agu_done_q[s] <= 1'b0;
-              load_cmd_sent_q[s] <= 1'b0;
-              load_pass_sent_q[s] <= 1'b0;
-            end
-          end
-          LoadRun: begin
-            if (load_valid_o[s] && load_ready_i[s]) begin
-              load_cmd_sent_q[s] <= 1'b1;
-            end
-            if (load_pass_taken[s]) begin
-              load_pass_sent_q[s] <= 1'b1;
-            end
-            if (load_done_i[s]) begin
-              load_dma_done_q[s] <= 1'b1;
-            end
-            if (pass_done_i[s]) begin
-              load_agu_done_q[s] <= 1'b1;
-            end
-            if ((load_dma_done_q[s] || load_done_i[s]) && (load_agu_done_q[s] || pass_done_i[s])) begin
-              load_state_q[s] <= LoadIdle;
-            end else if ((status_q[load_ptr[s]] != StOk) || load_fail[s]) begin
-              load_state_q[s] <= LoadDrain;
-            end
-          end
-          LoadDrain: begin
-            if (load_pass_taken[s]) begin
-              load_pass_sent_q[s] <= 1'b1;
-            end
-            if (load_done_i[s]) begin
-              load_dma_done_q[s] <= 1'b1;
-            end
-            if (pass_done_i[s]) begin
-              load_agu_done_q[s] <= 1'b1;
-            end
-            if ((load_dma_done_q[s] || load_done_i[s] || !load_cmd_sent_q[s]) &&
-                (load_agu_done_q[s] || pass_done_i[s] ||
-                 !(load_pass_sent_q[s] || load_pass_pending[s]))) begin
-              load_state_q[s] <= LoadIdle;
-            end
-          end
-          default: load_state_q[s] <= LoadIdle;
-        endcase
-      end
-      if (load_done_set[0] || load_ptr_advance[0]) begin
-        load_a_ptr_q <= load_a_ptr_q + 1'b1;
-      end
-      if (load_done_set[1] || load_ptr_advance[1]) begin
-        load_b_ptr_q <= load_b_ptr_q + 1'b1;
-      end
-    end
-  end
+  for (genvar s = 0; s < NumSpms; s++) begin : g_load
+    assign load_job_ok[s] = status_q[load_ptr[s]] == StOk;
 
-  // A load ends when both the DMA and the address generator have finished
-  always_comb begin
-    for (int s = 0; s < NumSpms; s++) begin
-      load_done_set[s] = 1'b0;
-      if (load_ptr_advance[s]) begin
-        load_done_set[s] = 1'b1;
-      end else if (load_state_q[s] == LoadRun) begin
-        load_done_set[s] = (load_dma_done_q[s] || load_done_i[s]) &&
-            (load_agu_done_q[s] || pass_done_i[s]);
-      end else if (load_state_q[s] == LoadDrain) begin
-        load_done_set[s] = (load_dma_done_q[s] || load_done_i[s] || !load_cmd_sent_q[s]) &&
-            (load_agu_done_q[s] || pass_done_i[s] ||
-             !(load_pass_sent_q[s] || load_pass_pending[s]));
-      end
-    end
+    mk_seq_load u_load (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .ptr_o         (load_ptr[s]),
+        .start_i       (load_idle[s] && load_ready_to_start[s]),
+        .skip_i        (load_ptr_advance[s]),
+        .job_ok_i      (load_job_ok[s]),
+        .idle_o        (load_idle[s]),
+        .run_o         (load_run[s]),
+        .done_o        (load_done_set[s]),
+        .step_o        (load_step[s]),
+        .load_valid_o  (load_ord_valid[s]),
+        .load_ready_i  (load_ready_i[s]),
+        .load_abort_o  (load_ord_abort[s]),
+        .load_done_i   (load_done_i[s]),
+        .load_fail_i   (load_fail[s]),
+        .pass_sent_o   (load_pass_sent[s]),
+        .pass_pending_i(load_pass_pending[s]),
+        .pass_taken_i  (load_pass_taken[s]),
+        .pass_done_i   (pass_done_i[s])
+    );
   end
 
   always_comb begin
@@ -587,11 +519,8 @@ module mk_seq
         load_cmd_o[s]  = chunk_load_cmd;
         load_plan_o[s] = chunk_load_plan;
       end
-      load_valid_o[s] = ((load_state_q[s] == LoadRun) && !load_cmd_sent_q[s] &&
-          (status_q[load_ptr[s]] == StOk)) || chunk_load_valid[s];
-      load_abort_o[s] = ((load_state_q[s] != LoadIdle) &&
-          ((status_q[load_ptr[s]] != StOk) || load_fail[s] || (load_state_q[s] == LoadDrain))) ||
-          chunk_load_abort[s];
+      load_valid_o[s] = load_ord_valid[s] || chunk_load_valid[s];
+      load_abort_o[s] = load_ord_abort[s] || chunk_load_abort[s];
     end
   end
 
@@ -672,12 +601,8 @@ module mk_seq
   assign new_pass_job.opcode = opcode_e'(chk_job.desc.opcode);
   assign new_pass_job.log_n = log_n_t'(chk_job.desc.log_n);
   assign new_pass_job.large_job = large_of(chk_step);
-  assign pass_ptr = {compute_ptr_q, load_b_ptr_q, load_a_ptr_q};
-  assign pass_step = {
-    comp_finish || (!comp_active && comp_skip),
-    load_done_set[1] || load_ptr_advance[1],
-    load_done_set[0] || load_ptr_advance[0]
-  };
+  assign pass_ptr = {compute_ptr_q, load_ptr[1], load_ptr[0]};
+  assign pass_step = {comp_finish || (!comp_active && comp_skip), load_step[1], load_step[0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -718,14 +643,14 @@ module mk_seq
   logic [NumSpms-1:0] twist_issue;
 
   for (genvar s = 0; s < NumSpms; s++) begin : g_dp_load
-    assign dp_load_busy[s] = Solo && (load_state_q[s] != LoadIdle) && load_twist[s];
+    assign dp_load_busy[s] = Solo && !load_idle[s] && load_twist[s];
     assign twist_issue[s]  = dp_load_busy[s] && load_pass_taken[s];
   end
 
   assign comp_start = comp_ready && (dp_load_busy == '0);
   assign dp_quiet = !comp_active && !comp_start;
-  assign load_a_can_start = load_needed[0] && (load_state_q[0] == LoadIdle) && !spm0_busy_q &&
-      !hazard_a_q[load_a_ptr_q];
+  assign load_a_can_start = load_needed[0] && load_idle[0] && !spm0_busy_q &&
+      !hazard_a_q[load_ptr[0]];
   assign dp_free_a = !Solo || !load_twist[0] || (dp_quiet && !dp_load_busy[1]);
   assign dp_free_b = !Solo || !load_twist[1] ||
       (dp_quiet && !dp_load_busy[0] && !(load_a_can_start && load_twist[0]));
@@ -928,12 +853,12 @@ module mk_seq
       spm0_busy_q <= 1'b0;
       spm1_busy_q <= 1'b0;
     end else begin
-      if ((load_state_q[0] == LoadIdle) && load_ready_to_start[0]) begin
+      if (load_idle[0] && load_ready_to_start[0]) begin
         spm0_busy_q <= 1'b1;
       end else if (spm0_release) begin
         spm0_busy_q <= 1'b0;
       end
-      if ((load_state_q[1] == LoadIdle) && load_ready_to_start[1]) begin
+      if (load_idle[1] && load_ready_to_start[1]) begin
         spm1_busy_q <= 1'b1;
       end else if (spm1_release) begin
         spm1_busy_q <= 1'b0;
@@ -955,11 +880,11 @@ module mk_seq
         slot_loaded_a[tail_q] <= 1'b0;
         slot_loaded_b[tail_q] <= 1'b0;
       end
-      if ((load_state_q[0] == LoadIdle) && load_ready_to_start[0]) begin
-        slot_loaded_a[load_a_ptr_q] <= 1'b1;
+      if (load_idle[0] && load_ready_to_start[0]) begin
+        slot_loaded_a[load_ptr[0]] <= 1'b1;
       end
-      if ((load_state_q[1] == LoadIdle) && load_ready_to_start[1]) begin
-        slot_loaded_b[load_b_ptr_q] <= 1'b1;
+      if (load_idle[1] && load_ready_to_start[1]) begin
+        slot_loaded_b[load_ptr[1]] <= 1'b1;
       end
     end
   end
@@ -984,8 +909,7 @@ module mk_seq
   end
 
   for (genvar s = 0; s < NumSpms; s++) begin : g_load_pass
-    assign load_pass_open[s] = (load_state_q[s] == LoadRun) && !load_pass_sent_q[s] &&
-        !load_pass_pending[s];
+    assign load_pass_open[s] = load_run[s] && !load_pass_sent[s] && !load_pass_pending[s];
     assign load_offer[s] = load_pass_open[s] && slot_ok_next[load_ptr[s]];
     assign load_opcode[s] = pass_job_q[s].opcode;
     assign load_log_n[s] = pass_job_q[s].log_n;
@@ -1035,7 +959,7 @@ module mk_seq
   always_comb begin
     pass_abort_o = comp_abort | chunk_pass_abort;
     for (int s = 0; s < NumSpms; s++) begin
-      if (load_state_q[s] != LoadIdle && load_pass_sent_q[s] && load_abort_o[s]) begin
+      if (!load_idle[s] && load_pass_sent[s] && load_ord_abort[s]) begin
         pass_abort_o[s] = 1'b1;
       end
     end
@@ -1051,7 +975,7 @@ module mk_seq
     status_err_value = '{default: StOk};
     ecc_add = '0;
     for (int s = 0; s < NumSpms; s++) begin
-      if (load_fail[s] && (load_state_q[s] != LoadIdle)) begin
+      if (load_fail[s] && !load_idle[s]) begin
         status_err_set[load_ptr[s]]   = 1'b1;
         status_err_value[load_ptr[s]] = load_fail_status[s];
       end
@@ -1151,8 +1075,7 @@ module mk_seq
              (stage_taken != '0) |-> comp_active && status_q[compute_ptr_q] == StOk, clk_i, rst_ni)
   for (genvar s = 0; s < NumSpms; s++) begin : g_load_taken_check
     `MK_ASSERT(LoadTakenWhileGood,
-               load_pass_taken[s] |-> load_state_q[s] == LoadRun && status_q[load_ptr[s]] == StOk,
-               clk_i, rst_ni)
+               load_pass_taken[s] |-> load_run[s] && status_q[load_ptr[s]] == StOk, clk_i, rst_ni)
   end
   `MK_ASSERT(LoadAndStagePassApart, !(load_valid_o[1] && comp_issue && comp_use[1]), clk_i, rst_ni)
   `MK_ASSERT(DatapathOneUser, !(comp_issue && (twist_issue != '0)) && (twist_issue != '1), clk_i,
