@@ -189,6 +189,11 @@ module mk_engine
   spm_loc_t [1:0] swr_wr_loc;
   word_t [1:0] swr_wr_data;
 
+  // Datapath 1's switcher as the route sees it
+  logic swr1_room, swr1_wr_valid;
+  spm_loc_t swr1_wr_loc;
+  word_t swr1_wr_data;
+
   // ---------------------------------------------------------------------------
   mk_jobq #(
       .NumDatapaths(NumDatapaths),
@@ -597,10 +602,10 @@ module mk_engine
       .swr_wr_valid_i (swr_wr_valid[0]),
       .swr_wr_loc_i   (swr_wr_loc[0]),
       .swr_wr_data_i  (swr_wr_data[0]),
-      .swr1_room_i    (swr_room[1]),
-      .swr1_wr_valid_i(swr_wr_valid[1]),
-      .swr1_wr_loc_i  (swr_wr_loc[1]),
-      .swr1_wr_data_i (swr_wr_data[1])
+      .swr1_room_i    (swr1_room),
+      .swr1_wr_valid_i(swr1_wr_valid),
+      .swr1_wr_loc_i  (swr1_wr_loc),
+      .swr1_wr_data_i (swr1_wr_data)
   );
 
   if (NumDatapaths == 1) begin : g_dp1_off
@@ -618,6 +623,12 @@ module mk_engine
     assign dp_swr_rd_valid[1] = 1'b0;
     assign dp_swr_rd_bank[1] = 1'b0;
     assign dp_flush[1] = 1'b0;
+
+    // No second switcher for the route
+    assign swr1_room = 1'b1;
+    assign swr1_wr_valid = 1'b0;
+    assign swr1_wr_loc = '0;
+    assign swr1_wr_data = '0;
   end else begin : g_dp1_on
     // Datapath 1 serves address generator 1 and scratchpad 1. Its valids are
     // held off while the route lends them to datapath 0, because generator 1
@@ -641,6 +652,11 @@ module mk_engine
     assign dp_swr_rd_valid[1] = rd_valid[1] && dp1_on;
     assign dp_swr_rd_bank[1] = rd_loc[1].bank;
     assign dp_flush[1] = pass_abort[1];
+
+    assign swr1_room = swr_room[1];
+    assign swr1_wr_valid = swr_wr_valid[1];
+    assign swr1_wr_loc = swr_wr_loc[1];
+    assign swr1_wr_data = swr_wr_data[1];
 
     `MK_ASSERT(OnlyLeaderRequestsTwiddles,
                tw_req_valid[1] || tw_claim[1] || tw_pop[1] |-> dp_route == RouteSpm1, clk_i, rst_ni)
