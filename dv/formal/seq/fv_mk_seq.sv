@@ -188,11 +188,14 @@ module fv_mk_seq
   open_t open_q;
   logic job_valid;
   job_t job;
+  // Ordinary jobs only, so every item carries a zero step
+  step_job_t item;
   logic done_valid;
   job_done_t done;
   logic completion;
 
   assign job_valid  = job_valid_i && (32'(open_q) < JobSlots);
+  assign item = '{step: '0, job: job};
   assign completion = done_valid && done_ready_pick;
 
   always_comb begin
@@ -266,7 +269,7 @@ module fv_mk_seq
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .job_valid_i     (job_valid),
-      .job_i           (job),
+      .job_i           (item),
       .done_valid_o    (done_valid),
       .done_ready_i    (done_ready_pick),
       .done_o          (done),
@@ -274,6 +277,7 @@ module fv_mk_seq
       .load_valid_o    (load_valid),
       .load_ready_i    (load_ready),
       .load_cmd_o      (load_cmd),
+      .load_plan_o     (),
       .load_abort_o    (load_abort),
       .load_done_i     (load_done),
       .load_status_i   (load_status),
@@ -285,6 +289,7 @@ module fv_mk_seq
       .store_valid_o   (store_valid),
       .store_ready_i   (store_ready),
       .store_cmd_o     (store_cmd),
+      .store_runs_o    (),
       .store_abort_o   (store_abort),
       .store_done_i    (store_done),
       .store_status_i  (store_status),
@@ -292,6 +297,8 @@ module fv_mk_seq
       .crr_digit_bits_o(),
       .crr_log_n_o     (),
       .crr_out_bytes_o (),
+      .crr_chain_o     (),
+      .crr_more_o      (),
       .crr_done_i      (crr_done),
       .crr_overflow_i  (crr_overflow),
       .spm_st_issue_i  (spm_st_issue),
@@ -303,6 +310,7 @@ module fv_mk_seq
       .dma_pts_issue_o (),
       .dma_pts_valid_o (),
       .st_ready_o      (st_ready),
+      .st_spm_o        (),
       .ecc_fatal_i     (ecc_fatal_pick),
       .ecc_corrected_i ('0),
       .tw_flush_o      (),
