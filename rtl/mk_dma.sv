@@ -102,6 +102,8 @@ module mk_dma
   localparam int unsigned BeatAddrWidth = AxiAddrWidth - AxiBeatBytesLog2;
   localparam int unsigned BeatCountWidth = MaxLogN - 5;
   localparam int unsigned RoundCountWidth = BeatCountWidth - 3;
+  localparam int unsigned LinearCountWidth = BeatCountWidth + LaneIdxWidth;
+  localparam int unsigned LinearByteWidth = LinearCountWidth + AxiBeatBytesLog2;
   localparam int unsigned SlotAddrWidth = LaneIdxWidth + $clog2(MaxBurstBeats);
 
   // Load control to read engine and unpackers
@@ -114,6 +116,10 @@ module mk_dma
   logic [MaxDatapaths-1:0][SlotAddrWidth-1:0] burst_addr;
   logic [MaxDatapaths-1:0] read_error, drained;
   logic [MaxDatapaths-1:0] plan_clear, plan_start, plan_is_int, plan_narrow, plan_linear, halt;
+  logic [MaxDatapaths-1:0] plan_datapath;
+  logic [MaxDatapaths-1:0][SplitLogWidth-1:0] plan_spread;
+  logic [MaxDatapaths-1:0][LinearCountWidth-1:0] plan_linear_beats;
+  logic [MaxDatapaths-1:0][LinearByteWidth-1:0] plan_linear_bytes;
   digit_bits_t [MaxDatapaths-1:0] plan_digit_bits;
   log_n_t [MaxDatapaths-1:0] plan_log_n;
   logic [MaxDatapaths-1:0][RoundCountWidth-1:0] plan_rounds;
@@ -178,14 +184,14 @@ module mk_dma
       .arrive_lane_o   (arrive_lane)
   );
 
-  // Chunk loads take round slots in chunk order. A chunk load taken while the other channel's
-  // is still open waits behind it, and of two taken together channel 1 waits, because the
-  // sequencer starts a pass on channel 0. Ordinary and linear loads are never held.
+  // Chunk and linear loads take round slots in chunk order. One taken while the other
+  // channel's is still open waits behind it, and of two taken together channel 1 waits, because
+  // the sequencer starts a pass on channel 0. Ordinary loads are never held.
   logic [MaxDatapaths-1:0] chunk_take;
 
   for (genvar s = 0; s < 2; s++) begin : g_chunk_order
     assign chunk_take[s] = load_valid_i[s] && load_ready_o[s] &&
-        (load_plan_i[s].chunk.split_log != '0) && !load_plan_i[s].linear;
+        ((load_plan_i[s].chunk.split_log != '0) || load_plan_i[s].linear);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -221,6 +227,10 @@ module mk_dma
         .plan_is_int_o        (plan_is_int[s]),
         .plan_narrow_o        (plan_narrow[s]),
         .plan_linear_o        (plan_linear[s]),
+        .plan_datapath_o      (plan_datapath[s]),
+        .plan_spread_o        (plan_spread[s]),
+        .plan_linear_beats_o  (plan_linear_beats[s]),
+        .plan_linear_bytes_o  (plan_linear_bytes[s]),
         .plan_digit_bits_o    (plan_digit_bits[s]),
         .plan_log_n_o         (plan_log_n[s]),
         .plan_rounds_o        (plan_rounds[s]),
@@ -248,35 +258,39 @@ module mk_dma
     mk_dma_unpack #(
         .MaxLogN(MaxLogN)
     ) u_unpack (
-        .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
-        .plan_clear_i     (plan_clear[s]),
-        .plan_start_i     (plan_start[s]),
-        .plan_is_int_i    (plan_is_int[s]),
-        .plan_narrow_i    (plan_narrow[s]),
-        .plan_linear_i    (plan_linear[s]),
-        .plan_digit_bits_i(plan_digit_bits[s]),
-        .plan_log_n_i     (plan_log_n[s]),
-        .plan_rounds_i    (plan_rounds[s]),
-        .plan_offset_i    (plan_offset[s]),
-        .plan_end_offset_i(plan_end_offset[s]),
-        .plan_fetch_i     (plan_fetch[s]),
-        .halt_i           (halt[s]),
-        .gather_req_o     (gather_req[s]),
-        .gather_round_o   (gather_round[s]),
-        .gather_addr_o    (gather_addr[s]),
-        .gather_gnt_i     (gather_gnt[s]),
-        .gather_valid_i   (gather_valid[s]),
-        .gather_data_i    (gather_data),
-        .arrive_valid_i   (arrive_valid[s]),
-        .arrive_lane_i    (arrive_lane),
-        .release_o        (release_round[s]),
-        .ld_valid_o       (ld_valid_o[s]),
-        .ld_ready_i       (ld_ready_i[s]),
-        .ld_index_o       (ld_index_o[s]),
-        .ld_data_o        (ld_data_o[s]),
-        .finished_o       (unpack_finished[s]),
-        .noncanonical_o   (unpack_noncanonical[s])
+        .clk_i              (clk_i),
+        .rst_ni             (rst_ni),
+        .plan_clear_i       (plan_clear[s]),
+        .plan_start_i       (plan_start[s]),
+        .plan_is_int_i      (plan_is_int[s]),
+        .plan_narrow_i      (plan_narrow[s]),
+        .plan_linear_i      (plan_linear[s]),
+        .plan_datapath_i    (plan_datapath[s]),
+        .plan_spread_i      (plan_spread[s]),
+        .plan_linear_beats_i(plan_linear_beats[s]),
+        .plan_linear_bytes_i(plan_linear_bytes[s]),
+        .plan_digit_bits_i  (plan_digit_bits[s]),
+        .plan_log_n_i       (plan_log_n[s]),
+        .plan_rounds_i      (plan_rounds[s]),
+        .plan_offset_i      (plan_offset[s]),
+        .plan_end_offset_i  (plan_end_offset[s]),
+        .plan_fetch_i       (plan_fetch[s]),
+        .halt_i             (halt[s]),
+        .gather_req_o       (gather_req[s]),
+        .gather_round_o     (gather_round[s]),
+        .gather_addr_o      (gather_addr[s]),
+        .gather_gnt_i       (gather_gnt[s]),
+        .gather_valid_i     (gather_valid[s]),
+        .gather_data_i      (gather_data),
+        .arrive_valid_i     (arrive_valid[s]),
+        .arrive_lane_i      (arrive_lane),
+        .release_o          (release_round[s]),
+        .ld_valid_o         (ld_valid_o[s]),
+        .ld_ready_i         (ld_ready_i[s]),
+        .ld_index_o         (ld_index_o[s]),
+        .ld_data_o          (ld_data_o[s]),
+        .finished_o         (unpack_finished[s]),
+        .noncanonical_o     (unpack_noncanonical[s])
     );
   end
 
@@ -335,7 +349,8 @@ module mk_dma
   for (genvar s = 0; s < 2; s++) begin : g_load_checks
     `MK_ASSERT_HANDSHAKE(LoadRequest, load_valid_i[s], load_ready_o[s], {
                          load_cmd_i[s], load_plan_i[s]}, clk_i, rst_ni)
-    `MK_ASSERT(LoadSlotsBoth, ld_valid_o[s][0] == ld_valid_o[s][1], clk_i, rst_ni)
+    `MK_ASSERT(LoadSlotsBoth, ld_valid_o[s][0] == ld_valid_o[s][1] || plan_datapath[s], clk_i,
+               rst_ni)
   end
   `MK_ASSERT_HANDSHAKE(StoreRequest, store_valid_i, store_ready_o, {store_cmd_i, store_runs_i},
                        clk_i, rst_ni)

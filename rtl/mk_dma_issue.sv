@@ -5,9 +5,11 @@
 // rounds, one round slot of the gather buffer per round. A point round is 16 beats of each of
 // the 16 lanes. An integer load has 8 lanes, so its rounds are 32 beats deep to fill the slot.
 // Errors, noncanonical points and aborts stop the issue, and the load ends once its reads have
-// drained. Chunk loads of a large job place their lanes by the chunk plan, with integers on all
-// 16 lanes, and a linear load reads round r of lane l from beat 256r + 16l of the operand. The
-// plan's order picks which stride steps inside a group of lanes and which lanes stay zero.
+// drained. Chunk loads of a large job place their lanes by the chunk plan, and a linear load
+// reads round r of lane l from beat 256r + 16l of the operand. The plan's order picks which
+// stride steps inside a group of lanes and which lanes stay zero. An integer chunk load has data
+// only on the 8 lanes of segments below N2/2, so we walk just those, as the integer rounds'
+// lanes 0 to 7, and the unpacker spreads them back to their word lanes.
 
 `include "mk_assert.svh"
 
@@ -19,7 +21,9 @@ module mk_dma_issue
     localparam int unsigned BeatAddrWidth = AxiAddrWidth - AxiBeatBytesLog2,
     localparam int unsigned BeatCountWidth = MaxLogN - 5,
     localparam int unsigned RoundCountWidth = BeatCountWidth - 3,
-    localparam int unsigned SlotAddrWidth = LaneIdxWidth + $clog2(MaxBurstBeats)
+    localparam int unsigned SlotAddrWidth = LaneIdxWidth + $clog2(MaxBurstBeats),
+    localparam int unsigned LinearCountWidth = BeatCountWidth + LaneIdxWidth,
+    localparam int unsigned LinearByteWidth = LinearCountWidth + AxiBeatBytesLog2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -34,18 +38,22 @@ module mk_dma_issue
     output status_e    load_status_o,
 
     // Lane plan for the unpacker
-    output logic                                                    plan_clear_o,
-    output logic                                                    plan_start_o,
-    output logic                                                    plan_is_int_o,
-    output logic                                                    plan_narrow_o,
-    output logic                                                    plan_linear_o,
-    output digit_bits_t                                             plan_digit_bits_o,
-    output log_n_t                                                  plan_log_n_o,
-    output logic        [RoundCountWidth-1:0]                       plan_rounds_o,
-    output logic        [          Lanes-1:0][AxiBeatBytesLog2-1:0] plan_offset_o,
-    output logic        [          Lanes-1:0][AxiBeatBytesLog2-1:0] plan_end_offset_o,
-    output logic        [          Lanes-1:0][  BeatCountWidth-1:0] plan_fetch_o,
-    output logic                                                    halt_o,
+    output logic                                                     plan_clear_o,
+    output logic                                                     plan_start_o,
+    output logic                                                     plan_is_int_o,
+    output logic                                                     plan_narrow_o,
+    output logic                                                     plan_linear_o,
+    output logic                                                     plan_datapath_o,
+    output logic        [   SplitLogWidth-1:0]                       plan_spread_o,
+    output logic        [LinearCountWidth-1:0]                       plan_linear_beats_o,
+    output logic        [ LinearByteWidth-1:0]                       plan_linear_bytes_o,
+    output digit_bits_t                                              plan_digit_bits_o,
+    output log_n_t                                                   plan_log_n_o,
+    output logic        [ RoundCountWidth-1:0]                       plan_rounds_o,
+    output logic        [           Lanes-1:0][AxiBeatBytesLog2-1:0] plan_offset_o,
+    output logic        [           Lanes-1:0][AxiBeatBytesLog2-1:0] plan_end_offset_o,
+    output logic        [           Lanes-1:0][  BeatCountWidth-1:0] plan_fetch_o,
+    output logic                                                     halt_o,
 
     // Round slots of the gather buffer
     output logic round_req_o,
@@ -95,6 +103,9 @@ module mk_dma_issue
   // A linear load's virtual lane steps one round of all lanes, 256 beats, between its rounds
   localparam int unsigned LinearRoundBeats = Lanes * PointRoundBeats;
   localparam int unsigned LinearRoundBits = $clog2(LinearRoundBeats);
+  localparam int unsigned PointBytesLog2 = $clog2(PointWidth / 8);
+  // A chunk of N1 points has lanes of N1/8 points in the negacyclic forward cross
+  localparam int unsigned ChunkMaxLogN = (MaxLogN < MaxLogNLimit) ? MaxLogN + 1 : MaxLogNLimit;
 
   load_state_e state_q, state_d;
   status_e status_q, status_d;
@@ -110,7 +121,7 @@ module mk_dma_issue
   logic [RelWidth-1:0] row_start_q, row_end_q, quarter_q, segment_q;
   logic [LaneIdxWidth-2:0] group_lane_q, group_last_q;
   logic [LaneIdxWidth-1:0] group_data_q;
-  logic [BeatCountWidth-1:0] linear_fetch_q;
+  logic [LinearCountWidth-1:0] linear_beats_q;
   logic [BaseHighWidth-1:0] base_high_inc_q;
   logic plan_b_valid_q;
   logic [LaneIdxWidth-1:0] plan_b_lane_q;
@@ -129,13 +140,15 @@ module mk_dma_issue
   logic plan_done;
   logic stop;
   logic accept;
+  logic chunk_load;
 
-  assign stop   = (status_q != StOk);
+  assign stop = (status_q != StOk);
   assign accept = (state_q == LoadIdle) && load_valid_i;
+  assign chunk_load = (load_plan_i.chunk.split_log != '0) && !load_plan_i.linear;
 
-  // Chunk loads put integers on all 16 lanes, in point rounds
-  assign wide   = (layout_q.chunk.split_log != '0) && !layout_q.linear;
-  assign narrow = cmd_q.is_int && !wide;
+  // Integer loads take rounds of 32 beats on 8 lanes, chunk loads included
+  assign wide = (layout_q.chunk.split_log != '0) && !layout_q.linear;
+  assign narrow = cmd_q.is_int;
 
   // Lane geometry
   // verilator lint_off UNUSEDSIGNAL  // only the size fields matter here
@@ -192,6 +205,7 @@ module mk_dma_issue
       end
       default: begin
         if (cmd_q.is_int) begin
+          group_last = (LaneIdxWidth - 1)'((1 << (layout_q.chunk.split_log - 1'b1)) - 1);
           group_data = LaneIdxWidth'(1) << (layout_q.chunk.split_log - 1'b1);
         end
       end
@@ -232,9 +246,12 @@ module mk_dma_issue
       segment_q <= RelWidth'(group_inner);
       group_last_q <= wide ? group_last : '0;
       group_data_q <= wide ? group_data : LaneIdxWidth'(1);
-      // A linear lane reads 16 beats a round, over as many rounds as the operand fills
-      linear_fetch_q <= (cmd_q.log_n < log_n_t'(11)) ? BeatCountWidth'(PointRoundBeats)
-                      : BeatCountWidth'(1) << (cmd_q.log_n - log_n_t'(7));
+    end
+    // Beats that a linear operand touches, from its offset in the first beat to its end
+    if (state_q == LoadPlan) begin
+      linear_beats_q <= (cmd_q.len == '0) ? '0 :
+          LinearCountWidth'(op_end_q[RelWidth-1:AxiBeatBytesLog2]) +
+          LinearCountWidth'(op_end_q[AxiBeatBytesLog2-1:0] != '0);
     end
   end
 
@@ -273,7 +290,24 @@ module mk_dma_issue
     end
   end
 
-  // Second stage: beat counts and the lane's first beat
+  // Second stage: beat counts and the lane's first beat. A linear lane takes 16 beats of every
+  // round that the operand's beats fill, and what is left of them in the round they end in.
+  logic [LinearCountWidth-LinearRoundBits-1:0] linear_rounds;
+  logic [LaneIdxWidth-1:0] linear_end_lane;
+  logic [PointIssuedWidth-1:0] linear_end_beats;
+  logic [BeatCountWidth-1:0] linear_fetch;
+
+  assign {linear_rounds, linear_end_lane, linear_end_beats} = linear_beats_q;
+
+  always_comb begin
+    linear_fetch = BeatCountWidth'(linear_rounds) << PointIssuedWidth;
+    if (linear_end_lane > plan_b_lane_q) begin
+      linear_fetch = linear_fetch + BeatCountWidth'(PointRoundBeats);
+    end else if (linear_end_lane == plan_b_lane_q) begin
+      linear_fetch = linear_fetch + BeatCountWidth'(linear_end_beats);
+    end
+  end
+
   logic [RelBeatWidth:0] plan_b_end_beat;
   logic [BeatCountWidth-1:0] plan_b_fetch;
   logic [RelBeatWidth:0] plan_b_low_sum;
@@ -281,8 +315,8 @@ module mk_dma_issue
 
   assign plan_b_end_beat = (RelBeatWidth + 1)'(plan_b_end_q[RelWidth-1:AxiBeatBytesLog2]) +
       (RelBeatWidth + 1)'(plan_b_end_q[AxiBeatBytesLog2-1:0] != '0);
-  assign plan_b_fetch = plan_b_empty_q ? '0
-                      : layout_q.linear ? linear_fetch_q
+  assign plan_b_fetch = layout_q.linear ? linear_fetch
+                      : plan_b_empty_q ? '0
                       : BeatCountWidth'(plan_b_end_beat - (RelBeatWidth + 1)'(plan_b_first_q));
   assign plan_b_low_sum = (RelBeatWidth + 1)'(cmd_q.addr[AxiBeatBytesLog2+:RelBeatWidth]) +
       (RelBeatWidth + 1)'(plan_b_first_q);
@@ -530,8 +564,8 @@ module mk_dma_issue
   assign round_active_o = (state_q == LoadIssue);
   assign halt_o = stop;
 
-  // Chunk order. A chunk load stays open until its last round has been granted, and the other
-  // channel's chunk load holds its requests meanwhile. Counting the grants rather than waiting
+  // Chunk order. A chunk or linear load stays open until its last round has been granted, and
+  // the other channel's holds its requests meanwhile. Counting the grants rather than waiting
   // for the issue to end lets the next chunk take a slot while the last round is still sent.
   logic chunk_q;
   logic [RoundCountWidth-1:0] granted_q;
@@ -541,7 +575,7 @@ module mk_dma_issue
       chunk_q   <= 1'b0;
       granted_q <= '0;
     end else if (accept) begin
-      chunk_q   <= (load_plan_i.chunk.split_log != '0) && !load_plan_i.linear;
+      chunk_q   <= (load_plan_i.chunk.split_log != '0) || load_plan_i.linear;
       granted_q <= '0;
     end else if (round_gnt_i) begin
       granted_q <= granted_q + 1'b1;
@@ -557,6 +591,10 @@ module mk_dma_issue
   assign plan_is_int_o = cmd_q.is_int;
   assign plan_narrow_o = narrow;
   assign plan_linear_o = layout_q.linear;
+  assign plan_datapath_o = layout_q.datapath;
+  assign plan_spread_o = (wide && cmd_q.is_int) ? layout_q.chunk.split_log : '0;
+  assign plan_linear_beats_o = linear_beats_q;
+  assign plan_linear_bytes_o = LinearByteWidth'(cmd_q.len);
   assign plan_digit_bits_o = cmd_q.digit_bits;
   assign plan_log_n_o = cmd_q.log_n;
   assign plan_rounds_o = narrow ? RoundCountWidth'((max_fetch_q + BeatCountWidth'(31)) >> 5)
@@ -585,19 +623,26 @@ module mk_dma_issue
              rst_ni)
   `MK_ASSERT(GrantOnlyOnRequest, round_gnt_i |-> round_req_o, clk_i, rst_ni)
   `MK_ASSERT(GrantsWithinPlan, round_gnt_i |-> granted_q < plan_rounds_o, clk_i, rst_ni)
-  // The relative plan holds every lane of a load within 2^(MaxLogN+4) bytes
+  // The relative plan holds every lane of a load within 2^(MaxLogN+4) bytes. A chunk load may
+  // be one size larger, for the negacyclic forward cross of a chunk of N1 points.
   `MK_ASSERT(
       LoadSizeRange,
-      load_valid_i |-> load_cmd_i.log_n >= log_n_t'(MinLogN) && 32'(load_cmd_i.log_n) <= MaxLogN && (!load_cmd_i.is_int || 32'(load_cmd_i.digit_bits) <= MaxDigitBits),
+      load_valid_i |-> load_cmd_i.log_n >= log_n_t'(MinLogN) && 32'(load_cmd_i.log_n) <= (chunk_load ? ChunkMaxLogN : MaxLogN) && (!load_cmd_i.is_int || 32'(load_cmd_i.digit_bits) <= MaxDigitBits),
       clk_i, rst_ni)
-  // Chunk lanes lie inside one scratch region, and a linear load is a whole aligned point operand
+  // Chunk lanes lie inside one scratch region, and a linear load is a point operand of at most
+  // 2^log_n points
   `MK_ASSERT(
       ChunkPlanRange,
-      load_valid_i && load_plan_i.chunk.split_log != '0 && !load_plan_i.linear |-> 32'(load_plan_i.chunk.split_log) <= MaxSplitLog && ((load_plan_i.chunk.offset | load_plan_i.chunk.segment_stride | load_plan_i.chunk.quarter_stride) >> (RelWidth - 2)) == '0 && load_plan_i.chunk.order != PlanSegments,
+      load_valid_i && chunk_load |-> 32'(load_plan_i.chunk.split_log) <= MaxSplitLog && ((load_plan_i.chunk.offset | load_plan_i.chunk.segment_stride | load_plan_i.chunk.quarter_stride) >> (RelWidth - 2)) == '0 && load_plan_i.chunk.order != PlanSegments,
       clk_i, rst_ni)
   `MK_ASSERT(
       LinearOperand,
-      load_valid_i && load_plan_i.linear |-> !load_cmd_i.is_int && load_cmd_i.addr[AxiBeatBytesLog2-1:0] == '0 && load_cmd_i.len == OperandLenWidth'(8) << load_cmd_i.log_n,
+      load_valid_i && load_plan_i.linear |-> !load_cmd_i.is_int && load_cmd_i.addr[PointBytesLog2-1:0] == '0 && load_cmd_i.len <= OperandLenWidth'(8) << load_cmd_i.log_n,
+      clk_i, rst_ni)
+  // Integer operands reach chunk loads only through the cyclic forward cross
+  `MK_ASSERT(
+      IntChunkCross,
+      load_valid_i && chunk_load && load_cmd_i.is_int |-> load_plan_i.chunk.order == PlanCross,
       clk_i, rst_ni)
   `MK_ASSERT(LinearJumpAtRoundEnd, burst_fire && out_jump_q |-> out_lane_end_q, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(LoadValidKnown, load_valid_i, clk_i, rst_ni)

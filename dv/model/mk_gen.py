@@ -29,7 +29,7 @@ WAIT_COMPUTE, IN_COMPUTE, WORD_IN, WAIT_STORE, WAIT_RECORD, COMPARE, CHECK_EITHE
 FETCH_LOG, FETCH_CHECK, ACCESS_PAIR, FETCH_BOUND, LITE_RESET, IRQ_WATCH, IRQ_SEEN, IRQ_TALLY, FETCH_SPAN = range(35, 44)
 FETCH_QUIET, SWEEP_TALLY, FETCH_RUN, SKIP_UNLESS_FETCHED, SWEEP_READ, RESET_HELD = range(44, 50)
 ORDER_MARK, SWEEP_ORDER, SKIP_UNLESS_STEP, ACCESS_SAME = range(50, 54)
-SKIP_UNLESS_REG, SWEEP, STEP, BUS_IDLE = range(54, 58)
+SKIP_UNLESS_REG, SWEEP, STEP, BUS_IDLE, PERF_REGION, WAIT_REGION = range(54, 60)
 
 # Operations of SWEEP
 SWEEP_START, SWEEP_ORIGIN, SWEEP_MARK, SWEEP_OUTCOME, SWEEP_COUNT, SWEEP_FIXED = range(6)
@@ -232,6 +232,13 @@ class Scenario:
         size = m.scratch_size(d)
         self.cmd(ALLOW, d.scratch_addr, size)
         self.undefined.append((d.scratch_addr, d.scratch_addr + size))
+        # A large job reads only lines that hold bytes of its operands or its
+        # area, so the lines on either side of them fail the test when read
+        for addr, length in m.operand_ranges(d) + [(d.scratch_addr, size)]:
+            lo, hi = m.lines_of(addr, length)
+            for line in (lo - m.BEAT, hi):
+                if 0 <= line < TOP:
+                    self.error_range(line, m.BEAT, RD_FORBIDDEN)
         if d.scratch_addr >= 64:
             queue.unchecked.append(("bytes", d.scratch_addr - 64, 64))
         if d.scratch_addr + size + 64 <= TOP:
@@ -3789,9 +3796,9 @@ def test_large_negacyclic(s, case):
 # Aborts of queue 0 while its large job runs a given kind of step, with a job
 # of queue 1 accepted behind the barrier. The abort is written once the
 # operand read beats since the doorbell reach the count of the steps before
-# it plus half of the step's own reads: A and B of the forward passes, N1
-# points of each scratch segment that a sub-job loads, and N points for an
-# inverse pass, a reorder or the carry pass. Reads of a step before its last
+# it plus half of the step's own reads: A and B of the forward and
+# de-interleave passes, N1 points of each scratch segment that a sub-job
+# loads, and N points for an inverse pass, a reorder or the carry pass. Reads of a step before its last
 # are still under way then, so the job must end ABORTED. In a last step the
 # record may already have been issued, and then the job keeps OK and its
 # result.
@@ -3810,8 +3817,12 @@ def test_large_abort(s, case):
     n = 1 << high
     desc = large_point_job(s, m.POLY_CYCLIC, high, s.points(n), s.points(n), 0xAB10)
     rounds.append(("forward cross pass", desc, lines(desc.a_addr, desc.a_len) // 2, [m.ABORTED]))
+    desc = large_point_job(s, m.NTT_INV, high, s.points(n), b"", 0xAB18)
+    rounds.append(("de-interleave pass", desc, lines(desc.a_addr, desc.a_len) // 2, [m.ABORTED]))
     desc = large_product(s, high, 0xAB20)
     rounds.append(("sub-product", desc, operand_lines(desc) + 2 * segment, [m.ABORTED]))
+    desc = large_point_job(s, m.NTT_FWD, low, s.points(1 << low), b"", 0xAB28)
+    rounds.append(("sub-transform", desc, operand_lines(desc) + segment // 2, [m.ABORTED]))
     n = 1 << low
     desc = large_point_job(s, m.POLY_NEGACYCLIC, low, s.points(n), s.points(n), 0xAB30)
     rounds.append(("inverse cross pass", desc, operand_lines(desc) + 2 * 2 * segment + n // 16, [m.OK, m.ABORTED]))
@@ -3847,6 +3858,67 @@ def test_large_abort(s, case):
 
     # Queue 0 runs again
     s.submit(0, [s.product(8, 20, 0xAB60, full_size=False)])
+    s.wait_done(0)
+
+
+# Aborts that meet a large job from the other side of its barrier. First
+# queue 1 is aborted while its job waits behind queue 0's large job. The large
+# job must run on to OK, the waiting job must end ABORTED without an operand
+# read, and queue 1 may enter STOPPED only once every write of the large job
+# has its B response, so the large job's whole result is in memory by then
+# (writes are committed at B). Then queue 0 is aborted while its large job
+# waits behind a job of queue 1 that was accepted first, so the large job must
+# end ABORTED without an operand read, and queue 1's job must complete.
+def test_large_abort_other(s, case):
+    s.cfg(rd_latency=40, b_latency=60, commit_at_b=1, lite_delay=0)
+    s.cmd(BUDGET, 4_000_000)
+    s.setup_queue(0)
+    s.setup_queue(1)
+    low = large_sizes(s)[0]
+
+    def forbid_reads(desc):
+        for addr, length in m.operand_ranges(desc):
+            lo, hi = m.lines_of(addr, length)
+            s.error_range(lo, hi - lo, RD_FORBIDDEN)
+
+    big = large_product(s, low, 0xA0E0)
+    waiting = s.product(8, 16, 0xA0E1, full_size=False)
+    forbid_reads(waiting)
+    s.cmd(ARM)
+    s.submit(0, [big])
+    s.submit(1, [waiting])
+    s.expect_status(1, [m.ABORTED])
+    s.poll(qreg(1, SQ_HEAD), 1, 0xFFFF)
+    s.cmd(WAIT_BEATS, lines(big.a_addr, big.a_len) // 2, 400_000, 0)
+    s.wr32(qreg(1, ABORT), 1)
+    s.poll(qreg(1, STATUS), 2, 0x703)
+    r_addr, length = m.result_range(big)
+    s.check(r_addr, length)
+    s.rd32(qreg(1, IRQ_STATUS), 2, 2)
+    s.check_deferred(1)
+    s.wait_done(0)
+
+    s.wr32(qreg(1, IRQ_STATUS), 7)
+    s.wr32(qreg(1, CONTROL), 1)
+    s.rd32(qreg(1, STATUS), 1, 0x3)
+    ahead = s.product(12, 20, 0xA0E2)
+    big = large_product(s, low, 0xA0E3)
+    s.cmd(ARM)
+    s.submit(1, [ahead])
+    s.submit(0, [big])
+    s.expect_status(0, [m.ABORTED])
+    forbid_reads(big)
+    s.poll(qreg(0, SQ_HEAD), s.queues[0].sq_tail, 0xFFFF)
+    s.wr32(qreg(0, ABORT), 1)
+    s.cmd(NO_STORE)
+    s.poll(qreg(0, STATUS), 2, 0x703)
+    s.rd32(qreg(0, IRQ_STATUS), 2, 2)
+    s.check_deferred(0)
+    s.wait_done(1)
+
+    # Queue 0 runs again
+    s.wr32(qreg(0, CONTROL), 1)
+    s.submit(0, [s.product(8, 20, 0xA0E4, full_size=False)])
     s.wait_done(0)
 
 
@@ -3953,6 +4025,112 @@ def test_large_ecc_double(s, case):
                  s.product(10, 20, 0xECD3, full_size=False)])
     s.wait_done(0)
     s.rd32(ECC_COUNT, 0)
+
+
+# One flipped bit in every scratchpad word once the first sub-product has
+# loaded its two segments. The job must end OK with its result, and its
+# record's ecc_count and ECC_COUNT must be at least one. How many corrections
+# the flips give depends on the scratchpad layout, which is not specified.
+def test_large_ecc_single(s, case):
+    s.cfg(rd_latency=40)
+    s.cmd(BUDGET, 4_000_000)
+    s.setup_queue(0)
+    s.rd32(ECC_COUNT, 0)
+    log_n = s.build.max_log_n + 1
+    n = 1 << log_n
+    a_addr = s.operand(s.points(n))
+    b_addr = s.operand(s.points(n))
+    desc = m.Desc(m.POLY_NEGACYCLIC, 0, log_n, 0, 0xECE0, a_addr, b_addr, s.result_buffer(8 * n), 8 * n, 8 * n,
+                  scratch_area(s, m.POLY_NEGACYCLIC, log_n))
+    s.cmd(ARM)
+    s.submit(0, [desc])
+    slot, record = s.last_record(0)
+    s.queues[0].unchecked.remove(("record", slot, 16))
+    segment = (8 << s.build.max_log_n) // m.BEAT
+    s.cmd(WAIT_BEATS, 2 * n // 8 + 2 * segment, 400_000, 20)
+    s.cmd(FLIP_ALL, 7, 7)
+    s.wait_done(0)
+    s.check_bytes(slot, record[:8])
+    s.check_bytes(slot + 12, record[12:16])
+    s.cmd(MEM_GE, slot + 8, 1)
+    s.cmd(RD32_GE, ECC_COUNT, 1, 0xFFFF_FFFF)
+    s.wr32(ECC_COUNT, 0)
+    s.submit(0, [s.product(8, 16, 0xECE1, full_size=False)])
+    s.wait_done(0)
+    s.rd32(ECC_COUNT, 0)
+
+
+# Operand points at or above p in each pass that reads a point operand: A of
+# a cyclic product, the last point of B of a negacyclic product, the first
+# point of a forward transform and a middle point of an inverse transform.
+# Each must end NONCANONICAL with its result range untouched, because no step
+# after the failing pass runs, and a good job follows each.
+def test_large_noncanonical(s, case):
+    rng = s.rng
+    s.cfg(rd_latency=40, r_gap=5)
+    s.cmd(BUDGET, 4_000_000)
+    s.setup_queue(0, sq_log=4, cq_log=4)
+    low, high = large_sizes(s)
+
+    def with_point(count, index, value):
+        points = bytearray(s.points(count))
+        points[8 * index:8 * index + 8] = value.to_bytes(8, "little")
+        return bytes(points)
+
+    def good(tag):
+        return s.product(8, 16, tag, full_size=False)
+
+    n = 1 << low
+    jobs = [large_point_job(s, m.POLY_CYCLIC, low, with_point(n, rng.randrange(n), m.P), s.points(n), 0x9C10),
+            good(0x9C11)]
+    n = 1 << high
+    jobs += [large_point_job(s, m.POLY_NEGACYCLIC, high, s.points(n), with_point(n - 5, n - 6, (1 << 64) - 1),
+                             0x9C20), good(0x9C21)]
+    jobs += [large_point_job(s, m.NTT_FWD, high, with_point(n, 0, m.P + 1), b"", 0x9C30), good(0x9C31)]
+    n = 1 << low
+    a_addr = s.operand(with_point(n, n // 2 + 3, m.P + (1 << 31)))
+    jobs += [m.Desc(m.NTT_INV, 0, low, 0, 0x9C40, a_addr, 0, s.result_buffer(8 * n), 8 * n, 0,
+                    scratch_area(s, m.NTT_INV, low)), good(0x9C41)]
+    before = len(s.log)
+    s.submit(0, jobs)
+    got = [int(line.split("status ")[1]) for line in s.log[before:]]
+    assert got == [m.NONCANONICAL, m.OK] * 4, got
+    s.wait_done(0)
+    next_record_clean(s, 0)
+
+
+# Reset while a large product runs its first sub-product, with a job of queue
+# 1 waiting behind it. No record or write may follow the reset, every
+# register must read its reset value, and once the rings are programmed again
+# a large job and an ordinary one must complete correctly.
+def test_large_reset(s, case):
+    s.cfg(rd_latency=50, lite_delay=0)
+    s.cmd(BUDGET, 4_000_000)
+    s.setup_queue(0)
+    s.setup_queue(1)
+    low = large_sizes(s)[0]
+    n = 1 << low
+    desc = large_point_job(s, m.POLY_CYCLIC, low, s.points(n), s.points(n), 0x8E00)
+    s.cmd(ARM)
+    s.submit(0, [desc])
+    s.submit(1, [s.product(8, 16, 0x8E01, full_size=False)])
+    segment = (8 << s.build.max_log_n) // m.BEAT
+    s.cmd(WAIT_BEATS, 2 * n // 8 + segment, 400_000, 0)
+    s.cmd(ALLOW_CLEAR)
+    s.cmd(RESET, 10)
+    s.drop_jobs(0)
+    s.drop_jobs(1)
+    s.cmd(WAIT, 500)
+    s.cmd(IRQ_EXPECT, 0)
+    s.rd32(qreg(0, STATUS), 0)
+    s.rd32(qreg(1, STATUS), 0)
+    s.rd32(ECC_COUNT, 0)
+    s.check_queue(0)
+    s.check_queue(1)
+    s.setup_queue(0)
+    s.submit(0, [large_point_job(s, m.NTT_FWD, low, s.points(n), b"", 0x8E02),
+                 s.product(8, 20, 0x8E03, full_size=False)])
+    s.wait_done(0)
 
 
 def large_check_refusals(s):
@@ -4119,6 +4297,41 @@ def test_large_chained(s, case):
     s.wait_done(0)
 
 
+# Large jobs whose result is written over their own operand: a forward
+# transform in place, a negacyclic product over its B, and an INT_MUL over
+# its A with the product running on past A's end. Every operand read must end
+# before the first result write, so each result must match the model, which
+# reads the operands before it writes.
+def test_large_in_place(s, case):
+    rng = s.rng
+    s.cfg(rd_latency=60, b_latency=40, commit_at_b=1)
+    s.cmd(BUDGET, 4_000_000)
+    s.setup_queue(0)
+    low, high = large_sizes(s)
+
+    def over(data, length, offset):
+        addr = large_result_buffer(s, length, offset)
+        s.load(addr, data)
+        return addr
+
+    n = 1 << high
+    x_addr = over(s.points(n), 8 * n, 16)
+    jobs = [m.Desc(m.NTT_FWD, 0, high, 0, 0x1F00, x_addr, 0, x_addr, 8 * n, 0, scratch_area(s, m.NTT_FWD, high))]
+    n = 1 << low
+    b_addr = over(s.points(n - 3), 8 * n, 40)
+    jobs.append(m.Desc(m.POLY_NEGACYCLIC, 0, low, 0, 0x1F01, s.operand(s.points(n), 8), b_addr, b_addr, 8 * n,
+                       8 * (n - 3), scratch_area(s, m.POLY_NEGACYCLIC, low)))
+    if s.build.carry_support:
+        bits = m.b_max(low)
+        full = (n // 2) * bits // 8
+        a, b = rng.randbytes(full - 7), rng.randbytes(full)
+        a_addr = over(a, len(a) + len(b), 5)
+        jobs.append(m.Desc(m.INT_MUL, 0, low, bits, 0x1F02, a_addr, s.operand(b, 3), a_addr, len(a), len(b),
+                           scratch_area(s, m.INT_MUL, low)))
+    s.submit(0, jobs)
+    s.wait_done(0)
+
+
 # N = 256 jobs right behind large jobs, with short operands, so stale
 # scratchpad contents from a sub-product would show in the zero padding
 def test_large_then_256(s, case):
@@ -4139,13 +4352,15 @@ def test_large_then_256(s, case):
     s.wait_done(0)
 
 
-# Records in order around a large job on two queues. Queue 1's job and queue
-# 0's first two jobs come before the large job, whose first operand beats
-# must therefore follow their records. Queue 1's later jobs, submitted once
-# the large job reads its operands, must wait for its record, and so must
-# queue 0's job behind it.
+# Order around a large job on two queues. Queue 1's job and queue 0's first
+# two jobs come before the large job, so their results must be in memory,
+# with writes committed at their B response, at the first beat that the
+# large job reads from its operands. Their records are left out of that order
+# and may still be on their way. Queue 1's later jobs, submitted once the large job
+# reads its operands, must wait for its record, and so must queue 0's job
+# behind it.
 def test_large_barrier(s, case):
-    s.cfg(rd_latency=40, lite_delay=0)
+    s.cfg(rd_latency=40, lite_delay=0, commit_at_b=1)
     s.cmd(BUDGET, 4_000_000)
     s.setup_queue(0)
     s.setup_queue(1)
@@ -4154,13 +4369,14 @@ def test_large_barrier(s, case):
     early = [s.product(8, 20, 0xBA00, full_size=False), s.point_job(m.NTT_FWD, 9, s.points(300), b"", 0xBA01)]
     big = large_product(s, high, 0xBA02)
     s.cmd(ARM)
+    for index, (addr, length) in enumerate(m.operand_ranges(big)):
+        lo, hi = m.lines_of(addr, length)
+        s.cmd(PERF_REGION, index, lo, hi - lo)
     s.submit(1, [before])
     s.submit(0, early + [big])
-    beats = sum(s.operand_beats(desc) for desc in early + [before])
-    s.cmd(WAIT_BEATS, beats + 4, 200_000, 0)
-    s.rd32(qreg(1, CQ_TAIL), s.cq_tail_value(1))
-    s.rd32(qreg(0, CQ_TAIL), 2 | 1 << 16)
-    s.check_queue(1)
+    s.cmd(WAIT_REGION, 0b11, 200_000)
+    for desc in early + [before]:
+        s.check(*m.result_range(desc))
     s.submit(1, [s.product(8, 24, 0xBA11, full_size=False), s.point_job(m.POLY_CYCLIC, 8, s.points(9),
                                                                          s.points(4), 0xBA12)])
     s.submit(0, [s.product(8, 12, 0xBA03, full_size=False)])
@@ -4173,6 +4389,16 @@ def test_large_barrier(s, case):
 
 def perf_large(s, name, estimate=0):
     s.perf(PERF_LARGE, name, estimate)
+
+
+def perf_regions(s, desc):
+    """Operands, scratch area and result of a large job, whose beats the perf line counts apart."""
+    regions = [(desc.a_addr, desc.a_len), (desc.b_addr, desc.b_len), (desc.scratch_addr, m.scratch_size(desc)),
+               m.result_range(desc)]
+    for index, (addr, length) in enumerate(regions):
+        if length:
+            lo, hi = m.lines_of(addr, length)
+            s.cmd(PERF_REGION, index, lo, hi - lo)
 
 
 # INT_MUL at 2^(MaxLogN + 2) points: random operands of N/2 digits at b = 9,
@@ -4188,6 +4414,7 @@ def test_perf_large_mul(s, case):
         a, b = (b"\xff" * full, b"\xff" * full) if ones else (rng.randbytes(full), rng.randbytes(full))
         desc = large_int_mul(s, log_n, bits, a, b, 0x7700 + bits)
         s.cmd(ARM)
+        perf_regions(s, desc)
         s.submit(0, [desc])
         s.wait_done(0)
         perf_large(s, f"large_mul_{'ones' if ones else 'b'}{bits}", PLAN_LARGE_MUL_CYCLES)
@@ -4201,6 +4428,7 @@ def test_perf_large_negacyclic(s, case):
     s.setup_queue(0)
     desc = large_point_job(s, m.POLY_NEGACYCLIC, log_n, s.points(n), s.points(n), 0x7800)
     s.cmd(ARM)
+    perf_regions(s, desc)
     s.submit(0, [desc])
     s.wait_done(0)
     perf_large(s, "large_negacyclic")
@@ -4220,16 +4448,55 @@ def test_perf_large_ntt(s, case):
     forward = m.Desc(m.NTT_FWD, 0, log_n, 0, 0x7900, a_addr, 0, large_result_buffer(s, 8 * n), 8 * n, 0,
                      scratch_area(s, m.NTT_FWD, log_n))
     s.cmd(ARM)
+    perf_regions(s, forward)
     s.submit(0, [forward])
     s.wait_done(0)
     perf_large(s, "large_ntt_fwd")
     inverse = m.Desc(m.NTT_INV, 0, log_n, 0, 0x7901, forward.r_addr, 0, large_result_buffer(s, 8 * n), 8 * n, 0,
                      scratch_area(s, m.NTT_INV, log_n))
     s.cmd(ARM)
+    perf_regions(s, inverse)
     s.submit(0, [inverse])
     s.wait_done(0)
     perf_large(s, "large_ntt_inv")
 
+
+
+# Every job type at 2·N1, with full operands but for the inverse transform,
+# on the builds whose large jobs take too long for CI. The two polynomial
+# products read the same operands, so that each test fits the testbench's
+# staged bytes. Without carry resolution the INT_MUL completes UNSUPPORTED.
+def large_long_test(products):
+    def test(s, case):
+        rng = s.rng
+        s.cfg(rd_latency=80, rd_jitter=8, r_gap=3, w_stall=3, b_latency=30, interleave=1)
+        s.cmd(BUDGET, 4_000_000)
+        s.setup_queue(0, irq_enable=1)
+        log_n = s.build.max_log_n + 1
+        n = 1 << log_n
+        if products:
+            bits = m.b_max(log_n)
+            full = (n // 2) * bits // 8
+            jobs = [large_int_mul(s, log_n, bits, rng.randbytes(full), rng.randbytes(full - 13), 0x1700,
+                                  offsets=(5, 18, 29))]
+            cyclic = large_point_job(s, m.POLY_CYCLIC, log_n, s.points(n), s.points(n), 0x1701)
+            negacyclic = m.Desc(m.POLY_NEGACYCLIC, 1, log_n, 0, 0x1702, cyclic.a_addr, cyclic.b_addr,
+                                large_result_buffer(s, 8 * n, 16), 8 * n, 8 * n,
+                                scratch_area(s, m.POLY_NEGACYCLIC, log_n))
+            jobs += [cyclic, negacyclic]
+        else:
+            a_addr = s.operand(s.points(n), 8)
+            forward = m.Desc(m.NTT_FWD, 1, log_n, 0, 0x1703, a_addr, 0, large_result_buffer(s, 8 * n, 8), 8 * n, 0,
+                             scratch_area(s, m.NTT_FWD, log_n))
+            inverse = m.Desc(m.NTT_INV, 0, log_n, 0, 0x1704, s.operand(s.points(n // 2 + 7), 24), 0,
+                             large_result_buffer(s, 8 * n, 40), 8 * (n // 2 + 7), 0,
+                             scratch_area(s, m.NTT_INV, log_n))
+            jobs = [forward, inverse]
+        s.submit(0, jobs)
+        s.wait_done(0)
+        s.rd32(qreg(0, IRQ_STATUS), 1)
+        s.rd32(qreg(0, STATUS), 1, 0x703)
+    return test
 
 TESTS = {
     "regs": lambda s, case: test_regs(s),
@@ -4314,16 +4581,23 @@ TESTS = {
     "large_int_mul_ones": test_large_int_mul_ones,
     "large_negacyclic": test_large_negacyclic,
     "large_abort": test_large_abort,
+    "large_abort_other": test_large_abort_other,
     "large_bus_errors": test_large_bus_errors,
     "large_ecc_double": test_large_ecc_double,
+    "large_ecc_single": test_large_ecc_single,
+    "large_noncanonical": test_large_noncanonical,
+    "large_reset": test_large_reset,
     "large_checks": test_large_checks,
     "large_refusals": test_large_refusals,
     "large_chained": test_large_chained,
+    "large_in_place": test_large_in_place,
     "large_then_256": test_large_then_256,
     "large_barrier": test_large_barrier,
     "perf_large_mul": test_perf_large_mul,
     "perf_large_negacyclic": test_perf_large_negacyclic,
     "perf_large_ntt": test_perf_large_ntt,
+    "large_long_products": large_long_test(True),
+    "large_long_ntt": large_long_test(False),
 }
 
 

@@ -2,12 +2,14 @@
 
 `timescale 1ns / 1ps
 
-module tb_mk_dma;
+// The layout build's size (MaxLogN = 12) runs a shorter sequence of its own
+module tb_mk_dma #(
+    parameter int unsigned MaxLogN = 16
+);
   import mk_pkg::*;
 
   localparam int unsigned AxiAddrWidth = 48;
   localparam int unsigned AxiIdWidth = 4;
-  localparam int unsigned MaxLogN = 16;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -450,16 +452,26 @@ module tb_mk_dma;
   for (genvar s = 0; s < 2; s++) begin : g_mon
     always @(posedge clk) begin
       if (rst_n) begin
+        // A load through the datapath hands its words in order on slot 0 alone
+        if (active_plan[s].datapath) begin
+          check(!ld_valid[s][1], $sformatf("load %0d: slot 1 offered through the datapath", s));
+        end
         if (ld_valid[s][0] && ld_ready[s]) begin
           for (int k = 0; k < 2; k++) begin
             int unsigned j;
             word_t expected;
+            if (!ld_valid[s][k]) continue;
             j = ld_index[s][k];
-            check(^ld_index[s][k] == 1'(k), "slot parity");
+            if (active_plan[s].datapath) begin
+              check(j == words_got[s], $sformatf(
+                    "load %0d: word %0d handed as word %0d", s, j, words_got[s]));
+            end else begin
+              check(^ld_index[s][k] == 1'(k), "slot parity");
+            end
             if (j < seen[s].size()) begin
               check(!seen[s][j], $sformatf("load %0d word %0d delivered twice", s, j));
               seen[s][j] = 1;
-              expected = expected_word(active_cmd[s], active_plan[s], j, s);
+              expected   = expected_word(active_cmd[s], active_plan[s], j, s);
               if (ld_data[s][k] !== expected) begin
                 if (word_errors[s] < 4) begin
                   $display("load %0d word %0d: got %h exp %h", s, j, ld_data[s][k], expected);
@@ -834,13 +846,15 @@ module tb_mk_dma;
     return p;
   endfunction
 
-  task automatic chunk_load(
-      input int s, input bit is_int, input int unsigned b, input int unsigned r_points,
-      input int unsigned split_log, input longint unsigned addr, input int unsigned len,
-      input int unsigned chunk_index, input status_e exp_status, input string name);
+  task automatic chunk_load(input int s, input bit is_int, input int unsigned b,
+                            input int unsigned r_points, input int unsigned split_log,
+                            input longint unsigned addr, input int unsigned len,
+                            input int unsigned chunk_index, input status_e exp_status,
+                            input string name, input bit datapath = 0);
     load_cmd_t  c;
     load_plan_t p;
     p = chunk_plan(is_int, b, r_points, split_log, chunk_index);
+    p.datapath = datapath;
     c = is_int ? int_cmd(addr, len, b, log2_of(16 * r_points)) :
         point_cmd(addr, len, log2_of(16 * r_points));
     // Canonical points on every run the lanes read, inside the operand
@@ -867,9 +881,10 @@ module tb_mk_dma;
   endtask
 
   task automatic linear_load(input int s, input longint unsigned addr, input int unsigned m,
-                             input status_e exp_status, input string name);
+                             input status_e exp_status, input string name, input bit datapath = 0);
     load_plan_t p = '0;
-    p.linear = 1'b1;
+    p.linear   = 1'b1;
+    p.datapath = datapath;
     start_load(s, point_cmd(addr, 8 << m, m), p);
     wait_load(s, exp_status, $sformatf("linear load N=%0d addr=%0h%s", 1 << m, addr, name));
   endtask
@@ -1155,6 +1170,12 @@ module tb_mk_dma;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (5) @(posedge clk);
+    if (MaxLogN != 16) begin
+      layout_loads();
+      $display("dma: %0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "dma: failures");
+      $finish;
+    end
 
     // Integer loads at N = 256, with descriptor reads alongside
     latency = 20;
@@ -1584,10 +1605,346 @@ module tb_mk_dma;
       check(npair == 2, "chunk load pair in the vectors");
     end
 
+    datapath_loads();
+    integer_rounds();
+    linear_short_loads();
+
     $display("dma: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "dma: failures");
     $finish;
   end
+
+  // Loads through the datapath, one word per cycle on slot 0: chunk loads of every order and
+  // linear loads, their error paths, and the bus use of a chunk load, which stays bound by the
+  // bus because a point word is two beats
+  task automatic datapath_loads();
+    set_random_stalls(1);
+    latency = 200;
+    fill_points(64'hC000_0fc0, 4096);
+    chunk_load(0, 0, 0, 256, 1, 64'hA000_0000, 8 * 2 * SegmentPoints, 3, StOk,
+               ", through the datapath", 1);
+    chunk_load(1, 1, 23, 64, 2, 64'hB000_0003, 23 * 4 * SegmentPoints / 16 - 5, 11, StOk,
+               ", through the datapath", 1);
+    chunk_load(0, 0, 0, 16, 2, 64'hA000_0008, 8 * 4 * SegmentPoints, 77, StOk,
+               ", through the datapath", 1);
+    linear_load(1, 64'hC000_0fc0, 12, StOk, ", through the datapath", 1);
+    linear_load(0, 64'hC000_0fc0, 8, StOk, ", through the datapath", 1);
+    fork
+      chunk_load(0, 0, 0, 256, 2, 64'hA000_0000, 8 * 4 * SegmentPoints, 5, StOk,
+                 ", through the datapath beside a linear load", 1);
+      linear_load(1, 64'hC000_0fc0, 12, StOk, ", beside a chunk load through the datapath");
+    join
+
+    // Error paths
+    set_byte(64'hC000_0fc0 + 8 * 700 + 7, 8'hff);
+    set_byte(64'hC000_0fc0 + 8 * 700 + 6, 8'hff);
+    set_byte(64'hC000_0fc0 + 8 * 700 + 5, 8'hff);
+    set_byte(64'hC000_0fc0 + 8 * 700 + 4, 8'hff);
+    linear_load(0, 64'hC000_0fc0, 12, StNoncanonical, ", noncanonical point through the datapath",
+                1);
+    fill_points(64'hC000_0fc0, 4096);
+    read_err_lo = 64'hC000_0fc0 + 64 * 500;
+    read_err_hi = read_err_lo + 64;
+    linear_load(1, 64'hC000_0fc0, 12, StReadError, ", read error through the datapath", 1);
+    read_err_lo = 0;
+    read_err_hi = 0;
+    begin
+      load_plan_t p;
+      p = chunk_plan(0, 0, 1024, 2, 1);
+      p.datapath = 1'b1;
+      for (int l = 0; l < 16; l++) fill_points(64'hA000_0000 + chunk_lane_start(p, l), 1024);
+      start_load(0, point_cmd(64'hA000_0000, 8 * 4 * SegmentPoints, 14), p);
+      repeat (500) @(posedge clk);
+      load_abort[0] <= 1'b1;
+      @(posedge clk);
+      load_abort[0] <= 1'b0;
+      wait_load(0, StAborted, "chunk load abort through the datapath");
+    end
+    chunk_load(0, 0, 0, 64, 2, 64'hA000_0000, 8 * 4 * SegmentPoints, 2, StOk,
+               ", through the datapath after an aborted one", 1);
+
+    // The schedule model's chunk and linear loads, and the chunk pair, through the datapath
+    vector_loads("", 1'b1, 1'b0);
+
+    // Linear loads of two chunks started together, whose words are taken one chunk after the
+    // other, as the de-interleave hands them to datapath 0. Each has 8 rounds, so alternating
+    // slot grants would fill all three slots with the second chunk's rounds.
+    fill_points(64'hC200_0000, 2 * 16384);
+    linear_pair(64'hC200_0000, 14);
+    linear_pair(64'hC200_0000 + 8 * 16384, 12);
+
+    // Bus use of a point chunk load through the datapath
+    set_random_stalls(0);
+    begin
+      longint unsigned beats;
+      load_plan_t p;
+      load_cmd_t c;
+      p = chunk_plan(0, 0, 1024, 2, 6);
+      c = point_cmd(64'hA000_0008, 8 * 4 * SegmentPoints, 14);
+      beats = 0;
+      for (int l = 0; l < 16; l++) begin
+        longint unsigned lo, hi;
+        lo = c.addr + chunk_lane_start(p, l);
+        hi = lo + 8 * 1024;
+        if (hi > c.addr + c.len) hi = c.addr + c.len;
+        if (hi > lo) beats += (hi + 63) / 64 - lo / 64;
+      end
+      measuring = 1;
+      first_ar  = 0;
+      r_beats   = 0;
+      chunk_load(1, 0, 0, 1024, 2, c.addr, c.len, 6, StOk, ", through the datapath, latency 200",
+                 1);
+      measuring = 0;
+      span = last_r - first_ar + 1;
+      $display(
+          "dma: throughput point chunk load through the datapath C=16384 N2=4, latency 200 %0d beats in %0d cycles (%0.1f%%)",
+          r_beats, span, 100.0 * r_beats / span);
+      check(r_beats == beats && span * 10 <= (beats + latency) * 11, $sformatf(
+            "chunk load through the datapath: %0d beats in %0d cycles, bound %0d",
+            r_beats,
+            span,
+            (beats + latency) * 11 / 10
+            ));
+      if (r_beats == beats && span * 10 <= (beats + latency) * 11) passed++;
+    end
+  endtask
+
+  function automatic bit has_text(input string text, input string part);
+    if (part.len() == 0) return 1;
+    for (int i = 0; i + part.len() <= text.len(); i++) begin
+      if (text.substr(i, i + part.len() - 1) == part) return 1;
+    end
+    return 0;
+  endfunction
+
+  // The schedule model's loads whose names hold only, alternating between the channels, and
+  // its stores when stores is set. The chunk pair runs where its name holds only.
+  task automatic vector_loads(input string only, input bit datapath, input bit stores);
+    string vec_path, tag, name, rest, how;
+    int fd, code;
+    int unsigned count = 0;
+    vec_load_t pair[2];
+    int unsigned npair = 0;
+    how = datapath ? ", through the datapath" : "";
+    if (!$value$plusargs("chunk_vectors=%s", vec_path)) vec_path = "chunk_vectors.txt";
+    fd = $fopen(vec_path, "r");
+    check(fd != 0, "chunk vectors open");
+    while (fd != 0) begin
+      code = $fscanf(fd, "%s", tag);
+      if (code != 1 || tag == "E") break;
+      if (tag == "L") begin
+        vec_load_t v;
+        v = read_vec_load(fd);
+        if (!has_text(v.name, only)) continue;
+        v.plan.datapath = datapath;
+        fill_vec_load(v);
+        start_vec_load(count % 2, v);
+        wait_load(count % 2, StOk, {"model load ", v.name, how});
+        vec.on[count%2] = 0;
+        count++;
+      end else if (tag == "P") begin
+        pair[npair] = read_vec_load(fd);
+        pair[npair].plan.datapath = datapath;
+        pair[npair].name = {pair[npair].name, how};
+        npair++;
+        if (npair == 2 && has_text(pair[0].name, only)) begin
+          run_pair(pair);
+          set_random_stalls(1);
+        end
+      end else if (tag == "S" && stores) begin
+        longint unsigned beats;
+        code = $fscanf(fd, "%s", name);
+        if (has_text(name, only)) vec_store(fd, name, beats);
+        else code = $fgets(rest, fd);
+      end else begin
+        code = $fgets(rest, fd);
+      end
+    end
+    if (fd != 0) $fclose(fd);
+    check(count != 0, $sformatf("chunk vectors with %s", only));
+  endtask
+
+  // Linear loads of two consecutive chunks of 2^m points on the two channels, the second one's
+  // words taken only once the first load has ended
+  task automatic linear_pair(input longint unsigned addr, input int unsigned m);
+    load_plan_t p = '0;
+    bit finished = 0;
+    longint unsigned started = cycle;
+    p.linear   = 1'b1;
+    p.datapath = 1'b1;
+    set_random_stalls(0);
+    ld_stall[1] = 100;
+    fork
+      begin
+        fork
+          start_load(0, point_cmd(addr, 8 << m, m), p);
+          start_load(1, point_cmd(addr + (8 << m), 8 << m, m), p);
+        join
+        fork
+          begin
+            wait_load(0, StOk, $sformatf(
+                      "linear load N=%0d through the datapath, started with the next chunk", 1 << m
+                      ));
+            ld_stall[1] = 0;
+          end
+          wait_load(
+              1, StOk, $sformatf(
+              "linear load N=%0d through the datapath, started with the previous chunk", 1 << m));
+        join
+        finished = 1;
+      end
+      begin
+        repeat (20000) @(posedge clk);
+      end
+    join_any
+    disable fork;
+    check(finished, $sformatf("linear load pair ended within 20000 cycles (%0d)", cycle - started));
+    if (!finished) $fatal(1, "dma: linear load pair hung");
+    ld_stall = '{0, 0};
+  endtask
+
+  // Layout build: loads and stores at N1 = 4,096, with chunks of N1 and the negacyclic forward
+  // cross's lanes of N1/8 points (log_n = MaxLogN + 1)
+  task automatic layout_loads();
+    latency = 20;
+    set_random_stalls(1);
+    int_load(0, 64'h1000_0003, 300, 8, 8);
+    int_load(1, 64'h1007_0005, 13000, 26, 12);
+    point_load(0, 64'h3200_0018, 4096, 12);
+    point_load(1, 64'h3300_0000, 3000, 12);
+    run_store(64'h6100_0008, 8 * 4096, 0, 12, StOk, "point store N=4096 unaligned");
+    run_store(64'h2100_0fe3, 777, 1, 8, StOk, "int store across 4 KiB");
+    for (int unsigned split_log = 1; split_log <= 2; split_log++) begin
+      chunk_load(0, 0, 0, 256, split_log, 64'hA000_0000, 8 * SegmentPoints << split_log, 0, StOk,
+                 "");
+      chunk_load(1, 0, 0, 256, split_log, 64'hA000_0008, 8 * SegmentPoints << split_log, 0, StOk,
+                 ", through the datapath", 1);
+      chunk_load(0, 1, 26 - split_log, 256, split_log, 64'hB000_0003,
+                 (26 - split_log) * (SegmentPoints << split_log) / 16 - 3, 0, StOk,
+                 ", through the datapath", 1);
+    end
+    fill_points(64'hC000_0fc0, 4096);
+    linear_load(0, 64'hC000_0fc0, 12, StOk, "");
+    linear_load(1, 64'hC000_0fc0, 12, StOk, ", through the datapath", 1);
+    latency = 200;
+    vector_loads("N1=4096", 1'b0, 1'b1);
+    vector_loads("N1=4096", 1'b1, 1'b0);
+    fill_points(64'hC200_0000, 2 * 4096);
+    linear_pair(64'hC200_0000, 12);
+    integer_rounds();
+    linear_short_loads();
+  endtask
+
+  // Linear load of len bytes at any point address, zero past its end, and the beats it reads:
+  // from the one holding its first byte to the one holding its last, none for an empty operand
+  task automatic linear_load_len(input int s, input longint unsigned addr, input int unsigned len,
+                                 input int unsigned m, input bit datapath, input string name,
+                                 input status_e exp_status = StOk);
+    load_plan_t p = '0;
+    longint unsigned beats;
+    p.linear = 1'b1;
+    p.datapath = datapath;
+    beats = (len == 0) ? 0 : (addr + len + 63) / 64 - addr / 64;
+    measuring = 1;
+    r_beats = 0;
+    start_load(s, point_cmd(addr, len, m), p);
+    wait_load(s, exp_status, $sformatf(
+              "linear load N=%0d len=%0d addr=%0h%s%s",
+              1 << m,
+              len,
+              addr,
+              datapath ? ", through the datapath" : "",
+              name
+              ));
+    measuring = 0;
+    if (exp_status == StOk)
+      check(r_beats == beats, $sformatf(
+            "linear load len=%0d addr=%0h: %0d beats read, %0d expected", len, addr, r_beats, beats
+            ));
+  endtask
+
+  // Linear loads off the beat grid and shorter than their chunk, as the de-interleave reads an
+  // operand at any point address and up to its length only
+  task automatic linear_short_loads();
+    int unsigned offsets[4] = '{8, 24, 56, 0};
+    set_random_stalls(1);
+    latency = 20;
+    fill_points(64'hC300_0000, 2 * 16384 + 16);
+    foreach (offsets[i]) begin
+      longint unsigned a;
+      a = 64'hC300_0000 + 64'(offsets[i]);
+      linear_load_len(i % 2, a, 8 * 4096, 12, 1, "");
+      linear_load_len((i + 1) % 2, a, 8 * 1000, 12, i % 2 == 0, "");
+      linear_load_len(i % 2, a, 8 * 2049, 12, 1, "");
+      linear_load_len((i + 1) % 2, a, 8 * 5, 8, 0, "");
+      linear_load_len(i % 2, a, 8 * 255, 8, 1, "");
+      linear_load_len((i + 1) % 2, a, 0, 12, 1, "");
+      if (MaxLogN > 12) linear_load_len(i % 2, a, 8 * (16384 - 3), 14, 1, "");
+    end
+
+    // A noncanonical point just past the end is never read
+    set_byte(64'hC300_0008 + 8 * 1000 + 7, 8'hff);
+    set_byte(64'hC300_0008 + 8 * 1000 + 6, 8'hff);
+    set_byte(64'hC300_0008 + 8 * 1000 + 5, 8'hff);
+    set_byte(64'hC300_0008 + 8 * 1000 + 4, 8'hff);
+    linear_load_len(0, 64'hC300_0008, 8 * 1000, 12, 1, ", noncanonical point past its end");
+    linear_load_len(1, 64'hC300_0008, 8 * 1001, 12, 1, ", noncanonical last point", StNoncanonical);
+    fill_points(64'hC300_0000, 2 * 16384 + 16);
+
+    // Two chunks off the beat grid started together
+    latency = 200;
+    linear_pair(64'hC300_0008, (MaxLogN > 12) ? 14 : 12);
+  endtask
+
+  // Round grants of each load, from the read engine's grant lines
+  int unsigned rounds_got[2];
+
+  for (genvar s = 0; s < 2; s++) begin : g_rounds
+    always @(posedge clk) begin
+      if (rst_n && load_valid[s] && load_ready[s]) rounds_got[s] = 0;
+      else if (rst_n && dut.round_gnt[s]) rounds_got[s]++;
+    end
+  end
+
+  // Integer chunk loads read the 8 lanes of segments below N2/2 in rounds of 32 beats, so a
+  // round of a lane holds 32 beats of it, and a lane of b * R / 8 bytes takes that over 32
+  // rounds
+  task automatic integer_rounds();
+    set_random_stalls(1);
+    latency = 20;
+    for (int unsigned split_log = 1; split_log <= 2; split_log++) begin
+      foreach (round_bits[i]) begin
+        int unsigned b, r_points, most;
+        load_plan_t p;
+        longint unsigned addr, len;
+        b = round_bits[i];
+        r_points = (MaxLogN > 12 && i % 2 == 1) ? 1024 : 256;
+        addr = 64'hB000_0003 + 64'(i);
+        len = b * (SegmentPoints << split_log) / 16;
+        p = chunk_plan(1, b, r_points, split_log, 1);
+        most = 0;
+        for (int l = 0; l < 16; l++) begin
+          longint unsigned lo, hi;
+          if (l % (1 << split_log) >= (1 << split_log) / 2) continue;
+          lo = addr + chunk_lane_start(p, l);
+          hi = lo + b * r_points / 8;
+          if (hi > addr + len) hi = addr + len;
+          if (hi > lo && (hi + 63) / 64 - lo / 64 > most) most = (hi + 63) / 64 - lo / 64;
+        end
+        chunk_load(i % 2, 1, b, r_points, split_log, addr, len, 1, StOk, ", through the datapath",
+                   1);
+        check(rounds_got[i%2] == (most + 31) / 32, $sformatf(
+              "integer chunk load b=%0d R=%0d N2=%0d: %0d rounds, %0d expected",
+              b,
+              r_points,
+              1 << split_log,
+              rounds_got[i%2],
+              (most + 31) / 32
+              ));
+        if (rounds_got[i%2] == (most + 31) / 32) passed++;
+      end
+    end
+  endtask
 
   // Two chunk loads of a pass started together, each of 8 rounds, whose words are taken one
   // chunk after the other. Alternating slot grants would fill all three slots with the second
