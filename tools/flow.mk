@@ -71,10 +71,13 @@ perf-event: $(BUILD)/venv/.done
 	  --jobs $(TOP_JOBS) --list dv/tests/perf_tests.txt $(PERF_EVENT_TESTS)
 
 # Large jobs, one and two sizes past MaxLogN, on the layout build (N = 8,192
-# and 16,384), and their performance tests at 2^18 points on the default build
+# and 16,384), or those named in FSTEP_TESTS, and their performance tests at
+# 2^18 points on the default build
+FSTEP_TESTS ?=
+
 top-event-fstep: $(BUILD)/venv/.done
 	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --sim '$(EVENT_SIM)' --seed $(SEED) \
-	  --jobs $(TOP_JOBS) --files rtl/build_layout.f --list dv/tests/fstep_tests.txt
+	  --jobs $(TOP_JOBS) --files rtl/build_layout.f --list dv/tests/fstep_tests.txt $(FSTEP_TESTS)
 
 perf-large: $(BUILD)/venv/.done
 	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --sim '$(EVENT_SIM)' --seed $(SEED) \
