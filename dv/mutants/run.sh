@@ -45,24 +45,26 @@ make_tree() {
 
 # passed, failed, timeout or no-build
 run_test() {
-  local dir=$1 target=$2 tests="" rc
-  # A top-level row names its tests after a colon, separated by commas
-  if [[ $target == top-event:* ]]; then
-    tests=${target#top-event:}
+  local dir=$1 target=$2 tests="" files=rtl/build_default.f rc
+  # A top-level row names its tests after a colon, separated by commas; large
+  # jobs run on the layout build
+  if [[ $target == top-event:* || $target == top-event-fstep:* ]]; then
+    tests=${target#*:}
     tests=${tests//,/ }
-    target=top-event
+    target=${target%%:*}
   fi
-  if [ "$target" = top-event ]; then
+  [ "$target" = top-event-fstep ] && files=rtl/build_layout.f
+  if [[ $target == top-event* ]]; then
     # The top-level tests compile once per test, so lint finds a build error first
-    (cd "$dir/tree" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -f rtl/build_default.f \
+    (cd "$dir/tree" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -f $files \
       --top-module mk_engine) >"$dir/build.log" 2>&1 || { echo no-build; return; }
   fi
   timeout "$limit" make -C "$dir/tree" "$target" BUILD=build JOBS=2 SEED=1 ${tests:+TOP_TESTS="$tests"} \
-    ${AGU_VECTORS:+AGU_VECTORS="$AGU_VECTORS"} >"$dir/log" 2>&1
+    ${tests:+FSTEP_TESTS="$tests"} ${AGU_VECTORS:+AGU_VECTORS="$AGU_VECTORS"} >"$dir/log" 2>&1
   rc=$?
   if [ $rc -eq 124 ]; then echo timeout
   elif [ $rc -eq 0 ]; then echo passed
-  elif [ "$target" != top-event ] && [ ! -x "$dir/tree/build/unit/${target#unit-}/sim" ]; then echo no-build
+  elif [[ $target != top-event* ]] && [ ! -x "$dir/tree/build/unit/${target#unit-}/sim" ]; then echo no-build
   else echo failed
   fi
 }
