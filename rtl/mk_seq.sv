@@ -781,8 +781,10 @@ module mk_seq
   assign head_job = slot_q[head_q];
   assign chunk_waiting = valid_q[head_q] && head_job.chunk && !chunk_done_q[head_q] &&
       !chunk_active;
-  assign chunk_start = chunk_waiting && slot_ok_next[head_q];
-  assign chunk_skip = chunk_waiting && !slot_ok_next[head_q];
+  // The start takes the registered status, because it loads the whole step
+  // into the engine. A step that fails in that cycle drains at once.
+  assign chunk_start = chunk_waiting && (status_q[head_q] == StOk);
+  assign chunk_skip = chunk_waiting && (status_q[head_q] != StOk);
 
   always_comb begin
     chunk_done_set = '0;

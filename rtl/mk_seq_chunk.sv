@@ -160,14 +160,17 @@ module mk_seq_chunk
   // Issue conditions
   // A chunk's DMA load claims its scratchpad, which the store two chunks
   // back has emptied, and its load pass waits for the previous chunk's load
-  // pass to end when both go through datapath 0.
-  assign ld_want = run && ok_i && !ld_valid_q && (ld_next_q != chunks_q) && !claimed_q[ld_s];
+  // pass to end when both go through datapath 0. Issue stops on the
+  // registered status, a cycle after an error, so that the error inputs do
+  // not reach the wide command enables. What is offered in that cycle is
+  // aborted like the rest, and pass offers are also held back by ok_i.
+  assign ld_want = run && !failed_i && !ld_valid_q && (ld_next_q != chunks_q) && !claimed_q[ld_s];
   assign ld_take = ld_valid_q && load_ready_i[ld_slot_q];
-  assign lp_want = run && ok_i && (lp_next_q != ld_next_q) && !agu_busy_q[lp_s] &&
+  assign lp_want = run && !failed_i && (lp_next_q != ld_next_q) && !agu_busy_q[lp_s] &&
       (!via_dp_q || !dp_busy_q);
-  assign st_want = run && ok_i && !st_busy_q && (st_next_q != chunks_q) && filled_q[st_s] &&
+  assign st_want = run && !failed_i && !st_busy_q && (st_next_q != chunks_q) && filled_q[st_s] &&
       dma_done_q[st_s] && (!carry_q || st_sent_q);
-  assign st_pass_want = run && ok_i && st_busy_q && !st_pass_q && !agu_busy_q[st_s] &&
+  assign st_pass_want = run && !failed_i && st_busy_q && !st_pass_q && !agu_busy_q[st_s] &&
       (carry_q ? crr_wait_q : st_sent_q);
   assign st_take = st_valid_q && store_ready_i;
   assign ld_full = !ld_cut_q || (ld_left_q >= ChunkBytes);
@@ -499,13 +502,14 @@ module mk_seq_chunk
       if (st_want) begin
         st_busy_q <= 1'b1;
         st_spm_q  <= st_s;
-        if (carry_q) begin
+        // Carry resolution never starts in the cycle its abort begins
+        if (carry_q && ok_i) begin
           crr_start_q <= 1'b1;
           crr_chain_q <= st_next_q != '0;
           crr_more_q  <= st_next_q != (chunks_q - 1'b1);
           crr_last_q  <= st_next_q == (chunks_q - 1'b1);
           crr_wait_q  <= 1'b1;
-        end else begin
+        end else if (!carry_q) begin
           st_valid_q <= 1'b1;
           st_cmd_q   <= next_store;
           st_runs_q  <= next_runs;
