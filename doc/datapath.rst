@@ -1311,9 +1311,13 @@ loads stop at the operand's end, so a chunk past the end of a short operand
 has a shorter length, down to zero.
 
 An error of any load, store, read or carry check, or an abort of the step's
-queue, stops the issue at once. Offers not yet taken by an address generator
-are withdrawn, and loads, passes and the store that were taken are aborted
-and waited for, along with the store reads in flight. The abort of the store
+queue, stops the issue in the next cycle, once the step's status register
+holds it, which keeps the error inputs off the wide command registers. In
+the cycle of the error itself no pass offer is granted and carry resolution
+is not started, and a DMA load or store offered then is aborted like the
+rest. Offers not yet taken by an address generator are withdrawn, and loads,
+passes and the store that were taken are aborted and waited for, along with
+the store reads in flight. The abort of the store
 also ends carry resolution's chain, and it is held until the store reads have
 landed. The twiddle channel is then flushed and the step gives its record.
 The chunk engine's outputs are flops, and the sequencer selects them by a
