@@ -46,14 +46,17 @@ make_tree() {
 # passed, failed, timeout or no-build
 run_test() {
   local dir=$1 target=$2 tests="" files=rtl/build_default.f rc
-  # A top-level row names its tests after a colon, separated by commas; large
-  # jobs run on the layout build
-  if [[ $target == top-event:* || $target == top-event-fstep:* ]]; then
+  # A top-level row names its tests after a colon, separated by commas, and its
+  # build in the target (top-event-dp1); large jobs run on the layout build
+  if [[ $target == top-event*:* ]]; then
     tests=${target#*:}
     tests=${tests//,/ }
     target=${target%%:*}
   fi
-  [ "$target" = top-event-fstep ] && files=rtl/build_layout.f
+  case $target in
+    top-event-fstep) files=rtl/build_layout.f ;;
+    top-event-*) files=rtl/build_${target#top-event-}.f ;;
+  esac
   if [[ $target == top-event* ]]; then
     # The top-level tests compile once per test, so lint finds a build error first
     (cd "$dir/tree" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -f $files \
