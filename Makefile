@@ -14,12 +14,14 @@ VERILATOR ?= verilator
 SLANG ?= slang
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall +define+MK_LINT dv/lint/waivers.vlt
 # Simulation binaries count line, branch and cover-point coverage, so the test
-# run leaves the coverage files that make coverage merges. They are compiled
-# without C++ optimization, which takes a fraction of the compile time and
-# costs less run time than it saves.
+# run leaves the coverage files that make coverage merges. Their hot code is
+# compiled at -O1, which costs about 15 % more compile time than -O0 and runs
+# the large jobs of the layout build ten times faster (build 299 s, large_jobs
+# 93 s, against 263 s and 963 s at -O0); -O2 runs no faster and takes four
+# times as long to compile.
 VERILATOR_SIM := $(VERILATOR) --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O1 --build-jobs $(JOBS) \
-  -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
+  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
   --coverage-line --coverage-user $(VERILATOR_SIM_EXTRA)
 COVERAGE_DIR := $(BUILD)/coverage
 
@@ -56,9 +58,13 @@ lint-fstep:
 # sizes count in coverage, and the performance tests among them are left out
 # of the event simulator's run.
 TOP_BUILDS := default dp1 nocarry
+# Under Verilator the layout build runs the large-job list, so that coverage
+# counts the chunk passes
+VERILATOR_BUILDS := $(TOP_BUILDS) layout
 TOP_JOBS ?= 4
 REDUCED_TESTS := $(shell cat dv/tests/reduced_tests.txt 2>/dev/null)
 LARGE_TESTS := $(shell cat dv/tests/large_tests.txt 2>/dev/null)
+FSTEP_LIST := $(shell cat dv/tests/fstep_tests.txt 2>/dev/null)
 PERF_TESTS := $(shell cat dv/tests/perf_tests.txt 2>/dev/null)
 
 # The unit testbenches, the top-level Verilator binaries and the event
@@ -221,15 +227,15 @@ unit-dma-macros: | $(BUILD)
 # Top-level tests under Verilator: one binary per build, each built once and
 # running the whole list TOP_JOBS tests at a time. The builds run side by side
 # and share the compile jobs.
-TOP_PARALLEL ?= 3
+TOP_PARALLEL ?= 4
 
 top-verilator:
-	$(MAKE) -j$(TOP_PARALLEL) $(addprefix top-verilator-,$(TOP_BUILDS)) \
+	$(MAKE) -j$(TOP_PARALLEL) $(addprefix top-verilator-,$(VERILATOR_BUILDS)) \
 	  JOBS=$$(( $(JOBS) / $(TOP_PARALLEL) > 0 ? $(JOBS) / $(TOP_PARALLEL) : 1 ))
 
 # A test list given on the command line applies to every build. The long
 # tests go first, so that a parallel run does not wait on one started last.
-verilator_tests = $(if $(filter command line,$(origin TOP_TESTS)),$(TOP_TESTS),$(if $(filter default,$*),$(LARGE_TESTS) $(TOP_TESTS),$(REDUCED_TESTS)))
+verilator_tests = $(if $(filter command line,$(origin TOP_TESTS)),$(TOP_TESTS),$(if $(filter default,$*),$(LARGE_TESTS) $(TOP_TESTS),$(if $(filter layout,$*),$(FSTEP_LIST),$(REDUCED_TESTS))))
 
 top-verilator-%: $(BUILD)/venv/.done $(BUILD)/top/%/Vtb_top
 	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --seed $(SEED) --jobs $(TOP_JOBS) \
@@ -250,8 +256,8 @@ $(BUILD)/top/%/Vtb_top: FORCE | $(BUILD)
 COVERAGE_SOURCES := $(wildcard rtl/*.sv rtl/*.f dv/tb/* dv/unit/*/* dv/model/*.py dv/tests/*.txt)
 
 coverage: $(COVERAGE_DIR)/tests.done
-	$(PYTHON) dv/coverage/report.py --build $(BUILD) --builds "$(TOP_BUILDS)" --units "$(UNITS)" \
-	  --tests "$(LARGE_TESTS) $(TOP_TESTS)" --reduced-tests "$(REDUCED_TESTS)"
+	$(PYTHON) dv/coverage/report.py --build $(BUILD) --builds "$(VERILATOR_BUILDS)" --units "$(UNITS)" \
+	  --tests "$(LARGE_TESTS) $(TOP_TESTS)" --reduced-tests "$(REDUCED_TESTS)" --layout-tests "$(FSTEP_LIST)"
 
 $(COVERAGE_DIR)/tests.done: $(COVERAGE_SOURCES)
 	$(MAKE) unit top-verilator

@@ -21,6 +21,8 @@ parser.add_argument("--units", default=" ".join(UNITS[:-1]), help="unit testbenc
 parser.add_argument("--tests", default="", help="top-level tests; the list file when empty")
 parser.add_argument("--reduced-tests", default="",
                     help="top-level tests of the builds other than default; the reduced list file when empty")
+parser.add_argument("--layout-tests", default="",
+                    help="top-level tests of the layout build; the large-job list file when empty")
 parser.add_argument("--exclusions", default=os.path.join(ROOT, "dv/coverage/exclusions.txt"))
 parser.add_argument("--known", default=os.path.join(ROOT, "dv/coverage/known_issues.txt"))
 args = parser.parse_args()
@@ -31,8 +33,10 @@ tests = args.tests.split() or open(os.path.join(ROOT, "dv/tests/top_tests.txt"))
 # Every expected file must be there: a test that left none did not run to its end
 expected = [os.path.join(cov_dir, "unit", f"{unit}.dat") for unit in args.units.split()]
 reduced = args.reduced_tests.split() or open(os.path.join(ROOT, "dv/tests/reduced_tests.txt")).read().split()
+layout = args.layout_tests.split() or open(os.path.join(ROOT, "dv/tests/fstep_tests.txt")).read().split()
+lists = {"default": tests, "layout": layout}
 expected += [os.path.join(cov_dir, f"top-{build}", f"{test}.dat")
-             for build in args.builds.split() for test in (tests if build == "default" else reduced)]
+             for build in args.builds.split() for test in lists.get(build, reduced)]
 missing = [path for path in expected if not os.path.exists(path)]
 for path in missing:
     print(f"coverage: missing {path}")
