@@ -49,6 +49,8 @@ module mk_crr
   localparam int unsigned DigitsWidth = Lanes * MaxDigitBits;
   localparam int unsigned DigitChunks = DigitsWidth / ChunkWidth;
   localparam int unsigned HighWidth = 64;
+  localparam int unsigned LowPartWidth = 16;
+  localparam int unsigned LowParts = HighWidth / LowPartWidth;
   localparam int unsigned TreeLatency = 4;
   localparam int unsigned WordCountWidth = MaxLogNLimit - LaneIdxWidth + 1;
   localparam int unsigned RemainWidth = 36;
@@ -215,38 +217,12 @@ module mk_crr
 
   assign group_live = group_valid && tree_live_q[TreeLatency-1] && !abort_i;
 
-  // Kogge-Stone add with its carry out
-  function automatic logic [HighWidth:0] prefix_add(input logic [HighWidth-1:0] a,
-                                                    input logic [HighWidth-1:0] b);
-    logic [HighWidth-1:0] half;
-    logic [HighWidth-1:0] gen;
-    logic [HighWidth-1:0] prop;
-    logic [HighWidth-1:0] gen_next;
-    logic [HighWidth-1:0] prop_next;
-    half = a ^ b;
-    gen  = a & b;
-    prop = half;
-    for (int distance = 1; distance < int'(HighWidth); distance = distance * 2) begin
-      for (int i = 0; i < int'(HighWidth); i++) begin
-        if (i >= distance) begin
-          gen_next[i]  = gen[i] | (prop[i] & gen[i-distance]);
-          prop_next[i] = prop[i] & prop[i-distance];
-        end else begin
-          gen_next[i]  = gen[i];
-          prop_next[i] = prop[i];
-        end
-      end
-      gen  = gen_next;
-      prop = prop_next;
-    end
-    return {gen[HighWidth-1], half ^ {gen[HighWidth-2:0], 1'b0}};
-  endfunction
-
   // Split at 16*b and add the previous group's high part
   logic [HighWidth-1:0] high;
   sum_t                 low_part;
   logic [HighWidth-1:0] low_sum;
-  logic                 low_carry;
+  logic [ LowParts-1:0] low_generate;
+  logic [ LowParts-1:0] low_propagate;
   logic [SumChunks-3:0] upper_ones;
   logic [HighWidth-1:0] high_prev_q;
 
@@ -261,9 +237,17 @@ module mk_crr
     high = shifted[HighWidth-1:0];
     low_part = group_sum[SumWidth-1:0] & split_mask;
     // The split is at 16*b >= 128 bits, so the low add takes the group sum
-    // unmasked and keeps the mask's compare off its carry chain. It is a
-    // prefix add, because synthesis maps a plain + to a ripple adder.
-    {low_carry, low_sum} = prefix_add(group_sum[HighWidth-1:0], high_prev_q);
+    // unmasked and keeps the mask's compare off its carry chain. Its 16-bit
+    // parts are added separately and their carries resolved in the next
+    // stage, because synthesis builds a 64-bit add within one cycle as a
+    // ripple chain whatever form it is written in.
+    for (int k = 0; k < int'(LowParts); k++) begin
+      {low_generate[k], low_sum[k*LowPartWidth+:LowPartWidth]} =
+          {1'b0, group_sum[k*LowPartWidth+:LowPartWidth]}
+          + {1'b0, high_prev_q[k*LowPartWidth+:LowPartWidth]};
+      low_propagate[k] = &(group_sum[k*LowPartWidth+:LowPartWidth]
+                         ^ high_prev_q[k*LowPartWidth+:LowPartWidth]);
+    end
     for (int j = 2; j < int'(SumChunks); j++) begin
       upper_ones[j-2] = &low_part[j*ChunkWidth+:ChunkWidth];
     end
@@ -273,7 +257,8 @@ module mk_crr
   logic                          add_last_q;
   logic                          add_high_nonzero_q;
   logic [         HighWidth-1:0] add_low_q;
-  logic                          add_carry_q;
+  logic [          LowParts-1:0] add_low_generate_q;
+  logic [          LowParts-1:0] add_low_propagate_q;
   logic [SumWidth-HighWidth-1:0] add_upper_q;
   logic [         SumChunks-3:0] add_upper_ones_q;
 
@@ -295,21 +280,26 @@ module mk_crr
 
   always_ff @(posedge clk_i) begin
     if (group_valid) begin
-      add_high_nonzero_q <= |high;
-      add_low_q          <= low_sum;
-      add_carry_q        <= low_carry;
-      add_upper_q        <= low_part[SumWidth-1:HighWidth];
-      add_upper_ones_q   <= upper_ones;
+      add_high_nonzero_q  <= |high;
+      add_low_q           <= low_sum;
+      add_low_generate_q  <= low_generate;
+      add_low_propagate_q <= low_propagate;
+      add_upper_q         <= low_part[SumWidth-1:HighWidth];
+      add_upper_ones_q    <= upper_ones;
     end
   end
 
-  // Carry of the low add through the upper chunks
+  // Carries of the low parts and on through the upper chunks
   sum_t sum_zero;
 
   always_comb begin
     logic ripple;
-    ripple = add_carry_q;
-    sum_zero[HighWidth-1:0] = add_low_q;
+    ripple = 1'b0;
+    for (int k = 0; k < int'(LowParts); k++) begin
+      sum_zero[k*LowPartWidth+:LowPartWidth] = add_low_q[k*LowPartWidth+:LowPartWidth]
+                                             + LowPartWidth'(ripple);
+      ripple = add_low_generate_q[k] | (add_low_propagate_q[k] & ripple);
+    end
     for (int j = 2; j < int'(SumChunks); j++) begin
       sum_zero[j*ChunkWidth+:ChunkWidth] = add_upper_q[(j-2)*ChunkWidth+:ChunkWidth]
                                          + ChunkWidth'(ripple);
