@@ -733,6 +733,9 @@ module mk_crr
       clk_i, rst_ni)
   `MK_ASSERT(OutputRoom, out_push |-> !out_full, clk_i, rst_ni)
   `MK_ASSERT(QuadsInStep, quad_valid == {Quads{quad_valid[0]}}, clk_i, rst_ni)
+  // A low part that carries out has a one in both operands, so it never propagates as well
+  `MK_ASSERT(LowPartsExclusive, add_valid_q |-> (add_low_generate_q & add_low_propagate_q) == '0,
+             clk_i, rst_ni)
   `MK_ASSERT(OneSource, !(flush_q && pack_push_q), clk_i, rst_ni)
   `MK_ASSERT(OutputBytes,
              out_valid_o |-> out_bytes_o != '0 && out_bytes_o <= OutBytesWidth'(AxiStrbWidth),
