@@ -1225,9 +1225,12 @@ every word once. With W = log2 C − 4 loc bits and s = log2 N2:
    * - carry
      - w
 
-For example, at N1 = 4,096 and N2 = 4 a cross store reads loc 0x00, 0x10,
-0x20, 0x30, 0x04, 0x14 and so on, which is run k2 = 0 over the groups g
-and the four words of each group.
+For example, with chunks of 1,024 points at N1 = 4,096 and N2 = 4 (one of
+the schedule model's cases) a cross store reads loc 0x00, 0x10, 0x20, 0x30,
+0x04, 0x14 and so on, which is run k2 = 0 over the groups g and the four
+words of each group. The layout build's chunks hold all 4,096 points, so
+there a group has sixteen words and the store reads 0x00, 0x10 … 0xF0 and
+then 0x04.
 
 A chunk's store and the next load of the same scratchpad never overlap, as
 for ordinary passes, because the address generator starts a pass only after
