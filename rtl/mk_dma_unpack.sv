@@ -426,9 +426,11 @@ module mk_dma_unpack
     end
   end
 
+  // The lane bits load whenever the stage advances, step or not, because the lane-ready cone
+  // behind step is too deep for this fan-out. Without a step s1_valid_q falls and they are unused.
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < Lanes; l++) begin
-      if (step) begin
+      if (enable) begin
         s1_bits_q[l]  <= lane_bits[source[l]];
         s1_shift_q[l] <= lane_shift[source[l]];
       end
