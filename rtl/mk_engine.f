@@ -38,12 +38,14 @@ rtl/mk_crr_sum4.sv
 rtl/mk_crr.sv
 rtl/mk_jobq_queue.sv
 rtl/mk_jobq.sv
+rtl/mk_seq_pkg.sv
 rtl/mk_seq_check.sv
 rtl/mk_seq_xform.sv
 rtl/mk_seq_pass.sv
 rtl/mk_seq_load.sv
 rtl/mk_seq_store.sv
 rtl/mk_seq_chunk.sv
+rtl/mk_seq_table.sv
 rtl/mk_seq.sv
 rtl/mk_fstep_plan.sv
 rtl/mk_fstep.sv
