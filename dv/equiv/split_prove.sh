@@ -1,7 +1,8 @@
 #!/bin/bash
 # Proves a module that was split in two equal to the same module before the split, with eqy.
-# Usage: split_prove.sh NAME (seq_store). The gold side is the rtl/ of SPLIT_GOLD (default
-# aa943bc), the gate side the working tree's rtl/. EQUIV_BUILD sets the scratch folder,
+# Usage: split_prove.sh NAME (seq_store, seq_table). The gold side is the rtl/ of SPLIT_GOLD
+# (default the commit on the proof script's "# Gold:" line, else aa943bc), the gate side the
+# working tree's rtl/. EQUIV_BUILD sets the scratch folder,
 # PROVE_JOBS the partitions proved at once, PROVE_TIMEOUT the limit in seconds.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
@@ -9,7 +10,8 @@ repo=$PWD
 name=${1:?usage: split_prove.sh NAME}
 config=$repo/dv/equiv/split_$name.eqy
 [ -e "$config" ] || { echo "split_$name: no proof script" >&2; exit 2; }
-gold=${SPLIT_GOLD:-aa943bc}
+gold_line=$(sed -n 's/^# Gold: *\([0-9a-f]*\).*/\1/p' "$config" | head -1)
+gold=${SPLIT_GOLD:-${gold_line:-aa943bc}}
 limit=${PROVE_TIMEOUT:-3600}
 dir=${EQUIV_BUILD:-$repo/build/equiv}/split_$name
 rm -rf "$dir"
