@@ -69,6 +69,7 @@ module mk_jobq_queue
   ring_idx_t                                cq_tail_q;
   logic                                     cq_phase_q;
   logic         [HostAddrWidth-1:CqBaseLow] record_addr_q;
+  logic         [HostAddrWidth-1:SqBaseLow] fetch_addr_q;
 
   // Control and status
   logic                                     enable_q;
@@ -101,6 +102,10 @@ module mk_jobq_queue
   ring_idx_t cq_mask;
   assign sq_mask = ring_mask(sq_size_q);
   assign cq_mask = ring_mask(cq_size_q);
+
+  ring_idx_t fetch_next;
+
+  assign fetch_next = (fetch_q + 1'b1) & sq_mask;
 
   // Completion ring space
   // The occupied span runs from the head to the record whose write was issued
@@ -139,7 +144,7 @@ module mk_jobq_queue
   assign eligible_o = (state_q == QueueRunning) && enable_q && !abort_q
                     && (fetch_q != sq_tail_q) && cq_room;
   assign weight_m1_o = weight_m1_q;
-  assign fetch_addr_o = {sq_base_q, SqBaseLow'(0)} + (64'(fetch_q) << SqBaseLow);
+  assign fetch_addr_o = {fetch_addr_q, SqBaseLow'(0)};
   assign fetch_index_o = fetch_q;
   assign inflight_o = inflight_q;
 
@@ -268,7 +273,7 @@ module mk_jobq_queue
           sq_tail_q <= reg_wdata_i[RingIdxWidth-1:0];
         end
         if (accept_i) begin
-          fetch_q <= (fetch_q + 1'b1) & sq_mask;
+          fetch_q <= fetch_next;
         end
         if (arrive_i) begin
           sq_head_q <= (sq_head_q + 1'b1) & sq_mask;
@@ -355,6 +360,27 @@ module mk_jobq_queue
       endcase
     end else if (record_okay_i) begin
       record_addr_q <= (cq_tail_next == '0) ? cq_base_q : record_addr_q + 1'b1;
+    end
+  end
+
+  // Descriptor address
+  // The address of the descriptor at the fetch index is kept in a register
+  // that steps with fetch_q, so the ring base add stays off the path from
+  // the arbiter's grant into the descriptor request.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_addr_q <= '0;
+    end else if (write_sq_config) begin
+      unique case (reg_offset_i)
+        QregSqBaseLo:
+        fetch_addr_q <= {
+          sq_base_q[HostAddrWidth-1:BaseHighLsb], reg_wdata_i[BaseHighLsb-1:SqBaseLow]
+        };
+        QregSqBaseHi: fetch_addr_q <= {reg_wdata_i, sq_base_q[BaseHighLsb-1:SqBaseLow]};
+        default: fetch_addr_q <= sq_base_q;
+      endcase
+    end else if (accept_i) begin
+      fetch_addr_q <= (fetch_next == '0) ? sq_base_q : fetch_addr_q + 1'b1;
     end
   end
 
@@ -498,6 +524,10 @@ module mk_jobq_queue
   `MK_ASSERT(
       RecordAddrAtTail,
       {record_addr_q, CqBaseLow'(0)} == {cq_base_q, CqBaseLow'(0)} + (HostAddrWidth'(cq_tail_q) << CqBaseLow),
+      clk_i, rst_ni)
+  `MK_ASSERT(
+      FetchAddrAtIndex,
+      {fetch_addr_q, SqBaseLow'(0)} == {sq_base_q, SqBaseLow'(0)} + (HostAddrWidth'(fetch_q) << SqBaseLow),
       clk_i, rst_ni)
   `MK_ASSERT(IssuedKept, cq_issued_q == cq_issued, clk_i, rst_ni)
   `MK_ASSERT(UsedKept, span_t'(cq_used_q) == cq_used, clk_i, rst_ni)
