@@ -79,6 +79,7 @@ module mk_jobq
   localparam int unsigned TotalWidth = CountWidth + QueueIdxWidth;
   localparam int unsigned GrantCountWidth = WeightWidth + 1;
   localparam int unsigned EccPairWidth = EccWordCountWidth + 1;
+  localparam int unsigned EccCountHighWidth = EccCountWidth - EccPairWidth;
 
   typedef struct packed {
     queue_idx_t ring;
@@ -172,22 +173,36 @@ module mk_jobq
   end
 
   // Corrected error count
-  logic [EccCountWidth-1:0] ecc_count_q;
-  logic [ EccPairWidth-1:0] ecc_new;
-  logic [  EccCountWidth:0] ecc_sum;
+  // The upper part's increment comes from the register alone and is picked
+  // by the carry of the low add, so the corrected counts do not ripple
+  // through all 32 bits.
+  logic [    EccCountWidth-1:0] ecc_count_q;
+  logic [     EccPairWidth-1:0] ecc_new;
+  logic [       EccPairWidth:0] ecc_low_sum;
+  logic [EccCountHighWidth-1:0] ecc_high;
+  logic [    EccCountWidth-1:0] ecc_next;
 
   assign ecc_new = {1'b0, ecc_corrected_i[0]} + {1'b0, ecc_corrected_i[1]};
-  assign ecc_sum = {1'b0, ecc_count_q} + (EccCountWidth + 1)'(ecc_new);
+  assign ecc_low_sum = {1'b0, ecc_count_q[EccPairWidth-1:0]} + {1'b0, ecc_new};
+  assign ecc_high = ecc_count_q[EccCountWidth-1:EccPairWidth];
+
+  always_comb begin
+    if (ecc_low_sum[EccPairWidth] && (ecc_high == '1)) begin
+      ecc_next = '1;
+    end else if (ecc_low_sum[EccPairWidth]) begin
+      ecc_next = {ecc_high + 1'b1, ecc_low_sum[EccPairWidth-1:0]};
+    end else begin
+      ecc_next = {ecc_high, ecc_low_sum[EccPairWidth-1:0]};
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ecc_count_q <= '0;
     end else if (write_pending_q && word_addr == RegEccCount[AxilAddrWidth-1:AxilWordBytesLog2]) begin
       ecc_count_q <= '0;
-    end else if (ecc_sum[EccCountWidth]) begin
-      ecc_count_q <= '1;
     end else begin
-      ecc_count_q <= ecc_sum[EccCountWidth-1:0];
+      ecc_count_q <= ecc_next;
     end
   end
 
