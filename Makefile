@@ -14,15 +14,19 @@ VERILATOR ?= verilator
 SLANG ?= slang
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall +define+MK_LINT dv/lint/waivers.vlt
 # Simulation binaries count line, branch and cover-point coverage, so the test
-# run leaves the coverage files that make coverage merges. Their hot code is
-# compiled at -O1, which costs about 15 % more compile time than -O0 and runs
-# the large jobs of the layout build ten times faster (build 299 s, large_jobs
-# 93 s, against 263 s and 963 s at -O0); -O2 runs no faster and takes four
-# times as long to compile.
+# run leaves the coverage files that make coverage merges. The unit
+# testbenches are compiled without C++ optimization, which takes a fraction of
+# the compile time and costs less run time than it saves. The top-level
+# binaries compile their hot code at -O1: on an idle machine that took 15 %
+# more compile time than -O0 and ran the large jobs of the layout build ten
+# times faster (build 299 s, large_jobs 93 s, against 263 s and 963 s at
+# -O0), while -O2 ran no faster and took four times as long to compile. The
+# butterfly's unit testbench at -O1 did not compile in 50 minutes.
 VERILATOR_SIM := $(VERILATOR) --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O1 --build-jobs $(JOBS) \
-  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
+  -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
   --coverage-line --coverage-user $(VERILATOR_SIM_EXTRA)
+VERILATOR_TOP := $(subst OPT_FAST=-O0,OPT_FAST=-O1,$(VERILATOR_SIM))
 COVERAGE_DIR := $(BUILD)/coverage
 
 .PHONY: all lint test event-tests elab model fstep-model fstep-model-quick unit top-verilator coverage formal formal-deep mutants clean
@@ -244,7 +248,7 @@ top-verilator-%: $(BUILD)/venv/.done $(BUILD)/top/%/Vtb_top
 $(BUILD)/top/%/Vtb_top: FORCE | $(BUILD)
 	mkdir -p $(BUILD)/top/$*
 	@start=$$(date +%s); \
-	$(VERILATOR_SIM) -f rtl/build_$*.f -f dv/tb/files.f --top-module tb_top \
+	$(VERILATOR_TOP) -f rtl/build_$*.f -f dv/tb/files.f --top-module tb_top \
 	  -Mdir $(BUILD)/top/$* -o Vtb_top >$(BUILD)/top/$*.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/top/$*.build.log; exit 1; }; \
 	echo "top-verilator-$*: built in $$(( $$(date +%s) - start )) s"
