@@ -4511,6 +4511,7 @@ TESTS = {
     "op_errors": test_op_errors,
     "poly_256": poly_test(8),
     "poly_512": poly_test(9),
+    "poly_4096": poly_test(12),
     "ntt_256": ntt_test(8),
     "ntt_512": ntt_test(9),
     "ecc_single": ecc_test([5]),
