@@ -12,22 +12,19 @@ VLSI Design of Large Integer Multipliers for Fully Homomorphic Encryption"
 
 This is not yet release 1.0. Every feature of 1.0 is in and its sign-off
 runs were made on the RTL of commit 1e056b7, but one deep proof is
-undecided. Since then main has taken the first parts of large jobs, the
-four-step transforms of 2^(MaxLogN+1) and 2^(MaxLogN+2) points through
-memory that doc/interface.rst specifies (section "Large jobs"): their
-schedule model, the step expander `mk_fstep`, and new modes of the twiddle
-generator, the address generator, the switcher, the DMA, carry resolution,
-the butterfly and the descriptor checks. Nothing connects them to a job yet,
-so the engine still refuses a large descriptor. The section "Known issues"
-marks what stands between main and release 1.0 with (release), and what
-stands between main and release 1.1, which adds large jobs, with (1.1). Each
-figure under "Measured results" names the commit whose RTL it was taken on.
+undecided. Since then main runs large jobs: every job type at
+2^(MaxLogN+1) and 2^(MaxLogN+2) points, as four-step transforms through a
+scratch area in memory that the descriptor names (doc/interface.rst,
+section "Large jobs"). The section "Known issues" marks what stands between
+main and release 1.0 with (release), and what stands between main and
+release 1.1, which adds large jobs, with (1.1). Each figure under "Measured
+results" names the commit whose RTL it was taken on.
 
 ```
-   AXI4-Lite ──► mk_jobq ──jobs──► mk_seq ──passes──► mk_agu[0], mk_agu[1]
-                   │  ▲              │                      │
-              rings│  │records       │ loads, stores        │ addresses, modes, tags
-                   ▼  │              ▼                      ▼
+   AXI4-Lite ──► mk_jobq ─► mk_fstep ─► mk_seq ──passes──► mk_agu[0], mk_agu[1]
+                   │  ▲                    │                      │
+              rings│  │records             │ loads, stores        │ addresses, modes, tags
+                   ▼  │                    ▼                      ▼
    AXI4 512 ◄──► mk_dma ──words──► mk_spm[0], mk_spm[1] ──► mk_bu ─► 16 × mk_mulmod ─► mk_swr ─┐
                    ▲                    ▲      (one datapath per scratchpad)  ▲                 │
                    │ result bytes       └──────────── stage writes ───────────┼─────────────────┘
@@ -40,6 +37,12 @@ figure under "Measured results" names the commit whose RTL it was taken on.
   per-queue abort and interrupt, completion records with a phase bit.
 - Jobs: `INT_MUL` (b-bit digits, 8 ≤ b ≤ 28 within the exactness bound),
   `POLY_CYCLIC`, `POLY_NEGACYCLIC`, `NTT_FWD`, `NTT_INV`, N = 2^8 to 2^16.
+- Large jobs of every type at N = 2^17 and 2^18 (2^13 and 2^14 in the layout
+  build): the step expander `mk_fstep` turns each into cross, reorder and
+  carry passes, which the sequencer runs in chunks of up to 16,384 points
+  through datapath 0 and both scratchpads, and two or four sub-jobs of
+  2^MaxLogN points. An `INT_MUL` at 2^18 takes two operands of up to 131,072
+  digits of up to 23 bits.
 - Merged-operand radix-16 butterfly with radix-2, -4 and -8 modes, sixteen
   pipelined Goldilocks multipliers per datapath, on-the-fly twiddles from a
   64-entry and a 128-entry table.
@@ -53,8 +56,7 @@ figure under "Measured results" names the commit whose RTL it was taken on.
 
 The interface is specified in [doc/interface.rst](doc/interface.rst), the
 transform schedule and the pipelines in [doc/datapath.rst](doc/datapath.rst),
-the step expander of large jobs, not yet part of the engine, in
-[doc/fstep.rst](doc/fstep.rst), and the reviews of the plan and of later
+the step expander of large jobs in [doc/fstep.rst](doc/fstep.rst), and the reviews of the plan and of later
 changes in [doc/design_review.rst](doc/design_review.rst). Software takes the register
 map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 
@@ -75,7 +77,7 @@ map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 |---|---|
 | `make lint` | Verilator -Wall and slang on each of the four builds and on the step expander mk_fstep alone (waivers with reasons in dv/lint/) |
 | `make elab` | the synthesis tool reads each build whole and refuses latches, loops, undriven and multiply driven nets |
-| `make test` | reference model self-check, the quick run of the four-step schedule model, the ten unit testbenches, the top-level tests of dv/tests/top_tests.txt on the default, one-datapath and no-carry builds in the event simulator, the large-job list of dv/tests/fstep_tests.txt on the layout build in the event simulator, the same tests under Verilator for coverage (the whole list on the default build, dv/tests/reduced_tests.txt on the two reduced builds, which reaches the code only they have), each from a random initial state, and the performance tests of dv/tests/perf_tests.txt, which check the cycle and bus targets. One job of each type at N = 16,384, 32,768 and 65,536 (dv/tests/large_tests.txt) runs under Verilator on the default build so that coverage counts it, and the performance tests of that list run only there |
+| `make test` | reference model self-check, the quick run of the four-step schedule model, the ten unit testbenches, the top-level tests of dv/tests/top_tests.txt on the default, one-datapath and no-carry builds in the event simulator, the large-job list of dv/tests/fstep_tests.txt on the layout build in the event simulator, the same tests under Verilator for coverage (the whole list on the default build, dv/tests/reduced_tests.txt on the two reduced builds, which reaches the code only they have, and the large-job list on the layout build), each from a random initial state, and the performance tests of dv/tests/perf_tests.txt, which check the cycle and bus targets. One job of each type at N = 16,384, 32,768 and 65,536 (dv/tests/large_tests.txt) runs under Verilator on the default build so that coverage counts it, and the performance tests of that list run only there |
 | `make coverage` | line and branch coverage of rtl/ per unit and the test plan's cover points, merged from the coverage files that `make test` leaves (dv/tests/README.rst) |
 | `make formal` | the CI set of proofs of dv/formal/, three at a time, each with its own time limit |
 | `make mutants` | the mutation table of dv/mutants/ |
@@ -84,7 +86,7 @@ map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 | `make unit-spm-macros`, `make unit-dma-macros`, `make top-event-macros` | the scratchpad's and the DMA's unit tests, and the top-level tests of the layout build, on the simulation models of the RAM macros |
 | `make random-long` | the longer list (dv/tests/random_long.txt): seeds of the random, chained and stress job mixes, the compute-phase abort sweep and the full register, ring and round robin tests |
 | `make top-event-fstep`, `make perf-large` | the top-level tests of large jobs on the layout build (dv/tests/fstep_tests.txt), and the performance tests of large jobs at 2^18 points on the default build (dv/tests/perf_large_tests.txt), which report cycles and bus use beside the plan's estimate |
-| `make fstep-model` | the four-step chunk schedule model of later work: every large job type against direct results at N1 = 256 and at 4,096 with chunks of N1 and of N1/4, and the cycle model of its passes (doc/datapath.rst, section "Four-step transforms"), in about a minute. `make test` runs its quick form (`make fstep-model-quick`, N1 = 256 only, a few seconds) |
+| `make fstep-model` | the four-step chunk schedule model: every large job type against direct results at N1 = 256 and at 4,096 with chunks of N1 and of N1/4, and the cycle model of its passes (doc/datapath.rst, section "Four-step transforms"), in about a minute. `make test` runs its quick form (`make fstep-model-quick`, N1 = 256 only, a few seconds) |
 | `make edge-long` | the arithmetic edge tests at every N from 256 to 65,536 (dv/tests/edge_long.txt) |
 | `make random-long-dp1`, `make random-long-nocarry`, `make edge-long-dp1`, `make edge-long-nocarry` | the same two lists on a reduced build |
 | `make formal-deep`, `make formal-sim` | the proofs of dv/formal/deep.txt; the proof harnesses' properties as concurrent assertions in the event simulator |
@@ -94,11 +96,7 @@ map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 
 Top-level tests that fail as known issues are listed with their reasons in
 dv/tests/known_failures.txt; the runner reports them and does not count them.
-At present these are the tests of large jobs, which are not built yet: the
-list dv/tests/fstep_tests.txt on the layout build (`make top-event-fstep`,
-part of `make test`), `mixed_8192` on the layout build, where 8,192 points is
-a large size, and the performance list dv/tests/perf_large_tests.txt at
-2^18 points on the default build (`make perf-large`, outside `make test`).
+At present the list is empty.
 
 CI runs `bash .ci/run`, which installs what it uses and then runs
 `make lint elab test coverage formal mutants`, with lint, elab and formal
@@ -107,10 +105,11 @@ which tool runs each step are in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
-Only figures that a make target measured are listed. The final RTL is that
-of commit 1e056b7; later commits change tests and documents only. The cycle
-and bus figures are from the CI run of commit c0b0277, whose RTL is the
-final RTL: the performance tests up to N = 8,192 ran in the event simulator
+Only figures that a make target measured are listed. Release 1.0's
+sign-off runs were made on the RTL of commit 1e056b7, before large jobs were
+connected; the rows of large jobs and of the connected engine name their own
+commits. The cycle and bus figures of ordinary jobs are from the CI run of
+commit c0b0277, whose RTL is that of 1e056b7: the performance tests up to N = 8,192 ran in the event simulator
 (`make perf-event`), and those at 16,384 to 65,536 under Verilator in `make
 test`. Cycle counts are at the
 400 MHz clock, with the memory model's read latency at 200 cycles where the
@@ -128,23 +127,28 @@ were run on; syn/README.rst has the details.
 | operand read bus use, two point operands, N = 65,536, 200-cycle reads | 90 % | 95.5 % | `make test` (perf_ntt_65536), `make unit-dma` |
 | operand read bus use, two integer operands, b = 24, N = 65,536 | none given | 86.6 % | `make unit-dma` |
 | result write bus use, N = 65,536 points | 90 % | 100.0 % | `make test` (perf_ntt_65536) |
+| large jobs at 2^18, default build, first read to last write response, 200-cycle reads | none given (the plan's estimate for the multiply: about 345,000 cycles) | `INT_MUL` of two 1,179,648-bit operands 350,853 (all-ones at b = 23: 351,061), `POLY_NEGACYCLIC` 334,876, `NTT_FWD` 212,074, `NTT_INV` 216,687, RTL of a38ec7d | `make perf-large` |
 | worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +102.0 ps (layout estimate +20 ps), commit 1e056b7 | `make synth BUILD_SEL=default` |
 | worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +38.5 ps (layout estimate +7 ps), commit 1e056b7 | `make synth BUILD_SEL=layout` |
 | worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | one-datapath +62.2 ps (layout estimate +9 ps), no-carry +143.6 ps (layout estimate +6 ps), commit 1e056b7 | `make synth BUILD_SEL=dp1`, `nocarry` |
+| worst setup slack, whole builds with large jobs connected | ≥ 0 ps | missed: layout build −42.3 ps on f925cb7 (job queue fetch address registered; worst path now in carry resolution), −187.0 ps on b5c9a25; default build −34.4 ps on b558fd1 and −63.9 ps on 2e07857; one-datapath build +110.6 ps on 2e07857; no-carry build not run; see known issues | `make synth BUILD_SEL=<build>` |
 | worst setup slack of each unit on its own | ≥ 0 ps | +73.1 ps (mk_crr) to +500.7 ps (mk_bu), every unit met, commit 1e056b7 | `make synth-units` |
 | units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | all 13 runs meet every check, nine units and the DMA's four sub-units, each on a commit whose RTL of that unit is the final RTL (table below); the whole engine and the DMA's own top were not laid out | `make pnr-unit-<unit>` |
+| units laid out again on the RTL of large jobs, 2,500 ps, every net routed, no DRC, no negative setup or hold at WC and BC, and proved equal | every changed unit | met by `mk_fstep`, `mk_swr`, `mk_bu`, `mk_twg`, `mk_agu`, `mk_jobq`, `mk_spm`, `mk_mulmod` (f19a332), `mk_crr` (2e07857), `mk_dma_unpack` and `mk_dma_issue` (b5c9a25), table in syn/README.rst; not run for `mk_seq`, `mk_dma_rd`, `mk_dma_wr`, and for `mk_jobq` after its fetch address change | `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
 | routed netlists equal to their RTL | every laid-out unit | all 13 proved equal; mk_twg by parts, because its flat proof had no answer: its synthesized netlist keeps four submodules, proved in six proofs of its modules with a cover check, and its routed netlist against that netlist (syn/README.rst, section Equivalence) | `make equiv-unit-<unit>` (`equiv-syn-unit-<unit>`, `equiv-route-unit-<unit>`) |
 | top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist of commit 1e056b7 (`gate-top`: 21 checks in 124 s on eight simulator threads; `gate-reset` passes) | `make gate-top`, `make gate-reset` |
-| line and branch coverage of rtl/ | 90 % / 90 % | 99.3 % (1,562 of 1,573) / 99.2 % (865 of 872), every unit at 90 % or more (lowest: the branches of the two FIFOs, 90.0 %), with the exclusions of dv/coverage/exclusions.txt, on the data of the CI run of commit c0b0277 (final RTL) | `make coverage` |
-| cover points of the test plan | all hit | 166 of 166 hit, on the same data | `make coverage` |
-| mutation table, 30 rows | every survivor killed, proved or waived (two waivers at most) | run whole in the CI run of commit c0b0277 (final RTL): 22 killed, 6 survivors proved equivalent (18, 22, 23, 24, 25, 32, each proof last run on a commit with the final RTL of the modules it reads), 2 waived (6, 17), none open; 839 s with eight rows at once | `make mutants` |
-| CI, `bash .ci/run` on a clean clone with an empty HOME | half an hour aimed at | 2,516 s (41.9 minutes) on commit c0b0277 (final RTL), beside two proofs at the lowest priority: test 1,672 s, coverage 5 s, mutants 839 s, with lint (225 s), elab (5 s) and formal (1,342 s) beside the tests; past the half hour, see known issues | `.ci/run` |
+| line and branch coverage of rtl/ | 90 % / 90 % | 98.2 % (1,988 of 2,025) / 98.9 % (1,171 of 1,184), every unit at 90 % or more (lowest: the lines of `mk_twg`, 92.6 %, and the branches of the two FIFOs, 90.0 %), with the exclusions of dv/coverage/exclusions.txt, on the data of the `.ci/run` of commit 5dbedab, whose RTL is that of main (the layout build's large-job list included); 99.3 % / 99.2 % on 1e056b7 | `make coverage` |
+| cover points of the test plan | all hit | 182 of 183 hit on the same data, among them every large job type at both sizes; the one missed, a negacyclic product at N = 4,096, is hit by the test `poly_4096` added after that run (2 hits under Verilator on the default build, commit 577d001); 166 of 166 on 1e056b7 | `make coverage` |
+| mutation table, 42 rows | every survivor killed, proved or waived (two waivers at most) | run whole in the `.ci/run` of commit 5dbedab: 32 killed, 7 survivors proved equivalent (18, 22, 23, 24, 25, 32, 39), 2 waived (6, 17), and row 46 open; row 46 was then proved equivalent (81c14f9). Rows 23, 24, 25 and 46 were proved on this round's RTL; row 32's proof last finished on 6cfb124 (see known issues); 1,220 s with eight rows at once | `make mutants` |
+| CI, `bash .ci/run` on a clean clone with an empty HOME | half an hour aimed at | 2,837 s (47.3 minutes) on commit 5dbedab, beside two equivalence proofs and a simulation build: test 1,532 s, coverage 9 s (failed on the one cover point above), mutants 1,220 s (failed on row 46, proved since), with lint (167 s), elab (3 s) and formal (19 proofs, 1,617 s) beside the tests; 2,516 s on c0b0277; past the half hour, see known issues | `.ci/run` |
 
-Layout of each unit of the layout build (`make pnr-unit-<unit>`, then `make
-equiv-unit-<unit>`), at 2,500 ps at the WC and BC corners. Every row has
-every net routed and no DRC violation. The commit is the one each run used.
-After 11c4df5 only the sequencer and the job queue changed, and both were
-laid out again, so every row was run on its unit's final RTL. The DMA is laid out as its four sub-units, the read
+Layout of each unit of the layout build for release 1.0 (`make
+pnr-unit-<unit>`, then `make equiv-unit-<unit>`), at 2,500 ps at the WC and
+BC corners. Every row has every net routed and no DRC violation. The commit
+is the one each run used. Between 11c4df5 and 1e056b7 only the sequencer and
+the job queue changed, and both were laid out again, so every row was run on
+its unit's RTL of 1e056b7. The runs on the RTL of large jobs are in
+syn/README.rst, section "Units changed for large jobs". The DMA is laid out as its four sub-units, the read
 path, the write path with the point packer, and one of its two alike load
 controls and unpackers (syn/README.rst, section The DMA).
 
@@ -173,7 +177,9 @@ for every reachable state; a bounded proof holds for the stated number of
 cycles from reset. The times in the table are wall-clock with two proofs at
 once on a loaded machine (load average 30 to 60). In the run of `.ci/run` on
 commit c0b0277, the fourteen proofs of the CI set passed in 1,342 s, three
-at a time beside the tests.
+at a time beside the tests, and in a run on commit fa2ff35 the nineteen of
+the present set passed in 3,162 s, beside the tests and other work at a
+load average of about 35.
 
 The harnesses of the address generator, the backlog and the switcher state
 their checks as clocked assertions, which the proof tool checks one cycle
@@ -192,6 +198,10 @@ no bank FIFO is written when full, which the backlog proofs show.
 | jobq_cover24 | reachability of a second completion of every queue, a second record of an aborted queue, a retired job, and completions after a descriptor and a record error | as above | smtbmc yices | 24 cycles | PASS, 123 s: reached at cycles 20 to 23 |
 | swr_counts_ind | switcher: word count conserved, no write-back to the bank being read | every mode | smtbmc yices | induction, k = 4 | PASS, 193 s |
 | swr_ind_fifo32 | switcher: every location written back exactly once | every mode, 32-entry bank FIFOs | smtbmc bitwuzla | induction, k = 2 | PASS, 292 s |
+| agu_chunk_ind, agu_chunk_gen1_ind | address generator, chunk passes of large jobs on either generator: a chunk load writes every location of its chunk once and tags word k with row k, a chunk store reads every location once in the order of its pass, no bank read and written in one cycle | log_n = 12 (chunks of 256 words), every chunk pass, N2 = 2 and 4 | smtbmc bitwuzla | induction, k = 2 | PASS, 35 s and 56 s, on 6d74f0c (865 s and 891 s in the CI run of fa2ff35 under a load average of about 35) |
+| fstep_bmc10 | step expander: items, steps and records against the step table, one record per job in order, first error wins, aborts retire the steps | `MaxLogN` = 12, free environment | abc bmc3 | 10 cycles | PASS, 70 s, on c8d5cf7, and in the CI run of fa2ff35; the first step goes out at cycle 8, so no large job completes within the bound |
+| fstep_ports_full | step expander: abort of the sequencer's queue only while a large job's steps are there, records held until taken, never more than JobSlots items in the sequencer | `MaxLogN` = 12, free environment | abc pdr | unbounded | PASS, 43 s, on c8d5cf7, and in the CI run of fa2ff35 |
+| fstep_cover12 | reachability of a step, a failed job's record, records in consecutive cycles and the unit's own abort | `MaxLogN` = 12, free environment | smtbmc yices | 12 cycles | PASS, 24 s, on c8d5cf7, and in the CI run of fa2ff35 |
 | agu_n64_full | address generator, as above, with a read bitmap and the backlog bound of 4 | N = 64 | abc pdr | unbounded | undecided (release): timed out at 3,840 s in `make formal-deep` on 1e056b7, see known issues |
 | agu_n64_bmc40, agu_n64_cover40 | as above, with the backlog bound of 4; reachability of a whole stage and store pass | N = 64 | smtbmc bitwuzla | 40 cycles | PASS on 1e056b7, 663 s and 219 s; both passes reached |
 | jobq_bmc24 | job queues, as above | four queues, rings of up to 4 entries | smtbmc yices | 24 cycles | PASS on 1e056b7, 1,364 s |
@@ -199,42 +209,81 @@ no bank FIFO is written when full, which the backlog proofs show.
 | seq_bmc17, seq_dp1_bmc17 | sequencer: completions in acceptance order across aborts and load, store and ECC errors, scratchpad owners, the offer checks, offers taken at once and lockstep stages together | `MaxLogN` = 8, two datapaths and one | abc bmc3 | 17 cycles | PASS on 1e056b7, 517 s and 549 s; the first good completion needs 30 cycles, so only failed and aborted jobs complete |
 | seq_cover16 | reachability of an aborted job after its load, completions in consecutive cycles and a job failed by a read error | `MaxLogN` = 8, two datapaths | smtbmc yices | 16 cycles | PASS on 1e056b7, 95 s (reached at cycles 12, 9 and 14 on 0226e67) |
 | seq_cover56 | reachability of good completions in a directed environment: one, two in a row, one after an aborted job | `MaxLogN` = 8, two datapaths | smtbmc bitwuzla | 56 cycles | PASS on 1e056b7, 1,408 s (reached at cycles 31, 53 and 32 on 0226e67) |
+| agu_chunk_cover28 | reachability of chunk load tags, write-backs and store reads of every chunk pass | log_n = 12 | smtbmc yices | 28 cycles | PASS, 48 s, on 6d74f0c |
+| fstep_bmc12, fstep_fair_bmc30, fstep_directed_bmc16, fstep_directed_steps_bmc14 | step expander: as fstep_bmc10 to 12 cycles; no stall and records that do not wait in a fair environment to 30; the record checks and the item, step field and abort checks of whole large jobs in a directed environment to 16 and 14 | `MaxLogN` = 12 | abc bmc3 | 12, 30, 16 and 14 cycles | PASS on c8d5cf7, 302 s, 188 s, 667 s and 203 s |
+| fstep_cover16 | reachability, in the directed environment, of a large job that completes OK, one with a step error, one aborted after a step, a job passed through after a large one and the last of six steps | `MaxLogN` = 12 | smtbmc bitwuzla | 16 cycles | PASS on c8d5cf7, 287 s: reached at cycles 12 to 15 |
 
 ## Known issues
 
 What stands between main and release 1.0 is marked (release), and what
 stands between main and release 1.1, which adds large jobs, is marked (1.1).
 
-- (1.1) Large jobs do not run yet. Every build passes its jobs through the
-  step expander `mk_fstep`, but the sequencer does not yet run the steps of
-  a descriptor with `log_n` of MaxLogN + 1 or MaxLogN + 2. `mk_fstep` is linted,
-  unit-tested at MaxLogN 16 and 12 (`make unit-fstep`), proved to 10 cycles
-  in `make formal` and to 12 to 30 cycles in `make formal-deep` (whole large
-  jobs only in a directed setup, dv/formal/README.rst), and has rows 35 to 40
-  of the mutation table. Still to be built: the sequencer's chunk passes and
-  sub-jobs, the cover points of the new sizes, and the top-level and
-  performance runs of dv/tests/fstep_tests.txt and perf_large_tests.txt,
-  which fail today for this reason. The schedule model gives 345,801 cycles
-  for an `INT_MUL` of two 1,179,648-bit operands at 2^18 in the default
-  build, against the plan's estimate of about 345,000 (`make fstep-model`);
-  no RTL figure exists yet.
-- (1.1) The RTL of the twiddle generator, the address generator, the
-  switcher, the DMA, carry resolution, the butterfly and the descriptor
-  checks has changed since commit 1e056b7. Each changed unit passed its unit
-  synthesis at 2,500 ps (`make synth-unit-<unit>`: `mk_twg` +453.8 ps,
-  `mk_agu` +355.0 ps, `mk_swr` +314.6 ps, `mk_crr` +173.7 ps, the DMA's
-  sub-units +89.9 ps and more, `mk_fstep` +349 ps; the butterfly changed
-  only in an assertion), but the builds' synthesis, the layouts and
-  equivalence proofs of these units and the gate-level runs were not run
-  again, and the figures under "Measured results" remain those of the RTL
-  each row names.
-- (1.1) The DMA's integer chunk loads still fetch in rounds of 16 lanes of
-  16 beats, so their zero lanes take gather-buffer room, and one integer
-  chunk load at b = 23 reaches 65.2 % of the bus (`make unit-dma`), where
-  the schedule model assumes rounds of 8 lanes of 32 beats. Linear loads
-  are not yet held in chunk order like chunk loads (design review R39), and
-  the load size check does not yet admit the negacyclic chunk load of the
-  layout build (MaxLogN + 1).
+- (1.1) Large jobs run, but the closure runs of release 1.1 are not all
+  made. Every job type passes at both large sizes on the layout build
+  (dv/tests/fstep_tests.txt, 15 tests, in `make test` in the event simulator
+  and under Verilator), at 2^17 on the default, one-datapath and no-carry
+  builds (dv/tests/large_long.txt, outside CI) and at 2^18 on the default
+  build (`make perf-large`, outside CI). Still open: the whole builds miss
+  2,500 ps in synthesis (next item), `mk_seq` (with its new chunk engine,
+  load phase and job table) and the DMA's read and write paths have not been
+  laid out on their new RTL, the gate-level runs (`make gate-top`,
+  `gate-reset`) were not made on it, and `make edge-long`, `make
+  random-long` and `make formal-deep` were not run on it. The other changed
+  units were laid out and proved equal on the new RTL (syn/README.rst,
+  section "Units changed for large jobs"): `mk_fstep`, `mk_swr`, `mk_bu`,
+  `mk_twg`, `mk_agu`, `mk_jobq`, `mk_spm` and `mk_mulmod` on f19a332,
+  `mk_crr` on 2e07857, the DMA's unpacker and load control on b5c9a25. The
+  job queue changed again after its layout (fetch address register, ECC
+  count's increment), and was not laid out on that RTL.
+- (1.1) The whole engine misses 2,500 ps in synthesis since large jobs were
+  connected (`make synth BUILD_SEL=<build>`, slow corner, ideal clocks). The
+  worst paths are the job queue's descriptor address (a queue's `cq_size_q`
+  through its room check, the fetch arbiter and a 64-bit add into
+  `desc_addr_q`, 43 to 49 cells; the queue's RTL is that of release 1.0 and
+  alone it meets the clock by 148.7 ps) and, in the layout build, the DMA
+  write path's packer into its burst ring. The best figures of this round:
+  default build +11.7 ps on b56ab88 and -34.4 ps on b558fd1 (after a
+  sequencer fix that took the chunk engine's command registers off the
+  list), layout build -52.1 ps on b56ab88 and -73.5 ps on b558fd1, one-datapath
+  build -66.1 ps on 9500e30 (carry resolution's chained low add) and +110.6
+  ps after that add was split (2e07857). On the RTL with the split add and
+  the unpacker's first-stage change (b5c9a25) the layout build misses by
+  187.0 ps. The figures move by up to 150 ps between runs whose changes lie
+  elsewhere, because the synthesis tool spreads its effort over the whole
+  engine. After the job queue's fetch address became a register (f925cb7,
+  unit +390.9 ps) the layout build misses by 42.3 ps (total -100.3 ps), now
+  in carry resolution's group sum (`u_group.sum_q` to `total_q`); the
+  default, one-datapath and no-carry builds were not synthesized on that
+  RTL. These were the round's attempts: the chunk engine's issue from
+  registered status, then the split low add, the unpacker's enables and the
+  fetch address register.
+- (1.1) An `INT_MUL` of two 1,179,648-bit operands at 2^18 takes 350,853
+  cycles from its first read to its last write response in the default build
+  (351,061 with all-ones operands at b = 23, `make perf-large`, RTL of
+  a38ec7d), 1.4 % above the schedule model's 345,899 and 1.7 % above the
+  plan's estimate of about 345,000. A chunk step waits until the step before
+  it has retired, where the model lets a pass start while the previous one
+  drains. `NTT_FWD`, `NTT_INV` and `POLY_NEGACYCLIC` at 2^18 take 212,074,
+  216,687 and 334,876 cycles against the model's 211,284, 209,366 and
+  323,067.
+- The sequencer's split into `mk_seq` and `mk_seq_table` (commit b18ceea)
+  is carried by the tests: its eqy proof against the sequencer before it
+  (dv/equiv/split_seq_table.eqy) proved 3,603 of 3,605 partitions and left
+  two undecided, those of the two load-done flags, whose nets are named
+  differently on the two sides (dv/equiv/README.rst). dv/equiv/split_seq_store.eqy
+  records an earlier split and no longer reads the present sequencer.
+- Ordinary jobs read whole bursts and so may read up to 15 lines past the
+  end of an operand; the specification forbids reads beside an operand only
+  for large jobs, whose tests check it.
+- The DMA's unit test at the layout build's MaxLogN of 12 has no make rule
+  and runs only by hand (129 checks passed on b5c9a25).
+- One record per large job across errors and aborts is proved for the step
+  expander only to bounded depths (10 cycles in `make formal`, and whole
+  large jobs to 14 and 16 cycles in a directed environment in `make
+  formal-deep`); the unbounded proof covers the port rules only. The deep
+  proofs last ran on c8d5cf7, whose step expander and descriptor check are
+  those of main, though the package has gained types since; `make
+  formal-deep` was not run on the connected engine.
 - `mk_fstep` acts on the abort level that it sees while a large job waits
   for its barrier or runs, and relies on the job queue holding a queue's
   abort until none of its jobs is in flight, as it does. A shorter abort
@@ -248,19 +297,26 @@ stands between main and release 1.1, which adds large jobs, is marked (1.1).
   cannot run the address generator's unit test, because that rule passes no
   vector file (found by reading the rule, which is unchanged).
 
-- CI takes about 42 minutes (2,516 s on commit c0b0277), past the half hour
-  it aims at. The top-level tests (1,672 s, of which the Verilator builds
-  take a large part) and the proofs beside them (1,342 s) set its length,
-  and the mutation run adds 839 s after them. A run of `.ci/run` on a clean
-  clone of commit 3691ac2, with the first parts of large jobs, took 2,756 s:
-  test (1,518 s), coverage, elab and formal (17 of 17 proofs, 1,316 s)
-  passed; lint failed on a declaration order in the DMA's load control
-  (fixed in c9be712), and the mutation run (1,230 s) gave 26 killed, 5
-  proved and 1 waived, but no result for the four DMA rows, because the
-  DMA unit test's build ran out of memory beside seven other rows and a lint
-  run. Its checker was made smaller in 1e6261f, and the four rows then ran
-  alone with a result each: 41 killed, 22 and 23 proved, 6 waived
-  (`dv/mutants/run.sh 6 22 23 41`, 285 s).
+- CI takes about 47 minutes (2,837 s in a run of `.ci/run` on a clean clone
+  of commit 5dbedab, beside two equivalence proofs), past the half hour it
+  aims at. The top-level tests (1,532 s, of which the four Verilator
+  builds take about 21 minutes at -O1 on a loaded machine) and the proofs
+  beside them (1,617 s) set its length, and the mutation run adds 1,220 s
+  after them. That run failed twice, on a cover point (a negacyclic product
+  at N = 4,096 that earlier runs reached and this one did not, cause not
+  found; the generated jobs of the random and chained mixes are unchanged,
+  and the new test `poly_4096` hits the point) and on
+  mutation row 46, which survived and was then proved equivalent (a reset
+  value that the chunk engine clears when a step starts). Neither fix has
+  been through a whole CI run. An earlier run on fa2ff35, with every
+  simulation binary at -O1, was stopped after its unit test of the
+  butterfly had compiled for 50 minutes; its lint, elab, formal (19 of 19)
+  and every top-level list had passed.
+- Mutation row 32 (a reset value in the sequencer's store phase) survives
+  as before. Its proof over the whole sequencer last finished on 6cfb124; a
+  rerun on the present sequencer, with the job table split out, had not
+  finished after an hour when this round ended, so its record in
+  dv/mutants/proved.tsv predates the chunk engine.
 - (release) The deep proof `agu_n64_full` (the address generator at
   N = 64 with a read bitmap and the backlog bound of 4, by PDR, unbounded)
   has no answer. It timed out at 3,840 s in `make formal-deep` on the final
