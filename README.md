@@ -10,15 +10,15 @@ completion record. The arithmetic and memory scheme follow "Low-Complexity
 VLSI Design of Large Integer Multipliers for Fully Homomorphic Encryption"
 (Ye and Shieh), sections II to IV.
 
-This is not yet release 1.0. Every feature of 1.0 is in and its sign-off
-runs were made on the RTL of commit 1e056b7, but one deep proof is
-undecided. Since then main runs large jobs: every job type at
+Release 1.0 is commit 1e056b7. Every feature of 1.0 is in its RTL, and its
+sign-off runs were made on it. The address generator's checks at N = 64 are
+proved on it by induction in `agu_n64_ind` and `backlog_n64` (section
+"Proofs"). Since then main runs large jobs: every job type at
 2^(MaxLogN+1) and 2^(MaxLogN+2) points, as four-step transforms through a
 scratch area in memory that the descriptor names (doc/interface.rst,
 section "Large jobs"). The section "Known issues" marks what stands between
-main and release 1.0 with (release), and what stands between main and
-release 1.1, which adds large jobs, with (1.1). Each figure under "Measured
-results" names the commit whose RTL it was taken on.
+main and release 1.1, which adds large jobs, with (1.1). Each figure under
+"Measured results" names the commit whose RTL it was taken on.
 
 ```
    AXI4-Lite ──► mk_jobq ─► mk_fstep ─► mk_seq ──passes──► mk_agu[0], mk_agu[1]
@@ -192,6 +192,7 @@ no bank FIFO is written when full, which the backlog proofs show.
 |---|---|---|---|---|---|
 | agu_n16_full | address generator: every bank address read once per stage pass, no bank read and written in one cycle, store reads of points 0 to N − 1 in order | N = 16 | abc pdr | unbounded | PASS, 90 s |
 | agu_n16_ind to agu_n4096_ind | the same | N = 16, 64, 256, 512 (radix-2 last stage), 2,048 (radix-8 last stage), 4,096 | smtbmc yices | induction, k = 2 | PASS, 16 to 200 s each |
+| backlog_n64 | address generator, as above, with the backlog bound of 4 words in its write-back model, the bound that agu_n64_full states | N = 64 | smtbmc bitwuzla | induction, k = 2 | PASS, 3 s, on 1e056b7 and on bfacc8d (agu_n64_ind 2 s and 3 s) |
 | backlog_n512, backlog_n4096 | write-back: stage reads only with room, at most 32 words waiting in a switcher's bank FIFOs, no FIFO overflow, with free twiddle stalls and aborts | N = 512, 4,096 | smtbmc | induction, k = 12 | PASS, 108 to 143 s each |
 | jobq_bmc16 | job queues: one completion per accepted descriptor, in order per queue, across aborts and DMA errors | four queues, rings of up to 4 entries | smtbmc yices | 16 cycles | PASS, 28 s; the first completion needs 20 cycles, so this checks the hand-over to the sequencer only |
 | jobq_ind | job queues, as above | as above | smtbmc bitwuzla | induction, k = 1 | PASS, 159 s |
@@ -202,7 +203,7 @@ no bank FIFO is written when full, which the backlog proofs show.
 | fstep_bmc10 | step expander: items, steps and records against the step table, one record per job in order, first error wins, aborts retire the steps | `MaxLogN` = 12, free environment | abc bmc3 | 10 cycles | PASS, 70 s, on c8d5cf7, and in the CI run of fa2ff35; the first step goes out at cycle 8, so no large job completes within the bound |
 | fstep_ports_full | step expander: abort of the sequencer's queue only while a large job's steps are there, records held until taken, never more than JobSlots items in the sequencer | `MaxLogN` = 12, free environment | abc pdr | unbounded | PASS, 43 s, on c8d5cf7, and in the CI run of fa2ff35 |
 | fstep_cover12 | reachability of a step, a failed job's record, records in consecutive cycles and the unit's own abort | `MaxLogN` = 12, free environment | smtbmc yices | 12 cycles | PASS, 24 s, on c8d5cf7, and in the CI run of fa2ff35 |
-| agu_n64_full | address generator, as above, with a read bitmap and the backlog bound of 4 | N = 64 | abc pdr | unbounded | undecided (release): timed out at 3,840 s in `make formal-deep` on 1e056b7, see known issues |
+| agu_n64_full | address generator, as above, with a read bitmap and the backlog bound of 4 | N = 64 | abc pdr | unbounded | undecided: timed out at 3,840 s in `make formal-deep` on 1e056b7 (limit 3,600 s); its checks are proved by agu_n64_ind and backlog_n64, see known issues |
 | agu_n64_bmc40, agu_n64_cover40 | as above, with the backlog bound of 4; reachability of a whole stage and store pass | N = 64 | smtbmc bitwuzla | 40 cycles | PASS on 1e056b7, 663 s and 219 s; both passes reached |
 | jobq_bmc24 | job queues, as above | four queues, rings of up to 4 entries | smtbmc yices | 24 cycles | PASS on 1e056b7, 1,364 s |
 | seq_offers_full, seq_dp1_offers_full | sequencer: a pass offer not taken stays the same, and every offer is a legal pass | `MaxLogN` = 8, two datapaths and one | abc pdr | unbounded | PASS on 1e056b7, 77 s and 85 s |
@@ -215,8 +216,8 @@ no bank FIFO is written when full, which the backlog proofs show.
 
 ## Known issues
 
-What stands between main and release 1.0 is marked (release), and what
-stands between main and release 1.1, which adds large jobs, is marked (1.1).
+What stands between main and release 1.1, which adds large jobs, is marked
+(1.1).
 
 - (1.1) Large jobs run, but the closure runs of release 1.1 are not all
   made. Every job type passes at both large sizes on the layout build
@@ -317,18 +318,15 @@ stands between main and release 1.1, which adds large jobs, is marked (1.1).
   rerun on the present sequencer, with the job table split out, had not
   finished after an hour when this round ended, so its record in
   dv/mutants/proved.tsv predates the chunk engine.
-- (release) The deep proof `agu_n64_full` (the address generator at
-  N = 64 with a read bitmap and the backlog bound of 4, by PDR, unbounded)
-  has no answer. It timed out at 3,840 s in `make formal-deep` on the final
-  RTL, and at 1,500 s twice and 3,600 s once on aa943bc; a run with a limit
-  of 10,800 s had no answer after about two and a half hours when it was
-  stopped. It passed in 1,370 s before the write-back model was changed to
-  empty on an abort. The address generator's RTL has not changed since
-  aa943bc. The same checks with a probe in place of the bitmap are proved by
-  induction at N = 16 to 4,096 in CI, the backlog bound to 40 cycles by
-  `agu_n64_bmc40`, and the write-back bound under twiddle stalls by
-  induction in `backlog_n512` and `backlog_n4096`. An undecided proof is a
-  failed check, so the release is not named.
+- The deep proof `agu_n64_full` (the address generator at N = 64 with a
+  read bitmap and the backlog bound of 4, by PDR, unbounded, with a limit of
+  3,600 s) has no answer, so `make formal-deep` fails on it. It timed out at
+  3,840 s on 1e056b7 and at 1,500 s twice and 3,600 s once on aa943bc, whose
+  address generator is the same, and a run with a limit of 10,800 s was
+  stopped after about two and a half hours. It is no longer a release
+  criterion, because `agu_n64_ind` and `backlog_n64` prove the same checks
+  at N = 64 for every reachable state, with a probe in place of the bitmap,
+  on 1e056b7 and on main (bfacc8d).
 - The whole engine (1.6 million cells) and its top-level wiring have not
   been laid out; `make pnr` lays out its units one at a time, and the DMA
   as its four sub-units, whose own top wiring is not laid out either.
