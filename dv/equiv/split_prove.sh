@@ -1,6 +1,6 @@
 #!/bin/bash
 # Proves a module that was split in two equal to the same module before the split, with eqy.
-# Usage: split_prove.sh NAME (seq_store, seq_table). The gold side is the rtl/ of SPLIT_GOLD
+# Usage: split_prove.sh NAME (seq_table). The gold side is the rtl/ of SPLIT_GOLD
 # (default the commit on the proof script's "# Gold:" line, else aa943bc), the gate side the
 # working tree's rtl/. EQUIV_BUILD sets the scratch folder,
 # PROVE_JOBS the partitions proved at once, PROVE_TIMEOUT the limit in seconds.

@@ -1,21 +1,0 @@
-# The RTL at the gold commit against the working tree, with registers and
-# ports matched by name
-read_slang -D SYNTHESIS -I gold/rtl gold/rtl/mk_pkg.sv gold/rtl/mk_dma_issue.sv --top mk_dma_issue
-prep -flatten -top mk_dma_issue
-memory_map
-opt_clean
-rename mk_dma_issue gold
-design -stash gold
-read_slang -D SYNTHESIS -I gate/rtl gate/rtl/mk_pkg.sv gate/rtl/mk_dma_issue.sv --top mk_dma_issue
-prep -flatten -top mk_dma_issue
-memory_map
-opt_clean
-rename mk_dma_issue gate
-design -stash gate
-design -copy-from gold -as gold gold
-design -copy-from gate -as gate gate
-equiv_make gold gate equiv
-async2sync
-equiv_simple -seq 2
-equiv_induct
-equiv_status -assert

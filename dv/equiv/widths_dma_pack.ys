@@ -1,25 +1,0 @@
-# The RTL at the gold commit against the working tree, with registers and
-# ports matched by name
-# The RAM wrappers stay black boxes, and their pins become ports of the
-# unit, so both sides share their outputs and their inputs are compared.
-read_slang -D SYNTHESIS -I gold/rtl gold/rtl/mk_pkg.sv gold/rtl/mk_fifo.sv gold/rtl/mk_ram_2p.sv gold/rtl/mk_dma_fifo.sv gold/rtl/mk_dma_pack.sv --top mk_dma_pack --blackboxed-module mk_ram_2p
-prep -flatten -top mk_dma_pack
-expose -evert mk_dma_pack
-memory_map
-opt_clean
-rename mk_dma_pack gold
-design -stash gold
-read_slang -D SYNTHESIS -I gate/rtl gate/rtl/mk_pkg.sv gate/rtl/mk_fifo.sv gate/rtl/mk_ram_2p.sv gate/rtl/mk_dma_fifo.sv gate/rtl/mk_dma_pack.sv --top mk_dma_pack --blackboxed-module mk_ram_2p
-prep -flatten -top mk_dma_pack
-expose -evert mk_dma_pack
-memory_map
-opt_clean
-rename mk_dma_pack gate
-design -stash gate
-design -copy-from gold -as gold gold
-design -copy-from gate -as gate gate
-equiv_make gold gate equiv
-async2sync
-equiv_simple -seq 2
-equiv_induct
-equiv_status -assert

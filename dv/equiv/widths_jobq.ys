@@ -1,22 +1,0 @@
-# The RTL at the gold commit against the working tree, with registers and
-# ports matched by name
-read_slang -D SYNTHESIS -I gold/rtl gold/rtl/mk_pkg.sv gold/rtl/mk_fifo.sv gold/rtl/mk_jobq_queue.sv gold/rtl/mk_jobq.sv --top mk_jobq
-prep -flatten -top mk_jobq
-memory_map
-opt_clean
-rename mk_jobq gold
-design -stash gold
-read_slang -D SYNTHESIS -I gate/rtl gate/rtl/mk_pkg.sv gate/rtl/mk_fifo.sv gate/rtl/mk_jobq_queue.sv gate/rtl/mk_jobq.sv --top mk_jobq
-prep -flatten -top mk_jobq
-memory_map
-opt_clean
-rename mk_jobq gate
-design -stash gate
-design -copy-from gold -as gold gold
-design -copy-from gate -as gate gate
-equiv_make gold gate equiv
-hierarchy -top equiv
-async2sync
-equiv_simple -seq 2
-equiv_induct
-equiv_status -assert

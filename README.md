@@ -271,8 +271,7 @@ What stands between main and release 1.1, which adds large jobs, is marked
   is carried by the tests: its eqy proof against the sequencer before it
   (dv/equiv/split_seq_table.eqy) proved 3,603 of 3,605 partitions and left
   two undecided, those of the two load-done flags, whose nets are named
-  differently on the two sides (dv/equiv/README.rst). dv/equiv/split_seq_store.eqy
-  records an earlier split and no longer reads the present sequencer.
+  differently on the two sides (dv/equiv/README.rst).
 - Ordinary jobs read whole bursts and so may read up to 15 lines past the
   end of an operand; the specification forbids reads beside an operand only
   for large jobs, whose tests check it.
