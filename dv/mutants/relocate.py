@@ -10,9 +10,12 @@ both versions (a line put back elsewhere when its block was rewritten). Rows who
 listed and left for the table's owner to take out. A row whose text now
 stands more than once in its file is left where it is when the move is
 ambiguous, and the script fails until that line is set by hand in the table.
+It also fails on a row whose file is missing from the table's newest commit
+or from the working tree, which it lists as unrelocatable.
 Usage: relocate.py [--write]
 """
 import difflib
+import os
 import subprocess
 import sys
 
@@ -21,6 +24,11 @@ TABLE = "dv/mutants/mutants.tsv"
 
 def git(*args):
     return subprocess.run(["git", *args], check=True, capture_output=True, text=True).stdout
+
+
+def exists(commit, path):
+    return subprocess.run(["git", "cat-file", "-e", f"{commit}:{path}"],
+                          capture_output=True).returncode == 0
 
 
 def anchor(path, line, old):
@@ -33,10 +41,15 @@ def anchor(path, line, old):
     """
     table_commit = git("log", "-1", "--format=%H", "--", TABLE).split()
     for commit in table_commit + git("log", "--format=%H", "--", path).split():
+        # The file's history includes the commits that deleted or renamed it
+        if not exists(commit, path):
+            continue
         text = git("show", f"{commit}:{path}")
         lines = text.splitlines()
         if line <= len(lines) and lines[line - 1] == old:
             return text, line
+    if not exists("HEAD", path):
+        return None
     text = git("show", f"HEAD:{path}")
     hits = [n + 1 for n, body in enumerate(text.splitlines()) if body == old]
     if len(hits) != 1:
@@ -75,13 +88,19 @@ def ambiguous(old_text, line, new_lines, at, old):
 def main():
     write = "--write" in sys.argv[1:]
     lines = open(TABLE).read().splitlines()
-    out, moved, gone, by_hand = [], [], [], []
+    table_commit = git("log", "-1", "--format=%H", "--", TABLE).strip()
+    out, moved, gone, by_hand, lost = [], [], [], [], []
     for text in lines:
         if text.startswith("#") or not text.strip():
             out.append(text)
             continue
         fields = text.split("\t")
         row_id, path, line, old = fields[0], fields[2], int(fields[3]), fields[4]
+        # Without the file in both there is nothing to follow the line through
+        if table_commit and not exists(table_commit, path) or not os.path.isfile(path):
+            lost.append(row_id)
+            out.append(text)
+            continue
         current_text = open(path).read()
         current = current_text.splitlines()
         base = anchor(path, line, old)
@@ -111,9 +130,11 @@ def main():
     print("gone:", " ".join(gone) or "none")
     if by_hand:
         print("ambiguous, set the line by hand:", " ".join(by_hand))
+    if lost:
+        print("unrelocatable, file missing from the table's commit or the tree:", " ".join(lost))
     if write:
         open(TABLE, "w").write("\n".join(out) + "\n")
-    return 1 if by_hand else 0
+    return 1 if by_hand or lost else 0
 
 
 if __name__ == "__main__":
