@@ -245,12 +245,26 @@ top-verilator-%: $(BUILD)/venv/.done $(BUILD)/top/%/Vtb_top
 	$(BUILD)/venv/bin/python dv/tb/run_top.py --build $(BUILD) --seed $(SEED) --jobs $(TOP_JOBS) \
 	  --files rtl/build_$*.f --coverage $(COVERAGE_DIR)/top-$* $(verilator_tests)
 
-$(BUILD)/top/%/Vtb_top: FORCE | $(BUILD)
+# A binary is rebuilt only when a file its lists name, an include or the
+# compile options change. The options file leaves out the build jobs, which
+# top-verilator sets from the number of builds.
+f_sources = $(1) $(foreach entry,$(shell grep -v '^//' $(1)),$(if $(filter %.f,$(entry)),$(call f_sources,$(entry)),$(filter %.sv %.svh,$(entry))))
+TOP_OPTIONS := $(filter-out --build-jobs $(JOBS),$(VERILATOR_TOP))
+
+$(foreach build,$(VERILATOR_BUILDS),$(eval $(BUILD)/top/$(build)/Vtb_top: $(call f_sources,rtl/build_$(build).f)))
+
+.PRECIOUS: $(BUILD)/top/%/options
+$(BUILD)/top/%/options: FORCE
+	@mkdir -p $(@D)
+	@echo '$(TOP_OPTIONS)' | cmp -s - $@ || echo '$(TOP_OPTIONS)' >$@
+
+$(BUILD)/top/%/Vtb_top: $(call f_sources,dv/tb/files.f) $(wildcard rtl/*.svh) $(BUILD)/top/%/options | $(BUILD)
 	mkdir -p $(BUILD)/top/$*
 	@start=$$(date +%s); \
 	$(VERILATOR_TOP) -f rtl/build_$*.f -f dv/tb/files.f --top-module tb_top \
 	  -Mdir $(BUILD)/top/$* -o Vtb_top >$(BUILD)/top/$*.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/top/$*.build.log; exit 1; }; \
+	touch $@; \
 	echo "top-verilator-$*: built in $$(( $$(date +%s) - start )) s"
 
 # ---------------------------------------------------------------------------
