@@ -39,6 +39,17 @@ poppy-unit-twg: | $(BUILD)
 	$(POPPY) sim -f dv/unit/twg/files.f --top tb_mk_twg --seed $(SEED) +seed=$(SEED) \
 	  +vectors=$(BUILD)/unit/poppy-twg/vectors.txt
 
+# The address generator's testbenches replay the schedule model's vectors and
+# the chunk passes of the four-step model, as under make unit-agu
+poppy-unit-agu: | $(BUILD)
+	mkdir -p $(BUILD)/unit/poppy-agu
+	$(PYTHON) dv/unit/agu/schedule.py --vectors $(abspath $(BUILD))/unit/poppy-agu/vec
+	$(POPPY) sim -f dv/unit/agu/files.f --top tb_mk_agu --seed $(SEED) +seed=$(SEED) \
+	  +vectors=$(abspath $(BUILD))/unit/poppy-agu/vec
+	$(PYTHON) dv/unit/agu/chunk_vectors.py --agu $(abspath $(BUILD))/unit/poppy-agu/chunk
+	$(POPPY) sim -f dv/unit/agu/files_chunk.f --top tb_mk_agu_chunk --seed $(SEED) +seed=$(SEED) \
+	  +chunk_vectors=$(abspath $(BUILD))/unit/poppy-agu/chunk
+
 # The switcher's testbench also reads the chunk vectors of the four-step model
 poppy-unit-swr: | $(BUILD)
 	$(PYTHON) dv/unit/agu/chunk_vectors.py --swr $(abspath $(BUILD))/unit/swr/chunk
