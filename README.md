@@ -293,9 +293,6 @@ What stands between main and release 1.1, which adds large jobs, is marked
   and bit flips by counting operand read beats, which assumes that scratch
   reads use the operand read ID and that each pass reads each line about
   once.
-- The event simulator's run of the unit tests (its rule is in tools/flow.mk)
-  cannot run the address generator's unit test, because that rule passes no
-  vector file (found by reading the rule, which is unchanged).
 
 - CI takes about 47 minutes (2,837 s in a run of `.ci/run` on a clean clone
   of commit 5dbedab, beside two equivalence proofs), past the half hour it
