@@ -192,7 +192,7 @@ no bank FIFO is written when full, which the backlog proofs show.
 |---|---|---|---|---|---|
 | agu_n16_full | address generator: every bank address read once per stage pass, no bank read and written in one cycle, store reads of points 0 to N − 1 in order | N = 16 | abc pdr | unbounded | PASS, 90 s |
 | agu_n16_ind to agu_n4096_ind | the same | N = 16, 64, 256, 512 (radix-2 last stage), 2,048 (radix-8 last stage), 4,096 | smtbmc yices | induction, k = 2 | PASS, 16 to 200 s each |
-| backlog_n64 | address generator, as above, with the backlog bound of 4 words in its write-back model, the bound that agu_n64_full states | N = 64 | smtbmc bitwuzla | induction, k = 2 | PASS, 3 s, on 1e056b7 and on bfacc8d (agu_n64_ind 2 s and 3 s) |
+| backlog_n64 | address generator, as above, with the backlog bound of 4 words in its write-back model, the bound that agu_n64_full states | N = 64 | smtbmc bitwuzla | induction, k = 2 | PASS, 3 s, on 1e056b7 and on bfacc8d (agu_n64_ind 2 s and 3 s); 14 s in `make formal` on bfacc8d, whose 20 proofs passed in 385 s |
 | backlog_n512, backlog_n4096 | write-back: stage reads only with room, at most 32 words waiting in a switcher's bank FIFOs, no FIFO overflow, with free twiddle stalls and aborts | N = 512, 4,096 | smtbmc | induction, k = 12 | PASS, 108 to 143 s each |
 | jobq_bmc16 | job queues: one completion per accepted descriptor, in order per queue, across aborts and DMA errors | four queues, rings of up to 4 entries | smtbmc yices | 16 cycles | PASS, 28 s; the first completion needs 20 cycles, so this checks the hand-over to the sequencer only |
 | jobq_ind | job queues, as above | as above | smtbmc bitwuzla | induction, k = 1 | PASS, 159 s |
