@@ -218,6 +218,15 @@ unit-dma: | $(BUILD)
 	cd $(BUILD)/unit/dma && ./sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
 	  +verilator+coverage+file+$(abspath $(COVERAGE_DIR))/unit/dma.dat
 
+# The DMA's unit test at the layout build's MaxLogN of 12, which runs a
+# shorter sequence of its own
+unit-dma-layout: | $(BUILD)
+	mkdir -p $(BUILD)/unit/dma-layout
+	$(PYTHON) dv/unit/dma/chunk_vectors.py $(BUILD)/unit/dma-layout/chunk_vectors.txt
+	$(VERILATOR_SIM) -f dv/unit/dma/files.f -GMaxLogN=12 --top-module tb_mk_dma -Mdir $(BUILD)/unit/dma-layout -o sim \
+	  >$(BUILD)/unit/dma-layout.build.log 2>&1 || { tail -40 $(BUILD)/unit/dma-layout.build.log; exit 1; }
+	cd $(BUILD)/unit/dma-layout && ./sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
 # The DMA's unit test on the register-file macros' models, whose read slots
 # are built from banks of 64 words
 unit-dma-macros: | $(BUILD)

@@ -1608,6 +1608,7 @@ module tb_mk_dma #(
     datapath_loads();
     integer_rounds();
     linear_short_loads();
+    operand_lines(60);
 
     $display("dma: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "dma: failures");
@@ -1833,6 +1834,7 @@ module tb_mk_dma #(
     linear_pair(64'hC200_0000, 12);
     integer_rounds();
     linear_short_loads();
+    operand_lines(45);
   endtask
 
   // Linear load of len bytes at any point address, zero past its end, and the beats it reads:
@@ -1894,6 +1896,147 @@ module tb_mk_dma #(
     // Two chunks off the beat grid started together
     latency = 200;
     linear_pair(64'hC300_0008, (MaxLogN > 12) ? 14 : 12);
+  endtask
+
+  // Lines of an operand. Each operand AR may only cover lines from the one holding the operand's
+  // first byte to the one holding its last, and each of those lines is read once for every lane
+  // of the load whose bytes it holds. So a line is read exactly once unless a lane boundary falls
+  // inside it, as it does for starts off the line grid and for integer lanes of b * N / 128
+  // bytes. A linear load is one run of the operand's bytes. The expected counts come from the
+  // operand's address and length and the lane sizes of the load's description.
+  bit lines_on = 0;
+  longint unsigned lines_ar[$];
+  int unsigned lines_ar_beats[$];
+  int unsigned lines_expected[longint unsigned];
+  int unsigned lines_read[longint unsigned];
+  int unsigned lines_once = 0, lines_shared = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && lines_on && arvalid && arready && arid == 1) begin
+      lines_ar.push_back(araddr);
+      lines_ar_beats.push_back(arlen + 1);
+    end
+  end
+
+  task automatic lines_load(input int s, input load_cmd_t c, input bit linear);
+    load_plan_t p = '0;
+    longint unsigned lane_bytes, first_line, last_line, lo, hi;
+    int unsigned lanes;
+    bit ok = 1;
+    string name;
+    p.linear = linear;
+    lanes = linear ? 1 : c.is_int ? 8 : 16;
+    lane_bytes = linear ? 64'(8) << c.log_n : c.is_int ? longint'(c.digit_bits) << (c.log_n - 7) :
+        64'(1) << (c.log_n - 1);
+    first_line = c.addr / 64;
+    last_line = (c.addr + c.len - 1) / 64;
+    lines_expected.delete();
+    lines_read.delete();
+    for (int unsigned l = 0; l < lanes; l++) begin
+      lo = c.addr + l * lane_bytes;
+      hi = lo + lane_bytes;
+      if (hi > c.addr + c.len) hi = c.addr + c.len;
+      if (hi > lo) begin
+        for (longint unsigned line = lo / 64; line <= (hi - 1) / 64; line++) begin
+          if (lines_expected.exists(line)) lines_expected[line]++;
+          else lines_expected[line] = 1;
+        end
+      end
+    end
+    name = $sformatf(
+        "operand lines, %s N=%0d len=%0d addr=%0h",
+        linear ? "linear load" : c.is_int ? $sformatf(
+            "integer b=%0d", c.digit_bits
+        ) : "points",
+        1 << c.log_n,
+        c.len,
+        c.addr
+    );
+    lines_ar.delete();
+    lines_ar_beats.delete();
+    lines_on = 1;
+    start_load(s, c, p);
+    wait_load(s, StOk, name);
+    lines_on = 0;
+    foreach (lines_ar[i]) begin
+      for (
+          longint unsigned line = lines_ar[i] / 64;
+          line < lines_ar[i] / 64 + lines_ar_beats[i];
+          line++
+      ) begin
+        if (line < first_line || line > last_line) begin
+          if (ok)
+            $display(
+                "%s: AR at %0h of %0d beats reads line %0h",
+                name,
+                lines_ar[i],
+                lines_ar_beats[i],
+                line
+            );
+          ok = 0;
+        end
+        if (lines_read.exists(line)) lines_read[line]++;
+        else lines_read[line] = 1;
+      end
+    end
+    foreach (lines_expected[line]) begin
+      int unsigned got;
+      got = lines_read.exists(line) ? lines_read[line] : 0;
+      if (got != lines_expected[line]) begin
+        if (ok)
+          $display(
+              "%s: line %0h read %0d times, %0d expected", name, line, got, lines_expected[line]
+          );
+        ok = 0;
+      end
+      if (lines_expected[line] == 1) lines_once++;
+      else lines_shared++;
+    end
+    foreach (lines_read[line]) begin
+      if (!lines_expected.exists(line)) ok = 0;
+    end
+    check(ok, {name, ": lines read"});
+    if (ok) passed++;
+  endtask
+
+  // Random starts and lengths: points at any multiple of 8 bytes, integers at any byte and
+  // digit width, linear loads at any point address, and lengths either anywhere up to the
+  // operand's largest or within a point or digit of a lane boundary
+  task automatic operand_lines(input int unsigned cases);
+    set_random_stalls(1);
+    lines_once   = 0;
+    lines_shared = 0;
+    for (int unsigned i = 0; i < cases; i++) begin
+      int unsigned kind, m, b, most, lane, unit;
+      longint unsigned addr, len;
+      load_cmd_t c;
+      latency = $urandom_range(1) ? 20 : 200;
+      kind = i % 3;
+      m = $urandom_range(12, 8);
+      b = $urandom_range(MaxDigitBits, MinDigitBits);
+      addr = 64'hE000_0000 + 64'(i) * 64'h10_0000 + 64'($urandom_range(4095));
+      if (kind != 1) addr = addr & ~64'h7;
+      unit = (kind == 1) ? 1 : 8;
+      most = (kind == 1) ? b * (1 << m) / 16 : 8 * (1 << m);
+      if ($urandom_range(1)) begin
+        len = unit * $urandom_range(most / unit, 1);
+      end else begin
+        // Near the end of lane 0 to 14, as the lanes of the load cut the operand
+        lane = $urandom_range((kind == 1) ? 7 : 15, 1);
+        len  = (kind == 1) ? lane * (b * (1 << m) / 128) : lane * (1 << (m - 1));
+        len  = len + unit * $urandom_range(2) - unit;
+      end
+      if (kind == 1) begin
+        fill_random(addr, len);
+        c = int_cmd(addr, len, b, m);
+      end else begin
+        fill_points(addr, len / 8);
+        c = point_cmd(addr, len, m);
+      end
+      lines_load(i % 2, c, kind == 2);
+    end
+    $display("dma: operand lines, %0d cases, %0d lines read once, %0d lines at lane boundaries",
+             cases, lines_once, lines_shared);
   endtask
 
   // Round grants of each load, from the read engine's grant lines
