@@ -645,6 +645,12 @@ module mk_dma_issue
       load_valid_i && chunk_load && load_cmd_i.is_int |-> load_plan_i.chunk.order == PlanCross,
       clk_i, rst_ni)
   `MK_ASSERT(LinearJumpAtRoundEnd, burst_fire && out_jump_q |-> out_lane_end_q, clk_i, rst_ni)
+  // Bursts cover only lines that hold bytes of the operand, from the line of its first byte to
+  // the line of its last
+  `MK_ASSERT(
+      BurstInOperand,
+      burst_valid_o |-> burst_beat_o >= cmd_q.addr[AxiAddrWidth-1:AxiBeatBytesLog2] && (AxiAddrWidth + 1)'(burst_beat_o) + (AxiAddrWidth + 1)'(burst_len_o) <= ((AxiAddrWidth + 1)'(cmd_q.addr[AxiAddrWidth-1:0]) + (AxiAddrWidth + 1)'(cmd_q.len) + (AxiAddrWidth + 1)'(2 ** AxiBeatBytesLog2 - 1)) >> AxiBeatBytesLog2,
+      clk_i, rst_ni)
   `MK_ASSERT_KNOWN(LoadValidKnown, load_valid_i, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(AbortKnown, load_abort_i, clk_i, rst_ni)
 
