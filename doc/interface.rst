@@ -144,6 +144,15 @@ Every burst is INCR with
 boundary. Bursts start on a 64-byte boundary, and write strobes mark the bytes
 written. The engine has at most 32 reads and 16 writes outstanding.
 
+Reads cover only 64-byte lines that hold at least one byte the job needs, for
+jobs of every type and size. These are the descriptor's line in its submission
+ring, the lines of each operand from the one that holds its first byte
+(``a_addr``) to the one that holds its last (``a_addr + a_len − 1``, and
+likewise for B), and the lines of a large job's scratch area. A buffer may
+therefore end just before another page, device registers or unmapped space.
+The zeros that pad an operand to N are made inside the engine and take no
+reads. A line may be read more than once in a job.
+
 .. list-table::
    :header-rows: 1
 
