@@ -1608,7 +1608,7 @@ module tb_mk_dma #(
     datapath_loads();
     integer_rounds();
     linear_short_loads();
-    operand_lines(60);
+    operand_lines(75);
 
     $display("dma: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "dma: failures");
@@ -1834,7 +1834,7 @@ module tb_mk_dma #(
     linear_pair(64'hC200_0000, 12);
     integer_rounds();
     linear_short_loads();
-    operand_lines(45);
+    operand_lines(50);
   endtask
 
   // Linear load of len bytes at any point address, zero past its end, and the beats it reads:
@@ -1902,8 +1902,9 @@ module tb_mk_dma #(
   // first byte to the one holding its last, and each of those lines is read once for every lane
   // of the load whose bytes it holds. So a line is read exactly once unless a lane boundary falls
   // inside it, as it does for starts off the line grid and for integer lanes of b * N / 128
-  // bytes. A linear load is one run of the operand's bytes. The expected counts come from the
-  // operand's address and length and the lane sizes of the load's description.
+  // bytes. A linear load is one run of the operand's bytes, and the lanes of a chunk load are its
+  // runs of R points or digits. The expected counts come from the operand's address and length,
+  // the chunk plan and the lane sizes of the load's description.
   bit lines_on = 0;
   longint unsigned lines_ar[$];
   int unsigned lines_ar_beats[$];
@@ -1918,22 +1919,28 @@ module tb_mk_dma #(
     end
   end
 
-  task automatic lines_load(input int s, input load_cmd_t c, input bit linear);
-    load_plan_t p = '0;
+  task automatic lines_load(input int s, input load_cmd_t c, input load_plan_t p);
     longint unsigned lane_bytes, first_line, last_line, lo, hi;
-    int unsigned lanes;
+    int unsigned lanes, n2_count;
     bit ok = 1;
+    bit chunk;
     string name;
-    p.linear = linear;
-    lanes = linear ? 1 : c.is_int ? 8 : 16;
-    lane_bytes = linear ? 64'(8) << c.log_n : c.is_int ? longint'(c.digit_bits) << (c.log_n - 7) :
+    chunk = !p.linear && p.chunk.split_log != 0;
+    n2_count = 1 << p.chunk.split_log;
+    lanes = p.linear ? 1 : (c.is_int && !chunk) ? 8 : 16;
+    if (p.linear) lane_bytes = 64'(8) << c.log_n;
+    else if (chunk)
+      lane_bytes = c.is_int ? c.digit_bits * (64'(1) << (c.log_n - 4)) / 8 :
         64'(1) << (c.log_n - 1);
+    else lane_bytes = c.is_int ? longint'(c.digit_bits) << (c.log_n - 7) : 64'(1) << (c.log_n - 1);
     first_line = c.addr / 64;
-    last_line = (c.addr + c.len - 1) / 64;
+    last_line  = (c.addr + c.len - 1) / 64;
     lines_expected.delete();
     lines_read.delete();
     for (int unsigned l = 0; l < lanes; l++) begin
-      lo = c.addr + l * lane_bytes;
+      // Integer chunk lanes of segments at or above N2/2 hold no digits
+      if (chunk && c.is_int && l % n2_count >= n2_count / 2) continue;
+      lo = c.addr + (chunk ? chunk_lane_start(p, l) : l * lane_bytes);
       hi = lo + lane_bytes;
       if (hi > c.addr + c.len) hi = c.addr + c.len;
       if (hi > lo) begin
@@ -1944,10 +1951,13 @@ module tb_mk_dma #(
       end
     end
     name = $sformatf(
-        "operand lines, %s N=%0d len=%0d addr=%0h",
-        linear ? "linear load" : c.is_int ? $sformatf(
+        "operand lines, %s%s N=%0d len=%0d addr=%0h",
+        c.is_int ? $sformatf(
             "integer b=%0d", c.digit_bits
         ) : "points",
+        p.linear ? ", linear load" : chunk ? $sformatf(
+            ", chunk load N2=%0d offset %0h", n2_count, p.chunk.offset
+        ) : "",
         1 << c.log_n,
         c.len,
         c.addr
@@ -2000,40 +2010,74 @@ module tb_mk_dma #(
   endtask
 
   // Random starts and lengths: points at any multiple of 8 bytes, integers at any byte and
-  // digit width, linear loads at any point address, and lengths either anywhere up to the
-  // operand's largest or within a point or digit of a lane boundary
+  // digit width, linear loads at any point address, and chunk loads of cross passes at any
+  // chunk. Lengths lie anywhere up to the operand's largest or end near a lane boundary.
+  int unsigned lines_rs[3] = '{16, 64, 256};
+
   task automatic operand_lines(input int unsigned cases);
     set_random_stalls(1);
     lines_once   = 0;
     lines_shared = 0;
     for (int unsigned i = 0; i < cases; i++) begin
-      int unsigned kind, m, b, most, lane, unit;
-      longint unsigned addr, len;
+      int unsigned kind, m, b, lane, unit, r_points, split_log, chunks, n2_count;
+      longint unsigned addr, len, most, run_bytes;
+      bit is_int;
       load_cmd_t c;
+      load_plan_t p;
       latency = $urandom_range(1) ? 20 : 200;
-      kind = i % 3;
+      kind = i % 5;
+      is_int = (kind == 1 || kind == 4);
+      p = '0;
       m = $urandom_range(12, 8);
       b = $urandom_range(MaxDigitBits, MinDigitBits);
-      addr = 64'hE000_0000 + 64'(i) * 64'h10_0000 + 64'($urandom_range(4095));
-      if (kind != 1) addr = addr & ~64'h7;
-      unit = (kind == 1) ? 1 : 8;
-      most = (kind == 1) ? b * (1 << m) / 16 : 8 * (1 << m);
-      if ($urandom_range(1)) begin
-        len = unit * $urandom_range(most / unit, 1);
+      addr = 64'h1_0000_0000 + 64'(i) * 64'h40_0000 + 64'($urandom_range(4095));
+      unit = is_int ? 1 : 8;
+      addr = addr / unit * unit;
+      if (kind < 3) begin
+        p.linear = (kind == 2);
+        most = is_int ? b * (1 << m) / 16 : 8 * (1 << m);
+        if ($urandom_range(1)) begin
+          len = unit * $urandom_range(most / unit, 1);
+        end else begin
+          // Near the end of lane 1 to 15, or 1 to 7 for integers
+          lane = $urandom_range(is_int ? 7 : 15, 1);
+          len  = is_int ? lane * (b * (1 << m) / 128) : lane * (1 << (m - 1));
+          len  = len + unit * $urandom_range(2) - unit;
+        end
       end else begin
-        // Near the end of lane 0 to 14, as the lanes of the load cut the operand
-        lane = $urandom_range((kind == 1) ? 7 : 15, 1);
-        len  = (kind == 1) ? lane * (b * (1 << m) / 128) : lane * (1 << (m - 1));
-        len  = len + unit * $urandom_range(2) - unit;
+        split_log = $urandom_range(2, 1);
+        n2_count = 1 << split_log;
+        r_points = lines_rs[$urandom_range(2)];
+        chunks = (SegmentPoints << split_log) / (16 * r_points);
+        b = (split_log == 1) ? 24 : 23;
+        m = log2_of(16 * r_points);
+        p = chunk_plan(is_int, b, r_points, split_log, $urandom_range(chunks - 1));
+        most = is_int ? longint'(b) * (SegmentPoints << split_log) / 16 :
+            longint'(8) * (SegmentPoints << split_log);
+        run_bytes = is_int ? b * r_points / 8 : 8 * r_points;
+        if ($urandom_range(1)) begin
+          len = most - unit * $urandom_range(4);
+        end else begin
+          // Inside the run of a lane that holds data
+          lane = $urandom_range(15);
+          if (is_int && lane % n2_count >= n2_count / 2) lane = lane - n2_count / 2;
+          len = chunk_lane_start(p, lane) + unit * $urandom_range(run_bytes / unit, 1);
+        end
       end
-      if (kind == 1) begin
-        fill_random(addr, len);
+      if (is_int) begin
+        if (kind == 1) fill_random(addr, len);
         c = int_cmd(addr, len, b, m);
       end else begin
-        fill_points(addr, len / 8);
+        if (kind == 3) begin
+          for (int l = 0; l < 16; l++) begin
+            longint unsigned rel = chunk_lane_start(p, l);
+            if (rel < len)
+              fill_points(addr + rel, (len - rel) / 8 < r_points ? (len - rel) / 8 : r_points);
+          end
+        end else fill_points(addr, len / 8);
         c = point_cmd(addr, len, m);
       end
-      lines_load(i % 2, c, kind == 2);
+      lines_load(i % 2, c, p);
     end
     $display("dma: operand lines, %0d cases, %0d lines read once, %0d lines at lane boundaries",
              cases, lines_once, lines_shared);
