@@ -151,7 +151,9 @@ ring, the lines of each operand from the one that holds its first byte
 likewise for B), and the lines of a large job's scratch area. A buffer may
 therefore end just before another page, device registers or unmapped space.
 The zeros that pad an operand to N are made inside the engine and take no
-reads. A line may be read more than once in a job.
+reads. A line may be read more than once in a job. Writes touch only the lines
+of the result, of a large job's scratch area and of the completion record,
+and their strobes mark exactly the bytes written.
 
 .. list-table::
    :header-rows: 1
@@ -873,9 +875,8 @@ scratch area, in place for the NTT jobs.
      - scratch area
      - result
 
-The reads of a large job touch only beats that hold bytes of its operands or
-of its scratch area. Its writes go to its scratch area, or to its result with
-strobes on result bytes only. The steps overlap as consecutive ordinary jobs
+A large job's reads and writes keep to the lines given for the AXI4 manager
+in section "Ports". The steps overlap as consecutive ordinary jobs
 do, so one step can read while the step before it still writes. While no
 error has been found, only these orders are fixed:
 
