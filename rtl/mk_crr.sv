@@ -51,7 +51,7 @@ module mk_crr
   localparam int unsigned HighWidth = 64;
   localparam int unsigned LowPartWidth = 16;
   localparam int unsigned LowParts = HighWidth / LowPartWidth;
-  localparam int unsigned TreeLatency = 4;
+  localparam int unsigned TreeLatency = 5;
   localparam int unsigned WordCountWidth = MaxLogNLimit - LaneIdxWidth + 1;
   localparam int unsigned RemainWidth = 36;
   localparam int unsigned SlotWidth = 16;
@@ -183,9 +183,10 @@ module mk_crr
   logic [GroupWidth-1:0] group_sum;
 
   mk_crr_sum4 #(
-      .InWidth (QuadWidth),
-      .OutWidth(GroupWidth),
-      .Step    (4)
+      .InWidth   (QuadWidth),
+      .OutWidth  (GroupWidth),
+      .Step      (4),
+      .SplitCarry(1'b1)
   ) u_group (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -647,8 +648,9 @@ module mk_crr
   units_t pipe_units_q;
   units_t pipe_units_d;
   units_t held_units_q;
-  units_t ahead_units;
   units_t committed;
+  logic   room_one;
+  logic   room_two;
 
   always_comb begin
     unique case ({
@@ -683,10 +685,13 @@ module mk_crr
     end
   end
 
-  assign ahead_units = in_issue_i ? (units_t'(digit_bits_q) << 1) : units_t'(digit_bits_q);
-  assign committed = (units_t'(out_count) << SlotIdxWidth) + held_units_q + ahead_units
-                   + units_t'(fill_q) + units_t'(ChunkSlots - 1);
-  assign in_ready_o = active_q && words_left_q && (committed <= units_t'(OutDepth * ChunkSlots));
+  // Both charges are compared from registers and the issue only picks one, so
+  // that in_issue_i reaches in_ready_o through a single select.
+  assign committed = (units_t'(out_count) << SlotIdxWidth) + held_units_q + units_t'(fill_q)
+                   + units_t'(ChunkSlots - 1) + units_t'(digit_bits_q);
+  assign room_one = committed <= units_t'(OutDepth * ChunkSlots);
+  assign room_two = committed + units_t'(digit_bits_q) <= units_t'(OutDepth * ChunkSlots);
+  assign in_ready_o = active_q && words_left_q && (in_issue_i ? room_two : room_one);
 
   // Job end
   // A chunk with more to come ends once its last group is in the gearbox, and
@@ -733,6 +738,7 @@ module mk_crr
       clk_i, rst_ni)
   `MK_ASSERT(OutputRoom, out_push |-> !out_full, clk_i, rst_ni)
   `MK_ASSERT(QuadsInStep, quad_valid == {Quads{quad_valid[0]}}, clk_i, rst_ni)
+  `MK_ASSERT(GroupLatency, in_valid_i |-> ##TreeLatency group_valid, clk_i, rst_ni)
   // A low part that carries out has a one in both operands, so it never propagates as well
   `MK_ASSERT(LowPartsExclusive, add_valid_q |-> (add_low_generate_q & add_low_propagate_q) == '0,
              clk_i, rst_ni)

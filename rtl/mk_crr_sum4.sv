@@ -7,12 +7,15 @@
 // registered by the owner at job start, and compresses them to two rows. The
 // second stage adds the rows in 16-bit chunks with and without a carry in,
 // resolves the chunk carries with a Kogge-Stone prefix and picks each chunk.
+// With SplitCarry the second stage only resolves the carries within blocks of
+// eight chunks, and a third stage carries between the blocks and picks.
 module mk_crr_sum4
   import mk_pkg::*;
 #(
     parameter int unsigned InWidth = 64,
     parameter int unsigned OutWidth = 160,
     parameter int unsigned Step = 1,
+    parameter bit SplitCarry = 1'b0,
     localparam int unsigned ShiftChoices = MaxDigitBits - MinDigitBits + 1,
     localparam int unsigned Operands = 4
 ) (
@@ -120,35 +123,135 @@ module mk_crr_sum4
     end
   end
 
-  // Chunk carries
-  // The carry out with a carry in of one stands for propagate, because it
-  // already covers the chunks that generate.
-  chunk_flags_t carry_in;
-  row_t         total;
-
-  always_comb begin
-    carry_in = chunk_carries(chunk_generate, chunk_propagate);
-    for (int j = 0; j < int'(Chunks); j++) begin
-      total[j*ChunkWidth+:ChunkWidth] = carry_in[j] ? chunk_plus[j*ChunkWidth+:ChunkWidth]
-                                                    : chunk_plain[j*ChunkWidth+:ChunkWidth];
-    end
-  end
-
   logic total_valid_q;
   row_t total_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      total_valid_q <= 1'b0;
-    end else begin
-      total_valid_q <= partial_valid_q;
-    end
-  end
+  if (!SplitCarry) begin : g_prefix
+    // Chunk carries
+    // The carry out with a carry in of one stands for propagate, because it
+    // already covers the chunks that generate.
+    chunk_flags_t carry_in;
+    row_t         total;
 
-  always_ff @(posedge clk_i) begin
-    if (partial_valid_q) begin
-      total_q <= total;
+    always_comb begin
+      carry_in = chunk_carries(chunk_generate, chunk_propagate);
+      for (int j = 0; j < int'(Chunks); j++) begin
+        total[j*ChunkWidth+:ChunkWidth] = carry_in[j] ? chunk_plus[j*ChunkWidth+:ChunkWidth]
+                                                      : chunk_plain[j*ChunkWidth+:ChunkWidth];
+      end
     end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        total_valid_q <= 1'b0;
+      end else begin
+        total_valid_q <= partial_valid_q;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (partial_valid_q) begin
+        total_q <= total;
+      end
+    end
+  end else begin : g_blocks
+    // Carries within each block, for a block carry in of zero and of one.
+    // Synthesis lays any carry logic out as a ripple once it has time, so
+    // the 32 chunk carries of the group sum are cut into two stages to bound
+    // that ripple.
+    localparam int unsigned BlockChunks = 8;
+    localparam int unsigned Blocks = Chunks / BlockChunks;
+
+    typedef logic [Blocks-1:0] block_flags_t;
+
+    chunk_flags_t local_generate;
+    chunk_flags_t local_propagate;
+    block_flags_t block_generate;
+    block_flags_t block_propagate;
+
+    always_comb begin
+      logic carry_zero;
+      logic carry_one;
+      for (int k = 0; k < int'(Blocks); k++) begin
+        carry_zero = 1'b0;
+        carry_one  = 1'b1;
+        for (int j = k * int'(BlockChunks); j < (k + 1) * int'(BlockChunks); j++) begin
+          local_generate[j] = carry_zero;
+          local_propagate[j] = carry_one;
+          carry_zero = chunk_generate[j] | (chunk_propagate[j] & carry_zero);
+          carry_one = chunk_generate[j] | (chunk_propagate[j] & carry_one);
+        end
+        block_generate[k]  = carry_zero;
+        block_propagate[k] = carry_one;
+      end
+    end
+
+    logic         block_valid_q;
+    row_t         plain_q;
+    row_t         plus_q;
+    chunk_flags_t local_generate_q;
+    chunk_flags_t local_propagate_q;
+    block_flags_t block_generate_q;
+    block_flags_t block_propagate_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        block_valid_q <= 1'b0;
+      end else begin
+        block_valid_q <= partial_valid_q;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (partial_valid_q) begin
+        plain_q           <= chunk_plain;
+        plus_q            <= chunk_plus;
+        local_generate_q  <= local_generate;
+        local_propagate_q <= local_propagate;
+        block_generate_q  <= block_generate;
+        block_propagate_q <= block_propagate;
+      end
+    end
+
+    // Carries between blocks and chunk select
+    chunk_flags_t carry_in;
+    row_t         total;
+
+    always_comb begin
+      logic block_carry;
+      block_carry = 1'b0;
+      for (int k = 0; k < int'(Blocks); k++) begin
+        for (int j = k * int'(BlockChunks); j < (k + 1) * int'(BlockChunks); j++) begin
+          carry_in[j] = block_carry ? local_propagate_q[j] : local_generate_q[j];
+        end
+        block_carry = block_carry ? block_propagate_q[k] : block_generate_q[k];
+      end
+      for (int j = 0; j < int'(Chunks); j++) begin
+        total[j*ChunkWidth+:ChunkWidth] = carry_in[j] ? plus_q[j*ChunkWidth+:ChunkWidth]
+                                                      : plain_q[j*ChunkWidth+:ChunkWidth];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        total_valid_q <= 1'b0;
+      end else begin
+        total_valid_q <= block_valid_q;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (block_valid_q) begin
+        total_q <= total;
+      end
+    end
+
+    `MK_ASSERT_INIT(WholeBlocks, Chunks % BlockChunks == 0)
+    // A carry with a carry in of zero is also one with a carry in of one
+    `MK_ASSERT(LocalWithinPropagate,
+               block_valid_q |-> (local_generate_q & ~local_propagate_q) == '0, clk_i, rst_ni)
+    `MK_ASSERT(BlockWithinPropagate,
+               block_valid_q |-> (block_generate_q & ~block_propagate_q) == '0, clk_i, rst_ni)
   end
 
   assign valid_o = total_valid_q;
