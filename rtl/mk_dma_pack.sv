@@ -158,8 +158,13 @@ module mk_dma_pack
     end
   end
 
-  assign pts_ready_o = run_q &&
-      (32'(point_count) + 32'(point_flight_q) + 32'(pts_issue_i) + 1 <= PointFifoDepth);
+  // Both charges are compared from registers, so pts_issue_i only selects one
+  logic point_room_one;
+  logic point_room_two;
+
+  assign point_room_one = (32'(point_count) + 32'(point_flight_q) + 1 <= PointFifoDepth);
+  assign point_room_two = (32'(point_count) + 32'(point_flight_q) + 2 <= PointFifoDepth);
+  assign pts_ready_o = run_q && (pts_issue_i ? point_room_two : point_room_one);
 
   // Chunk selection
   logic chunk_valid;
@@ -204,6 +209,7 @@ module mk_dma_pack
   logic [  AxiDataWidth-1:0] rotated;
   logic [AxiStrbWidth-1:0] rotated_mask, in_mask, upper, this_part, over_part;
   logic [AxiDataWidth-1:0] merged;
+  logic [AxiDataWidth-1:0] lo_next;
   logic [AxiStrbWidth-1:0] merged_strb;
   logic [BeatBytesWidth-1:0] fill_sum;
   logic chunk_emit;
@@ -220,9 +226,13 @@ module mk_dma_pack
   assign fill_sum = BeatBytesWidth'(fill_q) + chunk_bytes;
   assign chunk_emit = fill_sum[AxiBeatBytesLog2];
 
+  // The partial beat takes every byte of the chunk. Once a beat goes out, the bytes that stay
+  // in this beat lie outside the new strobes, so the data needs no select on the emit, whose
+  // fan-out would reach all 512 bits.
   always_comb begin
     for (int unsigned b = 0; b < AxiStrbWidth; b++) begin
-      merged[8*b+:8] = this_part[b] ? rotated[8*b+:8] : lo_q[8*b+:8];
+      merged[8*b+:8]  = this_part[b] ? rotated[8*b+:8] : lo_q[8*b+:8];
+      lo_next[8*b+:8] = rotated_mask[b] ? rotated[8*b+:8] : lo_q[8*b+:8];
     end
     merged_strb = lo_strb_q | this_part;
   end
@@ -349,7 +359,7 @@ module mk_dma_pack
           remaining_low[BeatBytesWidth] ? remaining_high_less : remaining_q[ResultLenWidth-1:BeatBytesWidth],
           remaining_low[BeatBytesWidth-1:0]
         };
-        lo_q <= chunk_emit ? rotated : merged;
+        lo_q <= lo_next;
       end
       if (emit) begin
         beat_addr_q <= beat_addr_q + 1'b1;
@@ -381,6 +391,7 @@ module mk_dma_pack
              take && is_int_q && !res_last_i |-> res_bytes_i == BeatBytesWidth'(AxiStrbWidth),
              clk_i, rst_ni)
   `MK_ASSERT(BeatHasStrobes, beat_valid_o |-> beat_strb_o != '0, clk_i, rst_ni)
+  `MK_ASSERT(OverflowOnlyOnEmit, take && !chunk_emit |-> over_part == '0, clk_i, rst_ni)
   `MK_ASSERT(BurstLength,
              beat_valid_o |-> BurstBeatWidth'(beat_addr_q - beat_burst_addr_o) == beat_burst_len_o,
              clk_i, rst_ni)
