@@ -1,9 +1,10 @@
 // AXI4 write engine: result bursts (ID 0) and completion records (ID 1)
 //
-// The packer fills a 32-beat write buffer, and a result burst's AW goes out only once all of
-// its beats are buffered, so W never waits on upstream data. W beats follow the AW order kept
-// in a small FIFO. A failed or aborted store stops issuing, finishes the W beats it owes, waits
-// for its B responses and drops what is left in the buffer.
+// The packer fills a 32-beat write buffer through a beat register, and a result burst's AW goes
+// out only once all of its beats are buffered, so W never waits on upstream data. W beats follow
+// the AW order kept in a small FIFO. B responses are registered before they count. A failed or
+// aborted store stops issuing, finishes the W beats it owes, waits for its B responses and drops
+// what is left in the buffer.
 
 `include "mk_assert.svh"
 
@@ -73,6 +74,7 @@ module mk_dma_wr
   localparam int unsigned MaxWrites = 16;
   localparam int unsigned WriteCountWidth = $clog2(MaxWrites + 1);
   localparam int unsigned BurstQueueDepth = 4;
+  localparam int unsigned BurstCountWidth = $clog2(BurstQueueDepth + 1);
   localparam int unsigned PrefetchDepth = 3;
   localparam int unsigned BufferWidth = AxiStrbWidth + AxiDataWidth;
 
@@ -106,6 +108,7 @@ module mk_dma_wr
   store_state_e state_q, state_d;
   status_e status_q, status_d;
   logic stopping;
+  logic store_end;
 
   // Packer
   logic pack_start;
@@ -128,7 +131,7 @@ module mk_dma_wr
       .cmd_i            (store_cmd_i),
       .runs_i           (store_runs_i),
       .discard_i        (stopping),
-      .finish_i         (store_done_o),
+      .finish_i         (store_end),
       .packed_o         (pack_done),
       .pts_issue_i      (pts_issue_i),
       .pts_valid_i      (pts_valid_i),
@@ -148,36 +151,63 @@ module mk_dma_wr
       .beat_burst_len_o (beat_burst_len)
   );
 
+  // Beat register
+  // The packer's beat is registered before the buffer and the burst ring, so its byte count and
+  // fill decode end at a register. The packer is given room for the beat held here as well.
+  logic                         beat_valid_q;
+  logic                         beat_burst_end_q;
+  logic   [   AxiDataWidth-1:0] beat_data_q;
+  logic   [   AxiStrbWidth-1:0] beat_strb_q;
+  burst_t                       beat_burst_q;
+  logic   [BurstCountWidth-1:0] burst_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q     <= 1'b0;
+      beat_burst_end_q <= 1'b0;
+    end else begin
+      beat_valid_q     <= beat_valid;
+      beat_burst_end_q <= beat_valid && beat_burst_end;
+    end
+  end
+
+  // No enable, because beat_valid_q qualifies them and the emit would drive some 620 enables
+  always_ff @(posedge clk_i) begin
+    beat_data_q  <= beat_data;
+    beat_strb_q  <= beat_strb;
+    beat_burst_q <= '{beat: beat_burst_addr, len: beat_burst_len};
+  end
+
   // Write buffer
   logic [BufferPtrWidth-1:0] buf_wr_q, buf_rd_q;
   logic [BufferCountWidth-1:0] buf_count_q;
   logic [BufferCountWidth-1:0] committed_q;
   logic buf_read, buf_read_q;
   logic [BufferWidth-1:0] buf_rdata;
-  logic burst_full, burst_empty, burst_pop;
-  burst_t burst_in, burst_head;
+  logic burst_empty, burst_pop;
+  burst_t burst_head;
   logic prefetch_empty, prefetch_pop;
   logic [$clog2(PrefetchDepth+1)-1:0] prefetch_count;
   logic [BufferWidth-1:0] prefetch_head;
   logic flush_buffer;
 
-  assign burst_in   = '{beat: beat_burst_addr, len: beat_burst_len};
-  assign beat_ready = (32'(buf_count_q) < BufferBeats) && !burst_full;
+  assign beat_ready = (32'(buf_count_q) + 32'(beat_valid_q) < BufferBeats) &&
+      (32'(burst_count) + 32'(beat_burst_end_q) < BurstQueueDepth);
 
   mk_ram_2p #(
       .Depth(BufferBeats),
       .Width(BufferWidth)
   ) u_buffer (
       .clk_i  (clk_i),
-      .we_i   (beat_valid),
+      .we_i   (beat_valid_q),
       .waddr_i(buf_wr_q),
-      .wdata_i({beat_strb, beat_data}),
+      .wdata_i({beat_strb_q, beat_data_q}),
       .re_i   (buf_read),
       .raddr_i(buf_rd_q),
       .rdata_o(buf_rdata)
   );
 
-  // verilator lint_off PINCONNECTEMPTY  // the fill count is not needed
+  // verilator lint_off PINCONNECTEMPTY  // the room is taken from the count
   mk_fifo #(
       .Width($bits(burst_t)),
       .Depth(BurstQueueDepth)
@@ -185,13 +215,13 @@ module mk_dma_wr
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .flush_i(flush_buffer),
-      .push_i (beat_valid && beat_burst_end),
-      .data_i (burst_in),
-      .full_o (burst_full),
+      .push_i (beat_burst_end_q),
+      .data_i (beat_burst_q),
+      .full_o (),
       .pop_i  (burst_pop),
       .data_o (burst_head),
       .empty_o(burst_empty),
-      .count_o()
+      .count_o(burst_count)
   );
   // verilator lint_on PINCONNECTEMPTY
 
@@ -377,52 +407,59 @@ module mk_dma_wr
       buf_read_q <= 1'b0;
     end else begin
       buf_read_q <= buf_read;
-      if (beat_valid) begin
+      if (beat_valid_q) begin
         buf_wr_q <= buf_wr_q + 1'b1;
       end
       if (buf_read) begin
         buf_rd_q <= buf_rd_q + 1'b1;
       end
-      buf_count_q <= buf_count_q + BufferCountWidth'(beat_valid) - BufferCountWidth'(buf_read);
+      buf_count_q <= buf_count_q + BufferCountWidth'(beat_valid_q) - BufferCountWidth'(buf_read);
       committed_q <= committed_q + (burst_pop ? BufferCountWidth'(burst_head.len) + 1'b1 : '0) -
           BufferCountWidth'(buf_read);
     end
   end
 
   // Write responses
+  // A response counts from its register, so that no AXI input reaches the store's end or the
+  // outputs to the sequencer. The store therefore ends one cycle after its last response.
   logic b_ready_q;
-  logic cpl_rsp_valid_q, cpl_rsp_error_q;
+  logic b_result_q, b_completion_q, b_error_q;
   logic result_error;
+  logic results_settled;
 
   assign b_result = m_axi_bvalid_i && b_ready_q && (m_axi_bid_i == AxiIdWidth'(WrIdResult));
   assign b_completion = m_axi_bvalid_i && b_ready_q && (m_axi_bid_i == AxiIdWidth'(WrIdCompletion));
-  assign result_error = b_result && m_axi_bresp_i[AxiRespErrorBit];
+  assign result_error = b_result_q && b_error_q;
+  assign results_settled = (results_q == WriteCountWidth'(b_result_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_ready_q <= 1'b0;
+      b_result_q <= 1'b0;
+      b_completion_q <= 1'b0;
+      b_error_q <= 1'b0;
       writes_q <= '0;
       results_q <= '0;
-      cpl_rsp_valid_q <= 1'b0;
-      cpl_rsp_error_q <= 1'b0;
     end else begin
       b_ready_q <= 1'b1;
+      b_result_q <= b_result;
+      b_completion_q <= b_completion;
+      b_error_q <= m_axi_bresp_i[AxiRespErrorBit];
       writes_q <= writes_q + WriteCountWidth'(cpl_pop || burst_pop) -
-          WriteCountWidth'(b_result || b_completion);
-      results_q <= results_q + WriteCountWidth'(burst_pop) - WriteCountWidth'(b_result);
-      cpl_rsp_valid_q <= b_completion;
-      cpl_rsp_error_q <= m_axi_bresp_i[AxiRespErrorBit];
+          WriteCountWidth'(b_result_q || b_completion_q);
+      results_q <= results_q + WriteCountWidth'(burst_pop) - WriteCountWidth'(b_result_q);
     end
   end
 
   assign m_axi_bready_o  = b_ready_q;
-  assign cpl_rsp_valid_o = cpl_rsp_valid_q;
-  assign cpl_rsp_error_o = cpl_rsp_error_q;
+  assign cpl_rsp_valid_o = b_completion_q;
+  assign cpl_rsp_error_o = b_error_q;
 
   // Store sequence
   logic store_finished;
-  assign store_finished = pack_done && burst_empty && (buf_count_q == '0) && (results_q == '0);
-  assign flush_buffer   = stopping && (results_q == '0);
+  assign store_finished = pack_done && !beat_valid_q && burst_empty && (buf_count_q == '0) &&
+      results_settled;
+  assign flush_buffer = stopping && results_settled;
 
   always_comb begin
     state_d  = state_q;
@@ -446,7 +483,7 @@ module mk_dma_wr
         end
       end
       StoreStop: begin
-        if (results_q == '0) begin
+        if (results_settled) begin
           state_d = StoreIdle;
         end
       end
@@ -454,18 +491,28 @@ module mk_dma_wr
     endcase
   end
 
+  // The store ends as it returns to idle, after it finished or, once stopped, drained
+  assign store_end = (state_q != StoreIdle) && (state_d == StoreIdle);
+
+  logic ready_q;
+  logic done_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q  <= StoreIdle;
       status_q <= StOk;
+      ready_q  <= 1'b1;
+      done_q   <= 1'b0;
     end else begin
       state_q  <= state_d;
       status_q <= status_d;
+      ready_q  <= (state_d == StoreIdle);
+      done_q   <= store_end;
     end
   end
 
-  assign store_ready_o  = (state_q == StoreIdle);
-  assign store_done_o   = (state_q == StoreRun && state_d == StoreIdle) || flush_buffer;
+  assign store_ready_o  = ready_q;
+  assign store_done_o   = done_q;
   assign store_status_o = status_q;
 
   // Assertions
@@ -482,13 +529,23 @@ module mk_dma_wr
   `MK_ASSERT(WritesInRange, 32'(writes_q) <= MaxWrites && results_q <= writes_q, clk_i, rst_ni)
   `MK_ASSERT(BufferNoOverflow, 32'(buf_count_q) <= BufferBeats, clk_i, rst_ni)
   `MK_ASSERT(CommittedBuffered, committed_q <= buf_count_q, clk_i, rst_ni)
-  `MK_ASSERT(BurstQueueNoOverflow, beat_valid && beat_burst_end |-> !burst_full, clk_i, rst_ni)
+  `MK_ASSERT(BurstQueueNoOverflow, beat_burst_end_q |-> 32'(burst_count) < BurstQueueDepth, clk_i,
+             rst_ni)
+  `MK_ASSERT(BeatRoom, beat_valid_q |-> 32'(buf_count_q) < BufferBeats, clk_i, rst_ni)
+  `MK_ASSERT(BurstEndWithBeat, beat_burst_end_q |-> beat_valid_q, clk_i, rst_ni)
+  `MK_ASSERT(NoBeatWhileStopped, beat_valid |-> !stopping, clk_i, rst_ni)
+  `MK_ASSERT(ReadyIsIdle, store_ready_o == (state_q == StoreIdle), clk_i, rst_ni)
+  `MK_ASSERT(DoneAfterStore, store_done_o |-> state_q == StoreIdle && $past(state_q) != StoreIdle,
+             clk_i, rst_ni)
   `MK_ASSERT(PrefetchNoOverflow, buf_read_q |-> 32'(prefetch_count) < PrefetchDepth, clk_i, rst_ni)
   `MK_ASSERT(WLastPosition,
              w_fire && !worder_head.completion |-> m_axi_wlast_o == (w_beat_q == worder_head.len),
              clk_i, rst_ni)
   `MK_ASSERT(WOnlyAfterAw, m_axi_wvalid_o |-> !worder_empty, clk_i, rst_ni)
-  `MK_ASSERT(BResponseExpected, m_axi_bvalid_i && m_axi_bready_o |-> writes_q != '0, clk_i, rst_ni)
+  `MK_ASSERT(BResponseExpected,
+             m_axi_bvalid_i && m_axi_bready_o |-> 32'(writes_q) > 32'(b_result_q || b_completion_q),
+             clk_i, rst_ni)
+  `MK_ASSERT(ResultResponseExpected, b_result_q |-> results_q != '0, clk_i, rst_ni)
   `MK_ASSERT(BIdKnown, m_axi_bvalid_i && m_axi_bready_o |-> 32'(m_axi_bid_i) < 2, clk_i, rst_ni)
   `MK_ASSERT(CplAligned, cpl_req_valid_i |-> cpl_req_addr_i[CplBytesLog2-1:0] == '0, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(StoreValidKnown, store_valid_i, clk_i, rst_ni)
