@@ -76,6 +76,8 @@ module mk_dma_wr
   localparam int unsigned BurstQueueDepth = 4;
   localparam int unsigned BurstCountWidth = $clog2(BurstQueueDepth + 1);
   localparam int unsigned PrefetchDepth = 3;
+  localparam int unsigned CplQueueDepth = 2;
+  localparam int unsigned CplCountWidth = $clog2(CplQueueDepth + 1);
   localparam int unsigned BufferWidth = AxiStrbWidth + AxiDataWidth;
 
   typedef enum logic [1:0] {
@@ -249,26 +251,37 @@ module mk_dma_wr
   // Completion records
   cpl_req_t cpl_in, cpl_head;
   cpl_beat_t cpl_beat_in, cpl_beat;
-  logic cpl_full, cpl_empty, cpl_pop;
+  logic cpl_full, cpl_empty, cpl_push, cpl_pop;
   logic cpl_beat_full, cpl_beat_empty, cpl_beat_pop;
+  logic [CplCountWidth-1:0] cpl_count;
+  logic cpl_ready_q;
 
-  // verilator lint_off PINCONNECTEMPTY  // the fill count is not needed
   mk_fifo #(
       .Width($bits(cpl_req_t)),
-      .Depth(2)
+      .Depth(CplQueueDepth)
   ) u_cpl (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .flush_i(1'b0),
-      .push_i (cpl_req_valid_i && !cpl_full),
+      .push_i (cpl_push),
       .data_i (cpl_in),
       .full_o (cpl_full),
       .pop_i  (cpl_pop),
       .data_o (cpl_head),
       .empty_o(cpl_empty),
-      .count_o()
+      .count_o(cpl_count)
   );
-  // verilator lint_on PINCONNECTEMPTY
+
+  // The ready is a register that follows the queue's room
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_ready_q <= 1'b1;
+    end else begin
+      cpl_ready_q <= (32'(cpl_count) + 32'(cpl_push) - 32'(cpl_pop) < CplQueueDepth);
+    end
+  end
+
+  assign cpl_push = cpl_req_valid_i && cpl_ready_q;
 
   assign cpl_in = '{
           beat: cpl_req_addr_i[AxiAddrWidth-1:AxiBeatBytesLog2],
@@ -276,7 +289,7 @@ module mk_dma_wr
           record: cpl_req_data_i
       };
   assign cpl_beat_in = '{slot: cpl_head.slot, record: cpl_head.record};
-  assign cpl_req_ready_o = !cpl_full;
+  assign cpl_req_ready_o = cpl_ready_q;
 
   // verilator lint_off PINCONNECTEMPTY  // the fill count is not needed
   mk_fifo #(
@@ -547,6 +560,7 @@ module mk_dma_wr
              clk_i, rst_ni)
   `MK_ASSERT(ResultResponseExpected, b_result_q |-> results_q != '0, clk_i, rst_ni)
   `MK_ASSERT(BIdKnown, m_axi_bvalid_i && m_axi_bready_o |-> 32'(m_axi_bid_i) < 2, clk_i, rst_ni)
+  `MK_ASSERT(CplReadyIsRoom, cpl_ready_q == !cpl_full, clk_i, rst_ni)
   `MK_ASSERT(CplAligned, cpl_req_valid_i |-> cpl_req_addr_i[CplBytesLog2-1:0] == '0, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(StoreValidKnown, store_valid_i, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(CplValidKnown, cpl_req_valid_i, clk_i, rst_ni)
