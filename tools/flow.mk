@@ -142,14 +142,36 @@ SYN_RUN = env SYN_LIBS='$(SYN_LIBS)' SYN_DONT_USE='$(SYN_DONT_USE)' SYN_THREADS=
 BUILD_SEL ?= default
 SYN_TIME := /usr/bin/time -f 'elapsed_s %e peak_kib %M'
 
-.PHONY: synth synth-units synth-builds
+# A build is synthesized with each laid-out unit kept apart with the ports of
+# its text and built once, against the port times of SYN_BORDERS_FILE. The
+# first run of a build writes that file, and later runs keep its times, so a
+# unit's netlist changes only with its own text. Delete the file to take new
+# times. SYN_CACHE_DIR keeps each unit's build for the next run.
+SYN_BUILD_KEEP := mk_agu mk_jobq mk_seq mk_fstep mk_mulmod mk_crr mk_spm mk_swr mk_bu mk_twg \
+  mk_dma_rd mk_dma_wr mk_dma_issue mk_dma_unpack
+SYN_BORDERS_FILE ?= $(abspath $(BUILD))/synth/borders/$(BUILD_SEL).txt
+SYN_CACHE_DIR ?= $(abspath $(BUILD))/synth/cache
+
+.PHONY: synth synth-flat synth-units synth-builds
 synth: | $(BUILD)
-	mkdir -p $(BUILD)/synth/$(BUILD_SEL)
-	$(SYN_TIME) -o $(BUILD)/synth/$(BUILD_SEL)/time.txt \
+	rm -rf $(BUILD)/synth/$(BUILD_SEL) && mkdir -p $(BUILD)/synth/$(BUILD_SEL)
+	$(SYN_TIME) -o $(BUILD)/synth/$(BUILD_SEL)/time.txt env SYN_KEEP='$(SYN_BUILD_KEEP)' \
+	  SYN_BORDERS=$(SYN_BORDERS_FILE) SYN_CACHE=$(SYN_CACHE_DIR) SYN_UNIT_REPORTS=1 \
 	  $(SYN_RUN) mk_engine $(BUILD)/synth/$(BUILD_SEL) $(SYN_SDC) rtl/build_$(BUILD_SEL).f \
 	  >$(BUILD)/synth/$(BUILD_SEL)/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$(BUILD_SEL)/synth.log; exit 1; }
 	@bash tools/synth_summary.sh $(BUILD)/synth/$(BUILD_SEL)
+	@bash tools/synth_paths.sh $(BUILD)/synth/$(BUILD_SEL)
+	@grep -h 'FLOW-110' $(BUILD)/synth/$(BUILD_SEL)/synth.log || true
 	@cat $(BUILD)/synth/$(BUILD_SEL)/time.txt
+
+# The same build flat, as one module, into $(BUILD)/synth/<build>-flat/
+synth-flat: | $(BUILD)
+	mkdir -p $(BUILD)/synth/$(BUILD_SEL)-flat
+	$(SYN_TIME) -o $(BUILD)/synth/$(BUILD_SEL)-flat/time.txt \
+	  $(SYN_RUN) mk_engine $(BUILD)/synth/$(BUILD_SEL)-flat $(SYN_SDC) rtl/build_$(BUILD_SEL).f \
+	  >$(BUILD)/synth/$(BUILD_SEL)-flat/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$(BUILD_SEL)-flat/synth.log; exit 1; }
+	@bash tools/synth_summary.sh $(BUILD)/synth/$(BUILD_SEL)-flat
+	@cat $(BUILD)/synth/$(BUILD_SEL)-flat/time.txt
 
 # Every build in turn, one at a time for memory
 synth-builds:

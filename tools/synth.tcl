@@ -57,16 +57,34 @@ set_dont_use -quiet $env(SYN_DONT_USE)
 if {[info exists env(SYN_KEEP)] && $env(SYN_KEEP) ne ""} {
   set_keep_hierarchy -ports {*}$env(SYN_KEEP)
 }
+
+# SYN_CACHE keeps each kept module's build, so a later run takes those whose text and borders are the same
+if {[info exists env(SYN_CACHE)] && $env(SYN_CACHE) ne ""} {
+  file mkdir $env(SYN_CACHE)
+  set_build_cache $env(SYN_CACHE)
+}
+
 read_rtl {*}$options $sources
 set_design_rules -same_polarity
 read_sdc $sdc
 
+# SYN_BORDERS holds the times at the kept modules' ports from an earlier run. Each kept module is then
+# built against those times, so its netlist follows its own text alone. A first run writes the file.
+set synth_options {}
+set borders_new 0
+if {[info exists env(SYN_BORDERS)] && $env(SYN_BORDERS) ne ""} {
+  if {[file exists $env(SYN_BORDERS)]} {
+    lappend synth_options -borders $env(SYN_BORDERS)
+  } else {
+    set borders_new 1
+  }
+}
+
 # SYN_STAGES keeps the steps for the equivalence checker's hints
 if {[info exists env(SYN_STAGES)] && $env(SYN_STAGES) ne ""} {
-  synthesize -stages $env(SYN_STAGES)
-} else {
-  synthesize
+  lappend synth_options -stages $env(SYN_STAGES)
 }
+synthesize {*}$synth_options
 
 file mkdir $out
 write_netlist $out/$top.v
@@ -74,6 +92,14 @@ report_checks -path_count 5 > $out/timing.rpt
 report_cell_usage > $out/cells.rpt
 report_results > $out/results.rpt
 report_estimate > $out/estimate.rpt
+if {[info exists env(SYN_KEEP)] && $env(SYN_KEEP) ne ""} {
+  report_borders > $out/borders.txt
+  if {$borders_new} {
+    file mkdir [file dirname $env(SYN_BORDERS)]
+    file copy $out/borders.txt $env(SYN_BORDERS)
+  }
+  report_cache > $out/cache.txt
+}
 
 # One line for the make target to check and print
 set cells 0
@@ -92,3 +118,66 @@ set fh [open $out/summary.txt w]
 puts $fh [format "top %s cells %d boxes %d area %.1f wns %.1f tns %.1f" $top $cells $boxes $area \
   [worst_slack -max] [total_negative_slack -max]]
 close $fh
+
+# SYN_UNIT_REPORTS: the worst path inside each kept module (once for each module) and the worst path
+# that leaves each kept instance for another instance or the logic around them (paths.txt lists the reports)
+if {[info exists env(SYN_UNIT_REPORTS)] && $env(SYN_UNIT_REPORTS)} {
+  set module_of [dict create]
+  set fh [open $out/$top.v]
+  set in_top 0
+  while {[gets $fh line] >= 0} {
+    if {[regexp "^module $top\\(" $line]} {
+      set in_top 1
+    } elseif {$in_top && [regexp {^  (mk_\S+) \\?(\S+) +\($} $line -> module inst]} {
+      dict set module_of $inst $module
+    } elseif {$in_top && $line eq "endmodule"} {
+      break
+    }
+  }
+  close $fh
+
+  # Paths start and end at registers and RAM boxes, so only those are listed
+  set around {}
+  set members [dict create]
+  foreach cell [get_cells *] {
+    if {![regexp {^(DFF|ASYNC_DFF|DHL|DLL|mk_ram)} [get_property $cell ref_name]]} {
+      continue
+    }
+    set name [get_full_name $cell]
+    set slash [string first / $name]
+    set inst [string range $name 0 [expr {$slash - 1}]]
+    if {$slash > 0 && [dict exists $module_of $inst]} {
+      dict lappend members $inst $cell
+    } else {
+      lappend around $cell
+    }
+  }
+
+  file mkdir $out/paths
+  set list [open $out/paths.txt w]
+  set done {}
+  dict for {inst cells} $members {
+    set module [dict get $module_of $inst]
+    set name [regsub {__[0-9a-f]+$} $module {}]
+    set file [string map {[ _ ] _ . _} $inst]
+    if {$module ni $done} {
+      lappend done $module
+      report_checks -from $cells -to $cells > $out/paths/inside_$file.rpt
+      puts $list "inside $name $inst $out/paths/inside_$file.rpt"
+    }
+    set others $around
+    dict for {other other_cells} $members {
+      if {$other ne $inst} {
+        lappend others {*}$other_cells
+      }
+    }
+    report_checks -from $cells -to $others > $out/paths/border_$file.rpt
+    puts $list "border $name $inst $out/paths/border_$file.rpt"
+  }
+  if {[llength $around]} {
+    set registers [concat $around {*}[dict values $members]]
+    report_checks -from $around -to $registers > $out/paths/border_around.rpt
+    puts $list "border around around $out/paths/border_around.rpt"
+  }
+  close $list
+}
