@@ -120,7 +120,8 @@ puts $fh [format "top %s cells %d boxes %d area %.1f wns %.1f tns %.1f" $top $ce
 close $fh
 
 # SYN_UNIT_REPORTS: the worst path inside each kept module (once for each module) and the worst path
-# that leaves each kept instance for another instance or the logic around them (paths.txt lists the reports)
+# that leaves each kept instance for another instance or the logic around them (paths.txt lists the reports,
+# by their names in the output folder)
 if {[info exists env(SYN_UNIT_REPORTS)] && $env(SYN_UNIT_REPORTS)} {
   set module_of [dict create]
   set fh [open $out/$top.v]
@@ -163,7 +164,7 @@ if {[info exists env(SYN_UNIT_REPORTS)] && $env(SYN_UNIT_REPORTS)} {
     if {$module ni $done} {
       lappend done $module
       report_checks -from $cells -to $cells > $out/paths/inside_$file.rpt
-      puts $list "inside $name $inst $out/paths/inside_$file.rpt"
+      puts $list "inside $name $inst paths/inside_$file.rpt"
     }
     set others $around
     dict for {other other_cells} $members {
@@ -172,12 +173,12 @@ if {[info exists env(SYN_UNIT_REPORTS)] && $env(SYN_UNIT_REPORTS)} {
       }
     }
     report_checks -from $cells -to $others > $out/paths/border_$file.rpt
-    puts $list "border $name $inst $out/paths/border_$file.rpt"
+    puts $list "border $name $inst paths/border_$file.rpt"
   }
   if {[llength $around]} {
     set registers [concat $around {*}[dict values $members]]
     report_checks -from $around -to $registers > $out/paths/border_around.rpt
-    puts $list "border around around $out/paths/border_around.rpt"
+    puts $list "border around around paths/border_around.rpt"
   }
   close $list
 }

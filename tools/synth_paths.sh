@@ -6,7 +6,8 @@ dir=$1
 test -s "$dir/paths.txt" || { echo "no paths.txt in $dir" >&2; exit 1; }
 printf '%-7s %-14s %-34s %9s %6s  %s\n' kind module instance slack_ps depth 'worst path'
 worst_border=
-while read -r kind module inst report; do
+while read -r kind module inst name; do
+  report=$dir/$name
   test -f "$report" || { echo "missing report $report" >&2; exit 1; }
   if grep -q '^no path is found' "$report"; then
     printf '%-7s %-14s %-34s %9s %6s  %s\n' "$kind" "$module" "$inst" none - -
