@@ -29,7 +29,8 @@ VERILATOR_SIM := $(VERILATOR) --binary --assert --timing -Wno-fatal -Wno-lint -W
 VERILATOR_TOP := $(subst OPT_FAST=-O0,OPT_FAST=-O1,$(VERILATOR_SIM))
 COVERAGE_DIR := $(BUILD)/coverage
 
-.PHONY: all lint test event-tests elab model fstep-model fstep-model-quick unit top-verilator coverage formal formal-deep mutants clean
+.PHONY: all lint test event-tests elab model fstep-model fstep-model-quick unit top-verilator coverage formal formal-deep mutants \
+  unit-borders clean
 all: lint test elab
 
 include tools/flow.mk
@@ -294,6 +295,15 @@ formal: | $(BUILD)
 
 formal-deep: | $(BUILD)
 	nice bash dv/formal/run.sh $(CURDIR)/$(BUILD)/formal $(FORMAL_JOBS) deep
+
+# Logic depth of every signal between units, from the netlist of make synth
+# BUILD_SEL=<build> (Synthesis and layout, section Unit borders)
+unit-borders:
+	test -s $(BUILD)/synth/$(BUILD_SEL)/mk_engine.v || { echo "no netlist: run make synth BUILD_SEL=$(BUILD_SEL)"; exit 1; }
+	$(PYTHON) syn/unit_borders.py $(BUILD)/synth/$(BUILD_SEL)/mk_engine.v mk_engine $(SYN_LIBS) \
+	  >$(BUILD)/synth/$(BUILD_SEL)/unit_borders.tsv
+	@echo "open borders: $$(grep -c ^open $(BUILD)/synth/$(BUILD_SEL)/unit_borders.tsv)"
+	@head -16 $(BUILD)/synth/$(BUILD_SEL)/unit_borders.tsv | column -t -s '	'
 
 clean:
 	rm -rf $(BUILD)
