@@ -120,17 +120,23 @@ puts $fh [format "top %s cells %d boxes %d area %.1f wns %.1f tns %.1f" $top $ce
 close $fh
 
 # SYN_UNIT_REPORTS: the worst path inside each kept module (once for each module) and the worst path
-# that leaves each kept instance for another instance or the logic around them (paths.txt lists the reports,
-# by their names in the output folder)
+# that leaves each kept instance for any register (paths.txt lists the reports, by their names in the
+# output folder)
 if {[info exists env(SYN_UNIT_REPORTS)] && $env(SYN_UNIT_REPORTS)} {
   set module_of [dict create]
+  set nets_of [dict create]
   set fh [open $out/$top.v]
   set in_top 0
+  set inst ""
   while {[gets $fh line] >= 0} {
     if {[regexp "^module $top\\(" $line]} {
       set in_top 1
     } elseif {$in_top && [regexp {^  (mk_\S+) \\?(\S+) +\($} $line -> module inst]} {
       dict set module_of $inst $module
+    } elseif {$in_top && $inst ne "" && [string match "    .*" $line]} {
+      dict lappend nets_of $inst {*}[regexp -all -inline {\m_[0-9]+_\M} $line]
+    } elseif {$in_top && $line eq "  );"} {
+      set inst ""
     } elseif {$in_top && $line eq "endmodule"} {
       break
     }
@@ -156,27 +162,47 @@ if {[info exists env(SYN_UNIT_REPORTS)] && $env(SYN_UNIT_REPORTS)} {
 
   file mkdir $out/paths
   set list [open $out/paths.txt w]
+  set registers [concat $around {*}[dict values $members]]
   set done {}
   dict for {inst cells} $members {
     set module [dict get $module_of $inst]
     set name [regsub {__[0-9a-f]+$} $module {}]
     set file [string map {[ _ ] _ . _} $inst]
-    if {$module ni $done} {
-      lappend done $module
-      report_checks -from $cells -to $cells > $out/paths/inside_$file.rpt
-      puts $list "inside $name $inst paths/inside_$file.rpt"
-    }
-    set others $around
-    dict for {other other_cells} $members {
-      if {$other ne $inst} {
-        lappend others {*}$other_cells
+
+    # The pins outside the unit on its port nets: every path that leaves the unit passes one
+    set outside {}
+    if {[dict exists $nets_of $inst]} {
+      foreach pin [get_pins -of_objects [get_nets [dict get $nets_of $inst]]] {
+        if {[string first "$inst/" [get_full_name $pin]] != 0} {
+          lappend outside $pin
+        }
       }
     }
-    report_checks -from $cells -to $others > $out/paths/border_$file.rpt
+
+    # Inside a unit: those pins are cut, so no path leaves and comes back
+    if {$module ni $done} {
+      lappend done $module
+      if {[llength $outside]} {
+        set_disable_timing $outside
+      }
+      report_checks -from $cells -to $cells > $out/paths/inside_$file.rpt
+      if {[llength $outside]} {
+        unset_disable_timing $outside
+      }
+      puts $list "inside $name $inst paths/inside_$file.rpt"
+    }
+
+    # Leaving a unit: through those pins to any register, its own included
+    if {[llength $outside]} {
+      report_checks -from $cells -through $outside -to $registers > $out/paths/border_$file.rpt
+    } else {
+      set fh [open $out/paths/border_$file.rpt w]
+      puts $fh "no path is found"
+      close $fh
+    }
     puts $list "border $name $inst paths/border_$file.rpt"
   }
   if {[llength $around]} {
-    set registers [concat $around {*}[dict values $members]]
     report_checks -from $around -to $registers > $out/paths/border_around.rpt
     puts $list "border around around paths/border_around.rpt"
   }
