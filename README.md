@@ -90,7 +90,8 @@ map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 | `make edge-long` | the arithmetic edge tests at every N from 256 to 65,536 (dv/tests/edge_long.txt) |
 | `make random-long-dp1`, `make random-long-nocarry`, `make edge-long-dp1`, `make edge-long-nocarry` | the same two lists on a reduced build |
 | `make formal-deep`, `make formal-sim` | the proofs of dv/formal/deep.txt; the proof harnesses' properties as concurrent assertions in the event simulator |
-| `make synth BUILD_SEL=default\|dp1\|nocarry\|layout`, `make synth-units` | synthesis and timing at the slow corner of a build or of each unit |
+| `make synth BUILD_SEL=default\|dp1\|nocarry\|layout`, `make synth-flat BUILD_SEL=...`, `make synth-units` | synthesis and timing at the slow corner of a build with its laid-out units kept apart, of a build flat, or of each unit alone |
+| `make unit-borders BUILD_SEL=...` | logic depth of every signal between units, from the netlist of `make synth` |
 | `make pnr`, `make equiv` | layout of units of the layout build, and equivalence of each routed netlist with its RTL |
 | `make gate-top`, `make gate-reset` | a top-level test on the synthesized netlist of the layout build, and its reset from unknown values |
 
@@ -128,10 +129,10 @@ were run on; syn/README.rst has the details.
 | operand read bus use, two integer operands, b = 24, N = 65,536 | none given | 86.6 % | `make unit-dma` |
 | result write bus use, N = 65,536 points | 90 % | 100.0 % | `make test` (perf_ntt_65536) |
 | large jobs at 2^18, default build, first read to last write response, 200-cycle reads | none given (the plan's estimate for the multiply: about 345,000 cycles) | `INT_MUL` of two 1,179,648-bit operands 350,853 (all-ones at b = 23: 351,061), `POLY_NEGACYCLIC` 334,876, `NTT_FWD` 212,074, `NTT_INV` 216,687, RTL of a38ec7d | `make perf-large` |
-| worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +102.0 ps (layout estimate +20 ps), commit 1e056b7 | `make synth BUILD_SEL=default` |
-| worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +38.5 ps (layout estimate +7 ps), commit 1e056b7 | `make synth BUILD_SEL=layout` |
-| worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | one-datapath +62.2 ps (layout estimate +9 ps), no-carry +143.6 ps (layout estimate +6 ps), commit 1e056b7 | `make synth BUILD_SEL=dp1`, `nocarry` |
-| worst setup slack, whole builds with large jobs connected | ≥ 0 ps | missed: layout build −42.3 ps on f925cb7 (job queue fetch address registered; worst path now in carry resolution), −187.0 ps on b5c9a25; default build −34.4 ps on b558fd1 and −63.9 ps on 2e07857; one-datapath build +110.6 ps on 2e07857; no-carry build not run; see known issues | `make synth BUILD_SEL=<build>` |
+| worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +102.0 ps (layout estimate +20 ps), commit 1e056b7 | `make synth BUILD_SEL=default`, flat (now `make synth-flat`) |
+| worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +38.5 ps (layout estimate +7 ps), commit 1e056b7 | `make synth BUILD_SEL=layout`, flat (now `make synth-flat`) |
+| worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | one-datapath +62.2 ps (layout estimate +9 ps), no-carry +143.6 ps (layout estimate +6 ps), commit 1e056b7 | `make synth BUILD_SEL=dp1`, `nocarry`, flat (now `make synth-flat`) |
+| worst setup slack, whole builds with large jobs connected | ≥ 0 ps | missed: layout build −42.3 ps on f925cb7 (job queue fetch address registered; worst path now in carry resolution), −187.0 ps on b5c9a25; default build −34.4 ps on b558fd1 and −63.9 ps on 2e07857; one-datapath build +110.6 ps on 2e07857; no-carry build not run; see known issues. With the laid-out units kept apart: layout build −67.3 ps on bfacc8d, on a path between units | `make synth BUILD_SEL=<build>`, flat (now `make synth-flat`); the last figure `make synth BUILD_SEL=layout` |
 | worst setup slack of each unit on its own | ≥ 0 ps | +73.1 ps (mk_crr) to +500.7 ps (mk_bu), every unit met, commit 1e056b7 | `make synth-units` |
 | units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | all 13 runs meet every check, nine units and the DMA's four sub-units, each on a commit whose RTL of that unit is the final RTL (table below); the whole engine and the DMA's own top were not laid out | `make pnr-unit-<unit>` |
 | units laid out again on the RTL of large jobs, 2,500 ps, every net routed, no DRC, no negative setup or hold at WC and BC, and proved equal | every changed unit | met by `mk_fstep`, `mk_swr`, `mk_bu`, `mk_twg`, `mk_agu`, `mk_jobq`, `mk_spm`, `mk_mulmod` (f19a332), `mk_crr` (2e07857), `mk_dma_unpack` and `mk_dma_issue` (b5c9a25), table in syn/README.rst; not run for `mk_seq`, `mk_dma_rd`, `mk_dma_wr`, and for `mk_jobq` after its fetch address change | `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
@@ -256,7 +257,12 @@ stands between main and release 1.1, which adds large jobs, is marked (1.1).
   default, one-datapath and no-carry builds were not synthesized on that
   RTL. These were the round's attempts: the chunk engine's issue from
   registered status, then the split low add, the unpacker's enables and the
-  fetch address register.
+  fetch address register. All of these were flat runs (now `make
+  synth-flat`). `make synth` now keeps the laid-out units apart, each built
+  against stored port times, and on bfacc8d the layout build misses by
+  67.3 ps (total -196.6 ps) on the sequencer's pass abort into an address
+  generator, a path between units. Inside the units only the sequencer
+  misses (-31.1 ps, `slot_q` to `hazard_b_q`).
 - (1.1) An `INT_MUL` of two 1,179,648-bit operands at 2^18 takes 350,853
   cycles from its first read to its last write response in the default build
   (351,061 with all-ones operands at b = 23, `make perf-large`, RTL of
