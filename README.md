@@ -132,7 +132,7 @@ were run on; syn/README.rst has the details.
 | worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +102.0 ps (layout estimate +20 ps), commit 1e056b7 | `make synth BUILD_SEL=default`, flat (now `make synth-flat`) |
 | worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +38.5 ps (layout estimate +7 ps), commit 1e056b7 | `make synth BUILD_SEL=layout`, flat (now `make synth-flat`) |
 | worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | one-datapath +62.2 ps (layout estimate +9 ps), no-carry +143.6 ps (layout estimate +6 ps), commit 1e056b7 | `make synth BUILD_SEL=dp1`, `nocarry`, flat (now `make synth-flat`) |
-| worst setup slack, whole builds with large jobs connected | ≥ 0 ps | missed: layout build −42.3 ps on f925cb7 (job queue fetch address registered; worst path now in carry resolution), −187.0 ps on b5c9a25; default build −34.4 ps on b558fd1 and −63.9 ps on 2e07857; one-datapath build +110.6 ps on 2e07857; no-carry build not run; see known issues. With the laid-out units kept apart: layout build −67.3 ps on bfacc8d, on a path between units | `make synth BUILD_SEL=<build>`, flat (now `make synth-flat`); the last figure `make synth BUILD_SEL=layout` |
+| worst setup slack, whole builds with large jobs connected | ≥ 0 ps | missed: layout build −42.3 ps on f925cb7 (job queue fetch address registered; worst path now in carry resolution), −187.0 ps on b5c9a25; default build −34.4 ps on b558fd1 and −63.9 ps on 2e07857; one-datapath build +110.6 ps on 2e07857; no-carry build not run; see known issues. With the laid-out units kept apart: layout build −67.3 ps on bfacc8d, on a path between units; default build −125.4 ps on bfacc8d, inside the load control | `make synth BUILD_SEL=<build>`, flat (now `make synth-flat`); the last two `make synth BUILD_SEL=layout`, `default` |
 | worst setup slack of each unit on its own | ≥ 0 ps | +73.1 ps (mk_crr) to +500.7 ps (mk_bu), every unit met, commit 1e056b7 | `make synth-units` |
 | units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | all 13 runs meet every check, nine units and the DMA's four sub-units, each on a commit whose RTL of that unit is the final RTL (table below); the whole engine and the DMA's own top were not laid out | `make pnr-unit-<unit>` |
 | units laid out again on the RTL of large jobs, 2,500 ps, every net routed, no DRC, no negative setup or hold at WC and BC, and proved equal | every changed unit | met by `mk_fstep`, `mk_swr`, `mk_bu`, `mk_twg`, `mk_agu`, `mk_jobq`, `mk_spm`, `mk_mulmod` (f19a332), `mk_crr` (2e07857), `mk_dma_unpack` and `mk_dma_issue` (b5c9a25), table in syn/README.rst; not run for `mk_seq`, `mk_dma_rd`, `mk_dma_wr`, and for `mk_jobq` after its fetch address change | `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
@@ -262,7 +262,9 @@ stands between main and release 1.1, which adds large jobs, is marked (1.1).
   against stored port times, and on bfacc8d the layout build misses by
   67.3 ps (total -196.6 ps) on the sequencer's pass abort into an address
   generator, a path between units. Inside the units only the sequencer
-  misses (-31.1 ps, `slot_q` to `hazard_b_q`).
+  misses (-31.1 ps, `slot_q` to `hazard_b_q`). The default build misses by
+  125.4 ps (total -872.2 ps) inside the DMA's load control (`cmd_q` to
+  `row_end_q`), and its sequencer by 8.0 ps.
 - (1.1) An `INT_MUL` of two 1,179,648-bit operands at 2^18 takes 350,853
   cycles from its first read to its last write response in the default build
   (351,061 with all-ones operands at b = 23, `make perf-large`, RTL of
