@@ -47,28 +47,28 @@ module mk_dma_rd
     output logic                      desc_rsp_error_o,
 
     // Load control, one per scratchpad
-    input  logic [1:0]                    round_req_i,
-    input  logic [1:0]                    round_active_i,
-    output logic [1:0]                    round_gnt_o,
-    input  logic [1:0]                    burst_valid_i,
-    output logic [1:0]                    burst_ready_o,
-    input  logic [1:0][BeatAddrWidth-1:0] burst_beat_i,
-    input  logic [1:0][BurstLenWidth-1:0] burst_len_i,
-    input  logic [1:0][ LaneIdxWidth-1:0] burst_lane_i,
-    input  logic [1:0][SlotAddrWidth-1:0] burst_addr_i,
-    input  logic [1:0]                    load_end_i,
-    output logic [1:0]                    read_error_o,
-    output logic [1:0]                    drained_o,
+    input  logic [MaxDatapaths-1:0]                    round_req_i,
+    input  logic [MaxDatapaths-1:0]                    round_active_i,
+    output logic [MaxDatapaths-1:0]                    round_gnt_o,
+    input  logic [MaxDatapaths-1:0]                    burst_valid_i,
+    output logic [MaxDatapaths-1:0]                    burst_ready_o,
+    input  logic [MaxDatapaths-1:0][BeatAddrWidth-1:0] burst_beat_i,
+    input  logic [MaxDatapaths-1:0][BurstLenWidth-1:0] burst_len_i,
+    input  logic [MaxDatapaths-1:0][ LaneIdxWidth-1:0] burst_lane_i,
+    input  logic [MaxDatapaths-1:0][SlotAddrWidth-1:0] burst_addr_i,
+    input  logic [MaxDatapaths-1:0]                    load_end_i,
+    output logic [MaxDatapaths-1:0]                    read_error_o,
+    output logic [MaxDatapaths-1:0]                    drained_o,
 
     // Unpackers
-    input  logic [             1:0]                    release_i,
-    input  logic [             1:0]                    gather_req_i,
-    input  logic [             1:0][RoundTagWidth-1:0] gather_round_i,
-    input  logic [             1:0][SlotAddrWidth-1:0] gather_addr_i,
-    output logic [             1:0]                    gather_gnt_o,
-    output logic [             1:0]                    gather_valid_o,
+    input  logic [MaxDatapaths-1:0]                    release_i,
+    input  logic [MaxDatapaths-1:0]                    gather_req_i,
+    input  logic [MaxDatapaths-1:0][RoundTagWidth-1:0] gather_round_i,
+    input  logic [MaxDatapaths-1:0][SlotAddrWidth-1:0] gather_addr_i,
+    output logic [MaxDatapaths-1:0]                    gather_gnt_o,
+    output logic [MaxDatapaths-1:0]                    gather_valid_o,
     output logic [AxiDataWidth-1:0]                    gather_data_o,
-    output logic [             1:0]                    arrive_valid_o,
+    output logic [MaxDatapaths-1:0]                    arrive_valid_o,
     output logic [LaneIdxWidth-1:0]                    arrive_lane_o
 );
 
@@ -92,7 +92,7 @@ module mk_dma_rd
   logic ar_take_burst;
   logic burst_sel;
   logic [ReadCountWidth-1:0] reads_q;
-  logic [1:0][ReadCountWidth-1:0] load_reads_q;
+  logic [MaxDatapaths-1:0][ReadCountWidth-1:0] load_reads_q;
   logic [AxiIdWidth-1:0] ar_id_q;
   logic [AxiAddrWidth-1:0] ar_addr_q;
   logic [AxiLenWidth-1:0] ar_len_q;
@@ -121,7 +121,7 @@ module mk_dma_rd
   always_ff @(posedge clk_i) begin
     if (ar_take_desc) begin
       ar_id_q   <= AxiIdWidth'(RdIdRing);
-      ar_addr_q <= {desc_req_addr_i[AxiAddrWidth-1:AxiBeatBytesLog2], 6'd0};
+      ar_addr_q <= {desc_req_addr_i[AxiAddrWidth-1:AxiBeatBytesLog2], AxiBeatBytesLog2'(0)};
       ar_len_q  <= '0;
     end else if (ar_take_burst) begin
       ar_id_q   <= AxiIdWidth'(RdIdOperand);
@@ -240,8 +240,8 @@ module mk_dma_rd
   // Round slots
   logic [Slots-1:0] busy_q, busy_d;
   logic [Slots-1:0] owner_q;
-  logic [1:0][RoundTags-1:0][SlotIdxWidth-1:0] slot_of_q;
-  logic [1:0][RoundTagWidth-1:0] alloc_tag_q, head_tag_q;
+  logic [MaxDatapaths-1:0][RoundTags-1:0][SlotIdxWidth-1:0] slot_of_q;
+  logic [MaxDatapaths-1:0][RoundTagWidth-1:0] alloc_tag_q, head_tag_q;
   logic last_gnt_q;
   logic have_free;
   logic [SlotIdxWidth-1:0] free_slot;
@@ -305,8 +305,8 @@ module mk_dma_rd
 
   // The unpacker of the older head round has the gather port first. Sharing it evenly would
   // stretch both rounds to twice their read time and keep two slots from the issue side.
-  logic [1:0][SlotIdxWidth-1:0] head_slot;
-  logic [1:0] holds_round;
+  logic [MaxDatapaths-1:0][SlotIdxWidth-1:0] head_slot;
+  logic [MaxDatapaths-1:0] holds_round;
   logic head_older;
   logic gather_first_q;
 
@@ -373,7 +373,7 @@ module mk_dma_rd
   logic gather_any;
   logic [SlotIdxWidth-1:0] gather_slot;
   logic [SlotIdxWidth-1:0] gather_slot_q;
-  logic [1:0] gather_valid_q;
+  logic [MaxDatapaths-1:0] gather_valid_q;
   logic [Slots-1:0][AxiDataWidth-1:0] slot_rdata;
 
   always_comb begin
@@ -416,7 +416,7 @@ module mk_dma_rd
   end
 
   assign gather_valid_o = gather_valid_q;
-  // Three slots: select with a case so that the unused fourth code reads zero
+  // Three slots: the loop matches codes 0 to 2 alone and leaves the unused fourth code at zero
   always_comb begin
     gather_data_o = '0;
     for (int i = 0; i < Slots; i++) begin
@@ -455,6 +455,15 @@ module mk_dma_rd
   `MK_ASSERT(ReadHeldSlot, gather_any |-> busy_q[gather_slot] && owner_q[gather_slot] == gather_sel,
              clk_i, rst_ni)
   `MK_ASSERT(OneRoundActive, round_active_i != 2'b11, clk_i, rst_ni)
+  // Round and gather grants: one at a time and only on a request. The load control registers
+  // its round request from its next state, so a granted load asks no more in the next cycle.
+  `MK_ASSERT(RoundGrantOne, $onehot0(round_gnt_o), clk_i, rst_ni)
+  `MK_ASSERT(RoundGrantOnRequest, (round_gnt_o & ~round_req_i) == '0, clk_i, rst_ni)
+  for (genvar s = 0; s < 2; s++) begin : g_round_checks
+    `MK_ASSERT(RoundGrantOnce, round_gnt_o[s] |=> !round_req_i[s], clk_i, rst_ni)
+  end
+  `MK_ASSERT(GatherGrantOnRequest, (gather_gnt_o & ~gather_req_i) == '0, clk_i, rst_ni)
+  `MK_ASSERT(GatherGrantOne, $onehot0(gather_gnt_o), clk_i, rst_ni)
   `MK_ASSERT(BurstFromActive, burst_valid_i != '0 |-> (burst_valid_i & ~round_active_i) == '0,
              clk_i, rst_ni)
   `MK_ASSERT_KNOWN(DescReqKnown, desc_req_valid_i, clk_i, rst_ni)
