@@ -560,9 +560,26 @@ module mk_dma_issue
   assign load_ready_o = (state_q == LoadIdle);
   assign load_done_o = (state_q == LoadDrain) && drained_i;
   assign load_status_o = status_q;
-  assign round_req_o = (state_q == LoadRound) && !stop && (remaining_q != '0) && !round_hold_i;
   assign round_active_o = (state_q == LoadIssue);
   assign halt_o = stop;
+
+  // The round request leaves from a register, loaded from the next state so that the arbiter
+  // sees it in the same cycle as the state it stands for. The burst that sends the load's last
+  // beats ends it. A hold that lifts is seen a cycle late, which only delays the request.
+  logic round_req_q;
+  logic last_burst;
+
+  assign last_burst = burst_fire && (remaining_q == TotalWidth'(out_len_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_req_q <= 1'b0;
+    end else begin
+      round_req_q <= (state_d == LoadRound) && (remaining_q != '0) && !last_burst && !round_hold_i;
+    end
+  end
+
+  assign round_req_o = round_req_q;
 
   // Chunk order. A chunk or linear load stays open until its last round has been granted, and
   // the other channel's holds its requests meanwhile. Counting the grants rather than waiting
@@ -622,6 +639,10 @@ module mk_dma_issue
   `MK_ASSERT(SelectAfterUpdate, select |-> !(out_valid_q && out_lane_q == issue_lane_q), clk_i,
              rst_ni)
   `MK_ASSERT(GrantOnlyOnRequest, round_gnt_i |-> round_req_o, clk_i, rst_ni)
+  `MK_ASSERT(RoundRequestHold, round_req_o && !round_gnt_i |=> round_req_o || stop, clk_i, rst_ni)
+  `MK_ASSERT(RoundRequestState,
+             round_req_o |-> state_q == LoadRound && !stop && remaining_q != '0 && !round_hold_i,
+             clk_i, rst_ni)
   `MK_ASSERT(GrantsWithinPlan, round_gnt_i |-> granted_q < plan_rounds_o, clk_i, rst_ni)
   // The relative plan holds every lane of a load within 2^(MaxLogN+4) bytes. A chunk load may
   // be one size larger, for the negacyclic forward cross of a chunk of N1 points.
