@@ -84,9 +84,10 @@ module mk_dma_unpack
   logic [Lanes-1:0][PosWidth-1:0] pos_q;
   logic [Lanes-1:0][BeatCountWidth-1:0] requested_q, arrived_q;
   logic [Lanes-1:0][1:0] inflight_q;
+  logic [Lanes-1:0] fetch_left_q;
 
   logic [Lanes-1:0] active;
-  logic [Lanes-1:0] eligible;
+  logic [Lanes-1:0] eligible, eligible_on_pop;
   logic [Lanes-1:0] zero_fill;
   logic [Lanes-1:0] lane_ready;
   logic [Lanes-1:0] pop;
@@ -95,8 +96,9 @@ module mk_dma_unpack
   // Linear reads: beat t of the operand is beat 16 * (t div 256) + t mod 16 of lane t[7:4]. Beat
   // t completes realigned beat t - 1, so a load takes 2^(log_n-3) + 1 beats, the ones past the
   // operand's last beat as zeros without a read. The beat that completes the last realigned beat
-  // of a group of four waits until the output stage is empty, so that it can land there two
-  // cycles later, which no other landing can reach first because such beats are four apart.
+  // of a group of four waits until the output stage is empty or hands its words on, so that it
+  // can land there two or more cycles later, which no other landing can reach first because such
+  // beats are four apart. Only the request's valid waits on that, not the lane it picks.
   localparam int unsigned RoundBeatBits = $clog2(MaxBurstBeats);
   localparam int unsigned BeatBytes = AxiDataWidth / 8;
   localparam int unsigned PointBytesLog2 = $clog2(PointWidth / 8);
@@ -105,42 +107,70 @@ module mk_dma_unpack
   logic [LinearCountWidth-1:0] realigned_q;
   logic [LaneIdxWidth-1:0] linear_lane;
   logic [Lanes-1:0] linear_pick;
-  logic linear_fourth, linear_land, linear_zero, zero_return_q;
+  logic linear_fourth, linear_land, linear_zero, linear_room, zero_return_q;
   logic s2_valid_q;
+  logic req_valid_q;
+  logic linear_q, narrow_q;
+  logic handed;
+  logic delivered;
 
   assign linear_total = (LinearCountWidth'(1) << (plan_log_n_i - log_n_t'(3))) + 1'b1;
   assign linear_lane = linear_requested_q[RoundBeatBits+:LaneIdxWidth];
   assign linear_fourth = (linear_requested_q[1:0] == 2'd0) && (linear_requested_q != '0);
-  assign linear_pick = (!linear_fourth || !s2_valid_q) ? Lanes'(1) << linear_lane : '0;
-  assign linear_zero = run_q && plan_linear_i && !halt_i &&
-      (linear_requested_q >= plan_linear_beats_i) && (linear_requested_q != linear_total) &&
-      (!linear_fourth || !s2_valid_q);
+  assign linear_pick = Lanes'(1) << linear_lane;
+  assign linear_room = !linear_fourth || !s2_valid_q || delivered;
+  assign linear_zero = run_q && linear_q && !halt_i && !req_valid_q && linear_room &&
+      (linear_requested_q >= plan_linear_beats_i) && (linear_requested_q != linear_total);
 
-  logic [9:0] step_bits;
   logic step;
   logic enable;
-  logic [PairWidth:0] pairs_total;
+  logic [PosWidth:0] step_bits_q;
+  logic [PairWidth:0] pairs_total_q;
   logic [PairWidth:0] pairs_issued_q, pairs_done_q;
+  logic [SplitLogWidth-1:0] spread_q;
+  logic datapath_q;
 
-  assign step_bits   = plan_is_int_i ? 10'(plan_digit_bits_i) << 1 : 10'(2 * PointWidth);
-  assign pairs_total = (PairWidth + 1)'(1) << (plan_log_n_i - log_n_t'(5));
+  // Plan fields held from the plan's start, so that the step, the stage enable and the lane source
+  // select start from registers here rather than from the load control's command
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_bits_q <= '0;
+      pairs_total_q <= '0;
+      spread_q <= '0;
+      datapath_q <= 1'b0;
+      linear_q <= 1'b0;
+      narrow_q <= 1'b0;
+    end else if (plan_start_i) begin
+      step_bits_q <= plan_is_int_i ? (PosWidth + 1)'(plan_digit_bits_i) << 1
+                                   : (PosWidth + 1)'(2 * PointWidth);
+      pairs_total_q <= (PairWidth + 1)'(1) << (plan_log_n_i - log_n_t'(5));
+      spread_q <= plan_spread_i;
+      datapath_q <= plan_datapath_i;
+      linear_q <= plan_linear_i;
+      narrow_q <= plan_narrow_i;
+    end
+  end
 
   function automatic logic [1:0] fill_count(input logic [1:0] fill);
     return 2'(fill[0]) + 2'(fill[1]);
   endfunction
 
+  // Lane state. A linear lane keeps nothing in its window and is read every cycle: with one
+  // request waiting and one returning it never has more than two beats in flight.
   always_comb begin
     for (int unsigned l = 0; l < Lanes; l++) begin
       logic [1:0] held;
       logic [PosWidth:0] reach;
       held = fill_count(fill_q[l]);
-      active[l] = !plan_narrow_i || (l < Lanes / 2);
-      eligible[l] = run_q && active[l] && (held + inflight_q[l] < 2'd2) &&
-          (requested_q[l] < plan_fetch_i[l]) && (requested_q[l] < arrived_q[l]) &&
-          (!plan_linear_i || linear_pick[l]);
+      active[l] = !narrow_q || (l < Lanes / 2);
+      eligible[l] = run_q && active[l] && (linear_q || (held + inflight_q[l] < 2'd2)) &&
+          fetch_left_q[l] && (requested_q[l] < arrived_q[l]) &&
+          (!linear_q || linear_pick[l]);
       zero_fill[l] = run_q && active[l] && (requested_q[l] == plan_fetch_i[l]) &&
-          (inflight_q[l] == '0) && (held < 2'd2) && !plan_linear_i;
-      reach = (PosWidth + 1)'(pos_q[l]) + (PosWidth + 1)'(step_bits);
+          (inflight_q[l] == '0) && (held < 2'd2) && !linear_q;
+      reach = (PosWidth + 1)'(pos_q[l]) + step_bits_q;
+      eligible_on_pop[l] = run_q && active[l] && !linear_q && (held + inflight_q[l] == 2'd2) &&
+          reach[PosWidth] && fetch_left_q[l] && (requested_q[l] < arrived_q[l]);
       lane_ready[l] = !active[l] || (fill_q[l][head_q[l]] &&
           (reach <= (PosWidth + 1)'(BeatBits) || fill_q[l][!head_q[l]]));
     end
@@ -149,43 +179,111 @@ module mk_dma_unpack
   always_comb begin
     for (int unsigned l = 0; l < Lanes; l++) begin
       logic [PosWidth:0] reach;
-      reach = (PosWidth + 1)'(pos_q[l]) + (PosWidth + 1)'(step_bits);
+      reach = (PosWidth + 1)'(pos_q[l]) + step_bits_q;
       pop[l] = step && active[l] && reach[PosWidth];
       pos_next[l] = reach[PosWidth-1:0];
     end
   end
 
-  // Lane reads, round robin
+  // Lane reads, round robin. A lane whose full window the next step frees may ask for its next
+  // beat in the cycle of that step, when no other lane can read, because the beat lands two
+  // cycles later at the earliest. Without that, a load whose steps span two beats would lose the
+  // cycle of the registered request on every beat.
   logic [LaneIdxWidth-1:0] rr_q;
-  logic [LaneIdxWidth-1:0] pick;
-  logic pick_valid;
+  logic [LaneIdxWidth-1:0] pick, plain_pick, pop_pick;
+  logic pick_valid, plain_valid, pop_valid;
 
-  always_comb begin
+  function automatic logic [LaneIdxWidth:0] rr_pick(input logic [Lanes-1:0] candidates,
+                                                    input logic [LaneIdxWidth-1:0] first);
     logic [Lanes-1:0] upper;
-    upper = eligible & ~((Lanes'(1) << rr_q) - Lanes'(1));
-    pick = '0;
-    pick_valid = 1'b0;
+    logic [LaneIdxWidth-1:0] lane;
+    logic found;
+    upper = candidates & ~((Lanes'(1) << first) - Lanes'(1));
+    lane  = '0;
+    found = 1'b0;
     for (int unsigned l = Lanes; l > 0; l--) begin
-      if (eligible[l-1]) begin
-        pick = LaneIdxWidth'(l - 1);
-        pick_valid = 1'b1;
+      if (candidates[l-1]) begin
+        lane  = LaneIdxWidth'(l - 1);
+        found = 1'b1;
       end
     end
     for (int unsigned l = Lanes; l > 0; l--) begin
       if (upper[l-1]) begin
-        pick = LaneIdxWidth'(l - 1);
+        lane = LaneIdxWidth'(l - 1);
       end
+    end
+    return {found, lane};
+  endfunction
+
+  assign {plain_valid, plain_pick} = rr_pick(eligible, rr_q);
+  assign {pop_valid, pop_pick} = rr_pick(eligible_on_pop, rr_q);
+  assign pick_valid = plain_valid || (pop_valid && step);
+  assign pick = plain_valid ? plain_pick : pop_pick;
+
+  // Round tag and place in the slot, as the issue side laid the round out
+  logic [BeatCountWidth-1:0] pick_beat;
+  logic [ RoundTagWidth-1:0] pick_round;
+  logic [ SlotAddrWidth-1:0] pick_addr;
+
+  assign pick_beat  = requested_q[pick];
+  assign pick_round = narrow_q ? pick_beat[6:5] : pick_beat[5:4];
+  assign pick_addr  = narrow_q ? {pick[LaneIdxWidth-2:0], pick_beat[4:0]} : {pick, pick_beat[3:0]};
+
+  // Lane read request, registered toward the read path's arbiter. A request is counted against
+  // its lane when it is loaded and held until granted, so the next pick never sees the lane short
+  // of it. A halt withdraws the request, and the counts then wait for the next plan.
+  logic req_take;
+  logic req_load;
+  logic req_fire;
+  logic [LaneIdxWidth-1:0] req_lane_q;
+  logic [BeatCountWidth-1:0] req_beat_q;
+  logic [RoundTagWidth-1:0] req_round_q;
+  logic [SlotAddrWidth-1:0] req_addr_q;
+
+  assign req_fire = req_valid_q && gather_gnt_i;
+  assign req_take = pick_valid && (!linear_q || linear_room);
+  assign req_load = req_take && !halt_i && (!req_valid_q || gather_gnt_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+    end else if (plan_clear_i || halt_i) begin
+      req_valid_q <= 1'b0;
+    end else if (!req_valid_q || gather_gnt_i) begin
+      req_valid_q <= req_take;
     end
   end
 
-  // Round tag and place in the slot, as the issue side laid the round out
-  logic [6:0] pick_beat;
+  always_ff @(posedge clk_i) begin
+    if (req_load) begin
+      req_lane_q  <= pick;
+      req_beat_q  <= pick_beat;
+      req_round_q <= pick_round;
+      req_addr_q  <= pick_addr;
+    end
+  end
 
-  assign pick_beat = requested_q[pick][6:0];
-  assign gather_req_o = pick_valid;
-  assign gather_round_o = plan_narrow_i ? pick_beat[6:5] : pick_beat[5:4];
-  assign gather_addr_o = plan_narrow_i ? {pick[LaneIdxWidth-2:0], pick_beat[4:0]}
-                                       : {pick, pick_beat[3:0]};
+  assign gather_req_o   = req_valid_q;
+  assign gather_round_o = req_round_q;
+  assign gather_addr_o  = req_addr_q;
+
+  // Lanes with beats left to read, set for the next request count so that the plan's fetch
+  // counts reach the request registers through a register of their own
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_left_q <= '0;
+    end else begin
+      for (int unsigned l = 0; l < Lanes; l++) begin
+        if (plan_clear_i) begin
+          fetch_left_q[l] <= (plan_fetch_i[l] != '0);
+        end else if (req_load && pick == LaneIdxWidth'(l)) begin
+          fetch_left_q[l] <= (requested_q[l] + 1'b1 < plan_fetch_i[l]);
+        end else begin
+          fetch_left_q[l] <= (requested_q[l] < plan_fetch_i[l]);
+        end
+      end
+    end
+  end
 
   // Returned beats, with the operand's tail bytes cleared
   logic [LaneIdxWidth-1:0] return_lane_q;
@@ -193,9 +291,9 @@ module mk_dma_unpack
   beat_t return_data;
 
   always_ff @(posedge clk_i) begin
-    if (gather_req_o && gather_gnt_i) begin
-      return_lane_q <= pick;
-      return_beat_q <= requested_q[pick];
+    if (req_fire) begin
+      return_lane_q <= req_lane_q;
+      return_beat_q <= req_beat_q;
     end
   end
 
@@ -203,8 +301,7 @@ module mk_dma_unpack
     logic [AxiBeatBytesLog2-1:0] end_offset;
     end_offset  = plan_end_offset_i[return_lane_q];
     return_data = gather_data_i;
-    if (return_beat_q + 1'b1 == plan_fetch_i[return_lane_q] && end_offset != '0 &&
-        !plan_linear_i) begin
+    if (return_beat_q + 1'b1 == plan_fetch_i[return_lane_q] && end_offset != '0 && !linear_q) begin
       for (int unsigned b = 0; b < AxiStrbWidth; b++) begin
         if (AxiBeatBytesLog2'(b) >= end_offset) begin
           return_data[8*b+:8] = '0;
@@ -238,21 +335,21 @@ module mk_dma_unpack
           pos_q[l] <= {plan_offset_i[l], 3'd0};
         end
       end
-      if (gather_req_o && gather_gnt_i) begin
+      if (req_load) begin
         rr_q <= pick + 1'b1;
       end
       for (int unsigned l = 0; l < Lanes; l++) begin
-        logic granted, returned, pushed;
-        granted  = gather_req_o && gather_gnt_i && (pick == LaneIdxWidth'(l));
+        logic taken, returned, pushed;
+        taken    = req_load && (pick == LaneIdxWidth'(l));
         returned = gather_valid_i && (return_lane_q == LaneIdxWidth'(l));
-        pushed   = (returned && !plan_linear_i) || zero_fill[l];
+        pushed   = (returned && !linear_q) || zero_fill[l];
         if (arrive_valid_i && arrive_lane_i == LaneIdxWidth'(l)) begin
           arrived_q[l] <= arrived_q[l] + 1'b1;
         end
-        if (granted) begin
+        if (taken) begin
           requested_q[l] <= requested_q[l] + 1'b1;
         end
-        inflight_q[l] <= inflight_q[l] + 2'(granted) - 2'(returned);
+        inflight_q[l] <= inflight_q[l] + 2'(taken) - 2'(returned);
         if (step && active[l]) begin
           pos_q[l] <= pos_next[l];
         end
@@ -279,7 +376,7 @@ module mk_dma_unpack
   logic [AxiBeatBytesLog2-1:0] linear_tail_bytes;
   logic [LinearCountWidth-1:0] realign_index;
 
-  assign linear_return = plan_linear_i && (gather_valid_i || zero_return_q);
+  assign linear_return = linear_q && (gather_valid_i || zero_return_q);
   assign linear_beat_data = gather_valid_i ? gather_data_i : '0;
   assign linear_pair = {linear_beat_data, previous_q};
   assign {linear_full_beats, linear_tail_bytes} = plan_linear_bytes_i;
@@ -330,7 +427,7 @@ module mk_dma_unpack
 
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < Lanes; l++) begin
-      if (plan_linear_i) begin
+      if (linear_q) begin
         if (realigned_valid_q && l < 3 && linear_beat == 2'(l)) begin
           window_q[l][0] <= realigned_data_q;
         end
@@ -344,19 +441,26 @@ module mk_dma_unpack
 
   // Round release once every lane has read its last beat of the oldest round. The beats then sit
   // in the lane windows, so the slot is not held while a digit or point that spans into the next
-  // round waits for that round to arrive.
+  // round waits for that round to arrive. A request of that round still waiting for its grant
+  // holds the release, and a halt stops it, because the load's end frees its slots in the read
+  // path a cycle before the registered release would arrive.
   logic [RoundCountWidth-1:0] head_round_q;
+  logic [BeatCountWidth:0] round_end_q;
+  logic [BeatCountWidth:0] round_beats;
   logic round_left;
+  logic head_pending;
+  logic release_q;
 
+  assign round_beats = (BeatCountWidth + 1)'(1) << (plan_narrow_i ? 5 : 4);
+  assign head_pending = req_valid_q && !gather_gnt_i &&
+      (req_round_q == head_round_q[RoundTagWidth-1:0]);
+
+  // A lane is done with the head round once its requests reach the round's end or its fetch
+  // count, both kept in registers
   always_comb begin
-    logic [BeatCountWidth:0] limit;
-    limit = (BeatCountWidth + 1)'(head_round_q + 1'b1) << (plan_narrow_i ? 5 : 4);
-    round_left = run_q && (head_round_q < plan_rounds_i);
+    round_left = run_q && !halt_i && !head_pending && (head_round_q < plan_rounds_i);
     for (int unsigned l = 0; l < Lanes; l++) begin
-      logic [BeatCountWidth:0] need;
-      need = (limit < (BeatCountWidth + 1)'(plan_fetch_i[l])) ? limit
-           : (BeatCountWidth + 1)'(plan_fetch_i[l]);
-      if ((BeatCountWidth + 1)'(requested_q[l]) < need) begin
+      if (fetch_left_q[l] && (BeatCountWidth + 1)'(requested_q[l]) < round_end_q) begin
         round_left = 1'b0;
       end
     end
@@ -365,14 +469,25 @@ module mk_dma_unpack
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_round_q <= '0;
+      round_end_q <= '0;
+      release_q <= 1'b0;
     end else if (plan_clear_i) begin
       head_round_q <= '0;
-    end else if (round_left) begin
-      head_round_q <= head_round_q + 1'b1;
+      round_end_q <= '0;
+      release_q <= 1'b0;
+    end else begin
+      release_q <= round_left;
+      if (plan_start_i) begin
+        round_end_q <= round_beats;
+      end
+      if (round_left) begin
+        head_round_q <= head_round_q + 1'b1;
+        round_end_q  <= round_end_q + round_beats;
+      end
     end
   end
 
-  assign release_o = round_left;
+  assign release_o = release_q;
 
   // Pair issue and the two-stage extract pipeline
   logic s1_valid_q, s2_bad_q;
@@ -387,10 +502,10 @@ module mk_dma_unpack
   logic s2_half_q;
   logic s2_last;
 
-  assign s2_last = !plan_datapath_i || s2_half_q;
+  assign s2_last = !datapath_q || s2_half_q;
   assign enable = !s2_valid_q || (ld_ready_i && !s2_bad_q && s2_last);
-  assign step   = run_q && !halt_i && enable && (pairs_issued_q != pairs_total) && (&lane_ready) &&
-      !plan_linear_i;
+  assign step   = run_q && !halt_i && enable && (pairs_issued_q != pairs_total_q) && (&lane_ready) &&
+      !linear_q;
 
 
   // Integer chunk loads read their 8 data lanes as lanes 0 to 7, and word lane l takes its
@@ -409,7 +524,7 @@ module mk_dma_unpack
       chunk = {head_q[l], pos_q[l][PosWidth-1:6]};
       lane_bits[l] = {chunks[chunk+1'b1], chunks[chunk]};
       lane_shift[l] = pos_q[l][5:0];
-      unique case (plan_spread_i)
+      unique case (spread_q)
         2'd1: begin
           word_data[l] = (l % 2 == 0);
           source[l] = LaneIdxWidth'(l / 2);
@@ -463,7 +578,7 @@ module mk_dma_unpack
         s2_word[0][l] = s1_bits_q[l][ChunkBits-1:0];
         s2_word[1][l] = s1_bits_q[l][2*ChunkBits-1:ChunkBits];
         // Linear words: beats 0 and 1 of the group make word 0, beats 2 and 3 word 1
-        if (plan_linear_i) begin
+        if (linear_q) begin
           s2_word[0][l] = window_q[l/(Lanes/2)][0][(l%(Lanes/2))*ChunkBits+:ChunkBits];
           s2_word[1][l] = (l < Lanes / 2) ? window_q[2][0][l*ChunkBits+:ChunkBits]
                         : realigned_data_q[(l-Lanes/2)*ChunkBits+:ChunkBits];
@@ -476,14 +591,13 @@ module mk_dma_unpack
   end
 
   always_ff @(posedge clk_i) begin
-    if ((enable && s1_valid_q) || linear_land) begin
+    // The words load on every advance, as the lane bits do, which a linear landing implies
+    // because it needs the stage empty. Without a valid first stage they are unused.
+    if (enable) begin
       s2_word_q <= s2_word;
       s2_pair_q <= linear_land ? PairWidth'(realigned_q >> 2) : s1_pair_q;
     end
   end
-
-  logic handed;
-  logic delivered;
 
   assign handed = s2_valid_q && !s2_bad_q && !halt_i && ld_ready_i;
   assign delivered = handed && s2_last;
@@ -531,7 +645,7 @@ module mk_dma_unpack
       if (step || linear_land) begin
         pairs_issued_q <= pairs_issued_q + 1'b1;
       end
-      if ((plan_linear_i && gather_req_o && gather_gnt_i) || linear_zero) begin
+      if ((linear_q && req_load) || linear_zero) begin
         linear_requested_q <= linear_requested_q + 1'b1;
       end
       if (linear_return) begin
@@ -540,14 +654,14 @@ module mk_dma_unpack
       if (realigned_valid_q) begin
         realigned_q <= realigned_q + 1'b1;
       end
-      if (handed && plan_datapath_i) begin
+      if (handed && datapath_q) begin
         s2_half_q <= !s2_half_q;
       end else if (enable) begin
         s2_half_q <= 1'b0;
       end
       if (delivered) begin
         pairs_done_q <= pairs_done_q + 1'b1;
-        if (pairs_done_q + 1'b1 == pairs_total) begin
+        if (pairs_done_q + 1'b1 == pairs_total_q) begin
           finished_q <= 1'b1;
         end
       end
@@ -569,7 +683,7 @@ module mk_dma_unpack
     ld_index_o[!first_parity] = first_index | loc_t'(1);
     ld_data_o[first_parity] = s2_word_q[0];
     ld_data_o[!first_parity] = s2_word_q[1];
-    if (plan_datapath_i) begin
+    if (datapath_q) begin
       ld_valid_o[1] = 1'b0;
       ld_index_o[0] = loc_t'({s2_pair_q, s2_half_q});
       ld_data_o[0]  = s2_word_q[s2_half_q];
@@ -587,6 +701,8 @@ module mk_dma_unpack
                rst_ni)
     `MK_ASSERT(ArrivedWithinFetch, arrived_q[l] <= plan_fetch_i[l] || !run_q, clk_i, rst_ni)
     `MK_ASSERT(RequestedWithinArrived, requested_q[l] <= arrived_q[l], clk_i, rst_ni)
+    `MK_ASSERT(FetchLeftTracks, run_q |-> fetch_left_q[l] == (requested_q[l] < plan_fetch_i[l]),
+               clk_i, rst_ni)
   end
   // A halted load withdraws the words on offer, and the load path drops them with the load
   `MK_ASSERT(LoadWordsHold, ld_valid_o[0] && !ld_ready_i |=> halt_i || (ld_valid_o[0] && $stable
@@ -599,14 +715,23 @@ module mk_dma_unpack
   `MK_ASSERT(SpreadNarrow, plan_spread_i != '0 |-> plan_narrow_i && plan_is_int_i, clk_i, rst_ni)
   `MK_ASSERT(DatapathHalfHeld, s2_half_q |-> s2_valid_q && plan_datapath_i, clk_i, rst_ni)
   `MK_ASSERT(PairsInRange,
-             run_q |-> pairs_done_q <= pairs_issued_q && pairs_issued_q <= pairs_total, clk_i,
+             run_q |-> pairs_done_q <= pairs_issued_q && pairs_issued_q <= pairs_total_q, clk_i,
              rst_ni)
-  `MK_ASSERT(LinearLandsEmpty, linear_land |-> !s2_valid_q, clk_i, rst_ni)
-  `MK_ASSERT(LinearZeroAlone, linear_zero |-> !(gather_req_o && gather_gnt_i), clk_i, rst_ni)
+  `MK_ASSERT(
+      RoundEndTracks,
+      run_q |-> round_end_q == (BeatCountWidth + 1)'(head_round_q + 1'b1) << (plan_narrow_i ? 5 : 4),
+      clk_i, rst_ni)
+  `MK_ASSERT(LinearLandsEmpty, linear_land |-> !s2_valid_q && enable, clk_i, rst_ni)
+  `MK_ASSERT(LinearZeroAlone, linear_zero |-> !req_load && !gather_req_o, clk_i, rst_ni)
   `MK_ASSERT(LinearReturnsOne, !(gather_valid_i && zero_return_q), clk_i, rst_ni)
   `MK_ASSERT(LinearWithinTotal, plan_linear_i |-> linear_requested_q <= linear_total, clk_i, rst_ni)
-  `MK_ASSERT(LinearInOrder, plan_linear_i && gather_req_o |-> pick == linear_lane, clk_i, rst_ni)
+  `MK_ASSERT(LinearInOrder, plan_linear_i && req_load |-> pick == linear_lane, clk_i, rst_ni)
   `MK_ASSERT(ReturnMatchesRequest, gather_valid_i |-> $past(gather_req_o && gather_gnt_i), clk_i,
              rst_ni)
+  // A lane read request holds until granted, unless the load halts or a new plan clears it
+  `MK_ASSERT(GatherRequestHold,
+             gather_req_o && !gather_gnt_i && !halt_i && !plan_clear_i |=> gather_req_o && $stable
+             ({gather_round_o, gather_addr_o}), clk_i, rst_ni)
+  `MK_ASSERT(GatherGrantOnRequest, gather_gnt_i |-> gather_req_o, clk_i, rst_ni)
 
 endmodule
