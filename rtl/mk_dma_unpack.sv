@@ -591,9 +591,7 @@ module mk_dma_unpack
   end
 
   always_ff @(posedge clk_i) begin
-    // The words load on every advance, as the lane bits do, which a linear landing implies
-    // because it needs the stage empty. Without a valid first stage they are unused.
-    if (enable) begin
+    if ((enable && s1_valid_q) || linear_land) begin
       s2_word_q <= s2_word;
       s2_pair_q <= linear_land ? PairWidth'(realigned_q >> 2) : s1_pair_q;
     end
@@ -721,7 +719,7 @@ module mk_dma_unpack
       RoundEndTracks,
       run_q |-> round_end_q == (BeatCountWidth + 1)'(head_round_q + 1'b1) << (plan_narrow_i ? 5 : 4),
       clk_i, rst_ni)
-  `MK_ASSERT(LinearLandsEmpty, linear_land |-> !s2_valid_q && enable, clk_i, rst_ni)
+  `MK_ASSERT(LinearLandsEmpty, linear_land |-> !s2_valid_q, clk_i, rst_ni)
   `MK_ASSERT(LinearZeroAlone, linear_zero |-> !req_load && !gather_req_o, clk_i, rst_ni)
   `MK_ASSERT(LinearReturnsOne, !(gather_valid_i && zero_return_q), clk_i, rst_ni)
   `MK_ASSERT(LinearWithinTotal, plan_linear_i |-> linear_requested_q <= linear_total, clk_i, rst_ni)
