@@ -29,7 +29,7 @@ WAIT_COMPUTE, IN_COMPUTE, WORD_IN, WAIT_STORE, WAIT_RECORD, COMPARE, CHECK_EITHE
 FETCH_LOG, FETCH_CHECK, ACCESS_PAIR, FETCH_BOUND, LITE_RESET, IRQ_WATCH, IRQ_SEEN, IRQ_TALLY, FETCH_SPAN = range(35, 44)
 FETCH_QUIET, SWEEP_TALLY, FETCH_RUN, SKIP_UNLESS_FETCHED, SWEEP_READ, RESET_HELD = range(44, 50)
 ORDER_MARK, SWEEP_ORDER, SKIP_UNLESS_STEP, ACCESS_SAME = range(50, 54)
-SKIP_UNLESS_REG, SWEEP, STEP, BUS_IDLE, PERF_REGION, WAIT_REGION = range(54, 60)
+SKIP_UNLESS_REG, SWEEP, STEP, BUS_IDLE, PERF_REGION, WAIT_REGION, READ_ALLOW = range(54, 61)
 
 # Operations of SWEEP
 SWEEP_START, SWEEP_ORIGIN, SWEEP_MARK, SWEEP_OUTCOME, SWEEP_COUNT, SWEEP_FIXED = range(6)
@@ -104,6 +104,7 @@ class Scenario:
         self.undefined = []
         self.log = []
         self.shared = {}
+        self.readable = set()
 
     # Raw commands
     def cmd(self, op, *args):
@@ -146,6 +147,21 @@ class Scenario:
         for key, value in settings.items():
             self.cmd(CFG, globals()[key.upper()], value)
 
+    def allow_read(self, addr, length):
+        """Opens the lines of a range to reads for the rest of the test."""
+        if (addr, length) not in self.readable:
+            self.readable.add((addr, length))
+            self.cmd(READ_ALLOW, addr, length)
+
+    def allow_job_reads(self, d):
+        """Operands, and the scratch area of a large job, of a descriptor that passes its checks."""
+        if d is None or m.check(d, self.build) != m.OK:
+            return
+        for addr, length in m.operand_ranges(d):
+            self.allow_read(addr, length)
+        if m.is_large(d, self.build):
+            self.allow_read(d.scratch_addr, m.scratch_size(d))
+
     def error_range(self, addr, length, kind):
         self.cmd(ERR_RANGE, addr, length, kind)
         if kind in (RD_SLVERR, RD_DECERR):
@@ -179,6 +195,8 @@ class Scenario:
         self.load(sq_base, bytes(64 << sq_log))
         self.load(cq_base, b"\xee" * (16 << cq_log))
         self.cmd(ALLOW, cq_base, 16 << cq_log)
+        self.allow_read(sq_base, 64 << sq_log)
+        self.allow_read(cq_base, 16 << cq_log)
         self.queues[q] = Queue(q, sq_base, sq_log, cq_base, cq_log)
         for offset, value in [(SQ_BASE_LO, sq_base & 0xFFFF_FFFF), (SQ_BASE_HI, sq_base >> 32),
                               (SQ_SIZE, sq_log), (CQ_BASE_LO, cq_base & 0xFFFF_FFFF),
@@ -197,6 +215,7 @@ class Scenario:
             fetched = None if self.overlaps(self.read_errors, slot, slot + 64) else raw
             d, status, writes = m.run_job(fetched, self.mem, self.build, read_error=self.read_error,
                                           write_error=self.write_error)
+            self.allow_job_reads(d)
             for addr, data in writes.items():
                 self.mem.write(addr, data)
             result_kind = "result"
@@ -3071,6 +3090,7 @@ class SweepJob:
         _, status, writes = m.run_job(desc.pack(), s.mem, s.build)
         if status != m.OK:
             sys.exit(f"mk_gen: {s.name}: sweep job ends with status {status}")
+        s.allow_job_reads(desc)
         self.r_addr, self.length = m.result_range(desc)
         around = s.mem.read(self.r_addr - 64, self.length + 128)
         self.fill = s.staged(around)

@@ -116,6 +116,8 @@ module mk_tb_axi_mem
   logic [7:0] mem[logic [63:0]];
   logic [63:0] allow_lo[$];
   logic [63:0] allow_hi[$];
+  logic [63:0] read_lo[$];
+  logic [63:0] read_hi[$];
   logic [63:0] error_lo[$];
   logic [63:0] error_hi[$];
   int unsigned error_kind[$];
@@ -156,6 +158,12 @@ module mk_tb_axi_mem
   function automatic void allow_clear();
     allow_lo.delete();
     allow_hi.delete();
+  endfunction
+
+  // Reads are open to the lines that hold a byte of these ranges
+  function automatic void read_allow(input logic [63:0] addr, input logic [63:0] length);
+    read_lo.push_back(addr);
+    read_hi.push_back(addr + length);
   endfunction
 
   function automatic void add_error(input logic [63:0] addr, input logic [63:0] length,
@@ -200,6 +208,45 @@ module mk_tb_axi_mem
       if (addr >= allow_lo[i] && addr < allow_hi[i]) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  function automatic bit line_needed(input logic [63:0] line);
+    for (int i = 0; i < read_lo.size(); i++) begin
+      if (line < read_hi[i] && read_lo[i] < line + BeatBytes) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit line_writable(input logic [63:0] line);
+    for (int i = 0; i < allow_lo.size(); i++) begin
+      if (line < allow_hi[i] && allow_lo[i] < line + BeatBytes) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Last byte of the nearest read range below a line, for the message
+  function automatic logic [63:0] last_byte_below(input logic [63:0] line);
+    logic [63:0] nearest;
+    nearest = '0;
+    for (int i = 0; i < read_lo.size(); i++) begin
+      if (read_hi[i] <= line && read_hi[i] > nearest) nearest = read_hi[i];
+    end
+    return nearest - 64'd1;
+  endfunction
+
+  function automatic void check_read_lines(input logic [63:0] addr, input logic [7:0] len);
+    for (int beat = 0; beat <= int'(len); beat++) begin
+      logic [63:0] line;
+      line = addr + 64'(beat) * BeatBytes;
+      if (!line_needed(line)) begin
+        logic [63:0] below;
+        below = last_byte_below(line);
+        fail($sformatf(
+             "read burst at %h len %0d takes line %h, outside the jobs' ranges", addr, len, line));
+        $display("  the nearest range below the line ends at byte %h", below);
+        break;
+      end
+    end
   endfunction
 
   function automatic bit chance(input int unsigned percent);
@@ -305,6 +352,10 @@ module mk_tb_axi_mem
         fail($sformatf(
              "WLAST %0b at beat %0d of burst at %h len %0d", w.last, w_beat, aw.addr, aw.len));
       end
+      // A beat without strobes still must not address a line the jobs do not write
+      if (!line_writable(addr)) begin
+        fail($sformatf("write beat on line %h outside the allowed ranges", addr));
+      end
       for (int i = 0; i < BeatBytes; i++) begin
         if (w.strb[i] && !allowed(addr + 64'(i))) begin
           fail($sformatf("write strobe outside the allowed ranges at %h", addr + 64'(i)));
@@ -361,6 +412,7 @@ module mk_tb_axi_mem
         if (range_kind(64'(araddr_i), (64'(arlen_i) + 1) * BeatBytes, 1'b0) == ReadForbidden) begin
           fail($sformatf("read of forbidden address %h", araddr_i));
         end
+        check_read_lines(64'(araddr_i), arlen_i);
         entry.id   = arid_i;
         entry.addr = 64'(araddr_i);
         entry.len  = arlen_i;

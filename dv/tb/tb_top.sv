@@ -90,7 +90,8 @@ module tb_top
     CmdStep = 8'd56,
     CmdBusIdle = 8'd57,
     CmdPerfRegion = 8'd58,
-    CmdWaitRegion = 8'd59
+    CmdWaitRegion = 8'd59,
+    CmdReadAllow = 8'd60
   } cmd_e;
 
   // Operations of CmdSweep
@@ -1472,6 +1473,7 @@ module tb_top
         CmdCheck: check_memory(a, b, c);
         CmdAllow: u_mem.allow(a, b);
         CmdAllowClear: u_mem.allow_clear();
+        CmdReadAllow: u_mem.read_allow(a, b);
         CmdErrorRange: u_mem.add_error(a, b, int'(c));
         CmdErrorClear: u_mem.clear_errors();
         CmdWait: repeat (int'(a)) @(posedge clk);
