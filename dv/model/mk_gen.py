@@ -3538,6 +3538,97 @@ def test_int_mul_widths(s, case):
         s.wait_done(0)
 
 
+# Operands that end at a page boundary, with DECERR on the next page, or in
+# the middle of a line, with DECERR from the next line on. A read past the
+# operand's last line ends the job READ_ERROR, besides failing the line check.
+def page_end_operand(s, data):
+    base = s.buffer(len(data) + 8192)
+    end = base + (len(data) + 4095) // 4096 * 4096
+    s.load(end - len(data), data)
+    s.error_range(end, 4096, RD_DECERR)
+    return end - len(data)
+
+
+def mid_line_operand(s, data, end_offset):
+    addr = s.buffer(len(data) + 64 + 4096, (end_offset - len(data)) % 64)
+    s.load(addr, data)
+    s.error_range(m.lines_of(addr, len(data))[1], 4096, RD_DECERR)
+    return addr
+
+
+def partial_digit_length(limit, bits):
+    """An odd length up to limit whose last b-bit digit is partial (for b = 8, any odd length)."""
+    length = limit - (1 - limit % 2)
+    while bits != 8 and 8 * length % bits == 0:
+        length -= 2
+    return length
+
+
+def top_byte_set(data):
+    return data[:-1] + bytes([data[-1] | 0x80])
+
+
+def operand_end_jobs(s, log_n, tag):
+    n = 1 << log_n
+    rng = s.rng
+    jobs = []
+    for bits in (8, 17, m.b_max(log_n)):
+        full = (n // 2) * bits // 8
+        long = top_byte_set(rng.randbytes(partial_digit_length(full, bits)))
+        short = top_byte_set(rng.randbytes(partial_digit_length(full * 3 // 4, bits)))
+        for a, b in ((page_end_operand(s, long), mid_line_operand(s, short, 29)),
+                     (mid_line_operand(s, long, 37), page_end_operand(s, short))):
+            r_addr = s.result_buffer(len(long) + len(short), rng.randrange(1, 64, 2))
+            jobs.append(m.Desc(m.INT_MUL, 0, log_n, bits, tag + len(jobs), a, b, r_addr, len(long),
+                               len(short)))
+    point_operands = [
+        (m.POLY_CYCLIC, page_end_operand(s, s.points(n)), n, mid_line_operand(s, s.points(n // 2 + 3), 24),
+         n // 2 + 3),
+        (m.POLY_NEGACYCLIC, mid_line_operand(s, s.points(n - 1), 40), n - 1,
+         page_end_operand(s, s.points(n // 4 + 1)), n // 4 + 1),
+        (m.NTT_FWD, page_end_operand(s, s.points(n)), n, 0, 0),
+        (m.NTT_FWD, mid_line_operand(s, s.points(n // 2 + 5), 16), n // 2 + 5, 0, 0),
+        (m.NTT_INV, page_end_operand(s, s.points(n - 3)), n - 3, 0, 0),
+        (m.NTT_INV, mid_line_operand(s, s.points(n), 56), n, 0, 0),
+    ]
+    for opcode, a, a_points, b, b_points in point_operands:
+        r_addr = s.result_buffer(8 * n, 8 * rng.randrange(8))
+        jobs.append(m.Desc(opcode, 0, log_n, 0, tag + len(jobs), a, b, r_addr, 8 * a_points, 8 * b_points))
+    for desc in jobs:
+        _, status, _ = m.run_job(desc.pack(), s.mem, s.build, read_error=s.read_error,
+                                 write_error=s.write_error)
+        unsupported = desc.opcode == m.INT_MUL and not s.build.carry_support
+        if status != (m.UNSUPPORTED if unsupported else m.OK):
+            sys.exit(f"mk_gen: {s.name}: job {desc.tag:#x} ends with status {status}")
+    return jobs
+
+
+def operand_ends_test(log_n):
+    def run(s, case):
+        s.cfg(rd_latency=60, rd_jitter=20, ar_stall=10, r_gap=10, w_stall=10, interleave=1)
+        s.setup_queue(0, sq_log=5, cq_log=5)
+        s.submit(0, operand_end_jobs(s, log_n, 0xD0000 | log_n << 8))
+        s.wait_done(0)
+        s.rd32(qreg(0, STATUS), 1, 0x703)
+    return run
+
+
+# One INT_MUL at N = 65,536 and b = 24 with A ending at a page boundary and B
+# in the middle of a line, both with a partial last digit
+def test_int_mul_ends_65536(s, case):
+    s.cfg(rd_latency=60, r_gap=5, interleave=1, lite_delay=0)
+    s.cmd(BUDGET, 4_000_000)
+    s.setup_queue(0)
+    full = (1 << 15) * 24 // 8
+    a = top_byte_set(s.rng.randbytes(partial_digit_length(full, 24)))
+    b = top_byte_set(s.rng.randbytes(partial_digit_length(full - 300, 24)))
+    a_addr = page_end_operand(s, a)
+    b_addr = mid_line_operand(s, b, 21)
+    r_addr = s.result_buffer(len(a) + len(b), 11)
+    s.submit(0, [m.Desc(m.INT_MUL, 0, 16, 24, 0xD1000, a_addr, b_addr, r_addr, len(a), len(b))])
+    s.wait_done(0)
+
+
 def point_edge_jobs(s, log_n, tag, compact=False):
     """Point jobs whose coefficients are 0, 1 and p - 1, and loads that meet a word at or above p.
 
@@ -4598,6 +4689,9 @@ TESTS = {
     "point_edges": point_edges(9, compact=True),
     "desc_limits": test_desc_limits,
     "int_mul_widths": test_int_mul_widths,
+    "operand_ends_256": operand_ends_test(8),
+    "operand_ends_4096": operand_ends_test(12),
+    "int_mul_ends_65536": test_int_mul_ends_65536,
     "large_jobs": test_large_jobs,
     "large_int_mul_ones": test_large_int_mul_ones,
     "large_negacyclic": test_large_negacyclic,
