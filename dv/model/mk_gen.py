@@ -196,7 +196,6 @@ class Scenario:
         self.load(cq_base, b"\xee" * (16 << cq_log))
         self.cmd(ALLOW, cq_base, 16 << cq_log)
         self.allow_read(sq_base, 64 << sq_log)
-        self.allow_read(cq_base, 16 << cq_log)
         self.queues[q] = Queue(q, sq_base, sq_log, cq_base, cq_log)
         for offset, value in [(SQ_BASE_LO, sq_base & 0xFFFF_FFFF), (SQ_BASE_HI, sq_base >> 32),
                               (SQ_SIZE, sq_log), (CQ_BASE_LO, cq_base & 0xFFFF_FFFF),
