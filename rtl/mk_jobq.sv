@@ -173,16 +173,26 @@ module mk_jobq
   end
 
   // Corrected error count
-  // The upper part's increment comes from the register alone and is picked
-  // by the carry of the low add, so the corrected counts do not ripple
-  // through all 32 bits.
-  logic [    EccCountWidth-1:0] ecc_count_q;
-  logic [     EccPairWidth-1:0] ecc_new;
-  logic [       EccPairWidth:0] ecc_low_sum;
-  logic [EccCountHighWidth-1:0] ecc_high;
-  logic [    EccCountWidth-1:0] ecc_next;
+  // The scratchpads' counts are registered before the adds, and the upper
+  // part's increment comes from the register alone and is picked by the
+  // carry of the low add, so the corrected counts do not ripple through all
+  // 32 bits.
+  logic [     MaxDatapaths-1:0][EccWordCountWidth-1:0] ecc_corrected_q;
+  logic [    EccCountWidth-1:0]                        ecc_count_q;
+  logic [     EccPairWidth-1:0]                        ecc_new;
+  logic [       EccPairWidth:0]                        ecc_low_sum;
+  logic [EccCountHighWidth-1:0]                        ecc_high;
+  logic [    EccCountWidth-1:0]                        ecc_next;
 
-  assign ecc_new = {1'b0, ecc_corrected_i[0]} + {1'b0, ecc_corrected_i[1]};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_corrected_q <= '0;
+    end else begin
+      ecc_corrected_q <= ecc_corrected_i;
+    end
+  end
+
+  assign ecc_new = {1'b0, ecc_corrected_q[0]} + {1'b0, ecc_corrected_q[1]};
   assign ecc_low_sum = {1'b0, ecc_count_q[EccPairWidth-1:0]} + {1'b0, ecc_new};
   assign ecc_high = ecc_count_q[EccCountWidth-1:EccPairWidth];
 
