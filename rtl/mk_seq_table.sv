@@ -151,6 +151,53 @@ module mk_seq_table
     return (EndWidth'(lo_a) < hi_b) && (EndWidth'(lo_b) < hi_a) && (len_a != '0) && (len_b != '0);
   endfunction
 
+  // Range overlaps of every pair of slots
+  // The compares take a cycle of their own, so a pair's flag follows the
+  // slots' contents one cycle late. A slot is written only when its job is the
+  // youngest, so only the new job's own flags can be stale, and they are held
+  // set for the two cycles after its write.
+  logic [JobSlots-1:0][JobSlots-1:0] overlap_a_q, overlap_b_q;
+  logic alloc_q;
+  slot_idx_t alloc_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overlap_a_q <= '1;
+      overlap_b_q <= '1;
+    end else begin
+      for (int e = 0; e < JobSlots; e++) begin
+        for (int k = 0; k < JobSlots; k++) begin
+          overlap_a_q[e][k] <= overlaps(
+              slot_q[e].a_addr,
+              slot_q[e].a_end,
+              ResultLenWidth'(slot_q[e].a_len),
+              slot_q[k].r_addr,
+              slot_q[k].r_end,
+              slot_q[k].r_len
+          );
+          overlap_b_q[e][k] <= overlaps(
+              slot_q[e].b_addr,
+              slot_q[e].b_end,
+              ResultLenWidth'(slot_q[e].b_len),
+              slot_q[k].r_addr,
+              slot_q[k].r_end,
+              slot_q[k].r_len
+          );
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_q <= 1'b0;
+      alloc_slot_q <= '0;
+    end else begin
+      alloc_q <= alloc;
+      alloc_slot_q <= tail_q;
+    end
+  end
+
   // Memory ordering: operand reads wait for older jobs' result writes
   logic [JobSlots-1:0] hazard_a_q, hazard_b_q;
 
@@ -178,34 +225,24 @@ module mk_seq_table
               ) < age(
                   slot_idx_t'(e), head_q
               ))) begin
-            if (overlaps(
-                    slot_q[e].a_addr,
-                    slot_q[e].a_end,
-                    ResultLenWidth'(slot_q[e].a_len),
-                    slot_q[k].r_addr,
-                    slot_q[k].r_end,
-                    slot_q[k].r_len
-                )) begin
+            if (overlap_a_q[e][k]) begin
               hazard_a_q[e] <= 1'b1;
             end
-            if (overlaps(
-                    slot_q[e].b_addr,
-                    slot_q[e].b_end,
-                    ResultLenWidth'(slot_q[e].b_len),
-                    slot_q[k].r_addr,
-                    slot_q[k].r_end,
-                    slot_q[k].r_len
-                )) begin
+            if (overlap_b_q[e][k]) begin
               hazard_b_q[e] <= 1'b1;
             end
           end
         end
       end
       // The flags of a slot being filled were formed from its last job, so
-      // the new job's loads wait a cycle for flags of its own
+      // the new job's loads wait for flags of its own
       if (alloc) begin
         hazard_a_q[tail_q] <= 1'b1;
         hazard_b_q[tail_q] <= 1'b1;
+      end
+      if (alloc_q) begin
+        hazard_a_q[alloc_slot_q] <= 1'b1;
+        hazard_b_q[alloc_slot_q] <= 1'b1;
       end
     end
   end
@@ -489,5 +526,38 @@ module mk_seq_table
   `MK_ASSERT(DoneStatusKept, done_valid_o && !done_ready_i |=> $stable(done_o.status)
                              || done_o.status == StAborted, clk_i, rst_ni)
   `MK_ASSERT(RetireInOrder, retire |-> store_done_q[head_q], clk_i, rst_ni)
+
+  // The registered overlaps match the slots, except for a slot written at the last edge
+`ifdef MK_ASSERT_ON
+  for (genvar e = 0; e < JobSlots; e++) begin : g_overlap_check
+    for (genvar k = 0; k < JobSlots; k++) begin : g_pair
+      logic fresh;
+
+      assign fresh = valid_q[e] && valid_q[k] &&
+          !(alloc_q && ((alloc_slot_q == slot_idx_t'(e)) || (alloc_slot_q == slot_idx_t'(k))));
+
+      `MK_ASSERT(OverlapAKept,
+                 fresh |-> overlap_a_q[e][k] == overlaps(
+                     slot_q[e].a_addr,
+                     slot_q[e].a_end,
+                     ResultLenWidth'(slot_q[e].a_len),
+                     slot_q[k].r_addr,
+                     slot_q[k].r_end,
+                     slot_q[k].r_len
+                 ),
+                 clk_i, rst_ni)
+      `MK_ASSERT(OverlapBKept,
+                 fresh |-> overlap_b_q[e][k] == overlaps(
+                     slot_q[e].b_addr,
+                     slot_q[e].b_end,
+                     ResultLenWidth'(slot_q[e].b_len),
+                     slot_q[k].r_addr,
+                     slot_q[k].r_end,
+                     slot_q[k].r_len
+                 ),
+                 clk_i, rst_ni)
+    end
+  end
+`endif
 
 endmodule
