@@ -162,14 +162,14 @@ module mk_fstep
 
   // A step's error or an abort stops the walk in the cycle it is seen
   assign step_done_take = step_done_valid_i && step_done_ready_o;
-  assign step_bad = in_steps && step_done_take && (step_done_i.status != StOk);
+  assign step_bad = in_steps && step_done_valid_i && (step_done_i.status != StOk);
   assign stop_steps = (status_q != StOk) || step_bad || abort_now;
   assign slot_free = committed_q < count_t'(JobSlots);
   assign issue_step = (state_q == FsIssue) && !stop_steps && slot_free;
   assign plan_start = take_large;
   assign plan_advance = issue_step && !plan_last;
 
-  // Step register
+  // Step register, loaded every cycle and read only with its valid
   logic step_valid_q;
   step_job_t step_q;
   logic issue_any;
@@ -187,9 +187,9 @@ module mk_fstep
   always_ff @(posedge clk_i) begin
     if (bypass) begin
       step_q <= '{step: '0, job: job_i};
-    end else if (pass_head) begin
+    end else if (engine_idle) begin
       step_q <= '{step: '0, job: hold_head.job};
-    end else if (issue_step) begin
+    end else begin
       step_q <= plan_step;
     end
   end
