@@ -270,18 +270,28 @@ module mk_seq_table
   end
 
   // Saturating ECC count per job
-  // The upper part's increment comes from the register alone and is picked
-  // by the carry of the low add, so no carry runs from the pointer's choice
-  // of count through all 32 bits.
+  // Each job's share of the corrected counts is registered before it is
+  // added, so a count lands a cycle after its read, long before the job's
+  // record. The upper part's increment comes from the register alone and is
+  // picked by the carry of the low add, so no carry runs through all 32 bits.
   typedef logic [EccLowWidth:0] ecc_low_sum_t;
 
+  logic [JobSlots-1:0][EccLowWidth-1:0] ecc_add_q;
   logic [JobSlots-1:0][EccJobWidth-1:0] ecc_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_add_q <= '0;
+    end else begin
+      ecc_add_q <= ecc_add;
+    end
+  end
 
   always_comb begin
     for (int e = 0; e < JobSlots; e++) begin
       automatic ecc_low_sum_t low_sum;
       automatic logic [EccHighWidth-1:0] high;
-      low_sum = ecc_low_sum_t'(ecc_q[e][EccLowWidth-1:0]) + ecc_low_sum_t'(ecc_add[e]);
+      low_sum = ecc_low_sum_t'(ecc_q[e][EccLowWidth-1:0]) + ecc_low_sum_t'(ecc_add_q[e]);
       high = ecc_q[e][EccJobWidth-1:EccLowWidth];
       if (low_sum[EccLowWidth] && (high == '1)) begin
         ecc_next[e] = '1;
