@@ -243,17 +243,34 @@ module mk_seq
     );
   end
 
+  // Load commands follow the job at the pointer while the load is idle and
+  // hold from its start, a cycle before the load is offered, so no pointer
+  // mux sits in front of the DMA
+  load_cmd_t [NumSpms-1:0] load_cmd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_cmd_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSpms; s++) begin
+        // verilator lint_off UNUSEDSIGNAL
+        automatic slot_t job = slots[load_ptr[s]];
+        // verilator lint_on UNUSEDSIGNAL
+        if (load_idle[s]) begin
+          load_cmd_q[s].addr <= (s == 0) ? job.a_addr : job.b_addr;
+          load_cmd_q[s].len <= (s == 0) ? job.a_len : job.b_len;
+          load_cmd_q[s].is_int <= job.opcode == OpIntMul;
+          load_cmd_q[s].digit_bits <= job.digit_bits;
+          load_cmd_q[s].log_n <= job.log_n;
+          load_cmd_q[s].twist <= job.opcode == OpPolyNegacyclic;
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int s = 0; s < NumSpms; s++) begin
-      // verilator lint_off UNUSEDSIGNAL
-      automatic slot_t job = slots[load_ptr[s]];
-      // verilator lint_on UNUSEDSIGNAL
-      load_cmd_o[s].addr = (s == 0) ? job.a_addr : job.b_addr;
-      load_cmd_o[s].len = (s == 0) ? job.a_len : job.b_len;
-      load_cmd_o[s].is_int = job.opcode == OpIntMul;
-      load_cmd_o[s].digit_bits = job.digit_bits;
-      load_cmd_o[s].log_n = job.log_n;
-      load_cmd_o[s].twist = job.opcode == OpPolyNegacyclic;
+      load_cmd_o[s]  = load_cmd_q[s];
       load_plan_o[s] = '0;
       if (chunk_active) begin
         load_cmd_o[s]  = chunk_load_cmd;

@@ -209,18 +209,34 @@ module mk_seq_store
   assign done_set_o = store_done_set;
 
   // DMA store and carry resolution
-  assign store_cmd_o.addr = job_r_addr_i;
-  assign store_cmd_o.len = job_r_len_i;
-  assign store_cmd_o.is_int = store_is_int;
-  assign store_cmd_o.log_n = job_log_n_i;
+  // The command follows the job at the pointer while the store is idle and
+  // holds from its start, a cycle before it is offered, so no pointer mux
+  // sits in front of the DMA and carry resolution.
+  store_cmd_t  store_cmd_q;
+  digit_bits_t crr_digit_bits_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_cmd_q <= '0;
+      crr_digit_bits_q <= '0;
+    end else if (store_state_q == StoreIdle) begin
+      store_cmd_q.addr <= job_r_addr_i;
+      store_cmd_q.len <= job_r_len_i;
+      store_cmd_q.is_int <= store_is_int;
+      store_cmd_q.log_n <= job_log_n_i;
+      crr_digit_bits_q <= job_digit_bits_i;
+    end
+  end
+
+  assign store_cmd_o = store_cmd_q;
   assign store_valid_o = (store_state_q == StoreIssue) && !store_cmd_sent_q &&
       (job_status_i == StOk);
   assign store_abort_o = (store_state_q != StoreIdle) && (job_status_i != StOk);
 
-  assign crr_start_o = store_valid_o && store_ready_i && store_is_int;
-  assign crr_digit_bits_o = job_digit_bits_i;
-  assign crr_log_n_o = job_log_n_i;
-  assign crr_out_bytes_o = job_r_len_i;
+  assign crr_start_o = store_valid_o && store_ready_i && store_int_q;
+  assign crr_digit_bits_o = crr_digit_bits_q;
+  assign crr_log_n_o = store_cmd_q.log_n;
+  assign crr_out_bytes_o = store_cmd_q.len;
 
   // Store reads go to carry resolution for integers, to the DMA for points
   // The route comes from a copy taken at the store's start, because the
