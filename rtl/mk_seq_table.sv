@@ -154,11 +154,13 @@ module mk_seq_table
   // Range overlaps of every pair of slots
   // The compares take a cycle of their own, so a pair's flag follows the
   // slots' contents one cycle late. A slot is written only when its job is the
-  // youngest, so only the new job's own flags can be stale, and they are held
-  // set for the two cycles after its write.
+  // youngest, so only the new job's own flags can be stale. In the cycle after
+  // its write they are taken as overlapping, so a job with no older writes
+  // pending still loads as early as before.
   logic [JobSlots-1:0][JobSlots-1:0] overlap_a_q, overlap_b_q;
   logic alloc_q;
   slot_idx_t alloc_slot_q;
+  logic [JobSlots-1:0] overlap_stale;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -198,6 +200,8 @@ module mk_seq_table
     end
   end
 
+  assign overlap_stale = alloc_q ? (JobSlots'(1) << alloc_slot_q) : '0;
+
   // Memory ordering: operand reads wait for older jobs' result writes
   logic [JobSlots-1:0] hazard_a_q, hazard_b_q;
 
@@ -225,24 +229,20 @@ module mk_seq_table
               ) < age(
                   slot_idx_t'(e), head_q
               ))) begin
-            if (overlap_a_q[e][k]) begin
+            if (overlap_a_q[e][k] || overlap_stale[e]) begin
               hazard_a_q[e] <= 1'b1;
             end
-            if (overlap_b_q[e][k]) begin
+            if (overlap_b_q[e][k] || overlap_stale[e]) begin
               hazard_b_q[e] <= 1'b1;
             end
           end
         end
       end
       // The flags of a slot being filled were formed from its last job, so
-      // the new job's loads wait for flags of its own
+      // the new job's loads wait a cycle for flags of its own
       if (alloc) begin
         hazard_a_q[tail_q] <= 1'b1;
         hazard_b_q[tail_q] <= 1'b1;
-      end
-      if (alloc_q) begin
-        hazard_a_q[alloc_slot_q] <= 1'b1;
-        hazard_b_q[alloc_slot_q] <= 1'b1;
       end
     end
   end
