@@ -151,6 +151,57 @@ module mk_seq_table
     return (EndWidth'(lo_a) < hi_b) && (EndWidth'(lo_b) < hi_a) && (len_a != '0) && (len_b != '0);
   endfunction
 
+  // Range overlaps of every pair of slots
+  // The compares take a cycle of their own, so a pair's flag follows the
+  // slots' contents one cycle late. A slot is written only when its job is the
+  // youngest, so only the new job's own flags can be stale. In the cycle after
+  // its write they are taken as overlapping, so a job with no older writes
+  // pending still loads as early as before.
+  logic [JobSlots-1:0][JobSlots-1:0] overlap_a_q, overlap_b_q;
+  logic alloc_q;
+  slot_idx_t alloc_slot_q;
+  logic [JobSlots-1:0] overlap_stale;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overlap_a_q <= '1;
+      overlap_b_q <= '1;
+    end else begin
+      for (int e = 0; e < JobSlots; e++) begin
+        for (int k = 0; k < JobSlots; k++) begin
+          overlap_a_q[e][k] <= overlaps(
+              slot_q[e].a_addr,
+              slot_q[e].a_end,
+              ResultLenWidth'(slot_q[e].a_len),
+              slot_q[k].r_addr,
+              slot_q[k].r_end,
+              slot_q[k].r_len
+          );
+          overlap_b_q[e][k] <= overlaps(
+              slot_q[e].b_addr,
+              slot_q[e].b_end,
+              ResultLenWidth'(slot_q[e].b_len),
+              slot_q[k].r_addr,
+              slot_q[k].r_end,
+              slot_q[k].r_len
+          );
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_q <= 1'b0;
+      alloc_slot_q <= '0;
+    end else begin
+      alloc_q <= alloc;
+      alloc_slot_q <= tail_q;
+    end
+  end
+
+  assign overlap_stale = alloc_q ? (JobSlots'(1) << alloc_slot_q) : '0;
+
   // Memory ordering: operand reads wait for older jobs' result writes
   logic [JobSlots-1:0] hazard_a_q, hazard_b_q;
 
@@ -178,24 +229,10 @@ module mk_seq_table
               ) < age(
                   slot_idx_t'(e), head_q
               ))) begin
-            if (overlaps(
-                    slot_q[e].a_addr,
-                    slot_q[e].a_end,
-                    ResultLenWidth'(slot_q[e].a_len),
-                    slot_q[k].r_addr,
-                    slot_q[k].r_end,
-                    slot_q[k].r_len
-                )) begin
+            if (overlap_a_q[e][k] || overlap_stale[e]) begin
               hazard_a_q[e] <= 1'b1;
             end
-            if (overlaps(
-                    slot_q[e].b_addr,
-                    slot_q[e].b_end,
-                    ResultLenWidth'(slot_q[e].b_len),
-                    slot_q[k].r_addr,
-                    slot_q[k].r_end,
-                    slot_q[k].r_len
-                )) begin
+            if (overlap_b_q[e][k] || overlap_stale[e]) begin
               hazard_b_q[e] <= 1'b1;
             end
           end
@@ -233,18 +270,28 @@ module mk_seq_table
   end
 
   // Saturating ECC count per job
-  // The upper part's increment comes from the register alone and is picked
-  // by the carry of the low add, so no carry runs from the pointer's choice
-  // of count through all 32 bits.
+  // Each job's share of the corrected counts is registered before it is
+  // added, so a count lands a cycle after its read, long before the job's
+  // record. The upper part's increment comes from the register alone and is
+  // picked by the carry of the low add, so no carry runs through all 32 bits.
   typedef logic [EccLowWidth:0] ecc_low_sum_t;
 
+  logic [JobSlots-1:0][EccLowWidth-1:0] ecc_add_q;
   logic [JobSlots-1:0][EccJobWidth-1:0] ecc_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_add_q <= '0;
+    end else begin
+      ecc_add_q <= ecc_add;
+    end
+  end
 
   always_comb begin
     for (int e = 0; e < JobSlots; e++) begin
       automatic ecc_low_sum_t low_sum;
       automatic logic [EccHighWidth-1:0] high;
-      low_sum = ecc_low_sum_t'(ecc_q[e][EccLowWidth-1:0]) + ecc_low_sum_t'(ecc_add[e]);
+      low_sum = ecc_low_sum_t'(ecc_q[e][EccLowWidth-1:0]) + ecc_low_sum_t'(ecc_add_q[e]);
       high = ecc_q[e][EccJobWidth-1:EccLowWidth];
       if (low_sum[EccLowWidth] && (high == '1)) begin
         ecc_next[e] = '1;
@@ -489,5 +536,38 @@ module mk_seq_table
   `MK_ASSERT(DoneStatusKept, done_valid_o && !done_ready_i |=> $stable(done_o.status)
                              || done_o.status == StAborted, clk_i, rst_ni)
   `MK_ASSERT(RetireInOrder, retire |-> store_done_q[head_q], clk_i, rst_ni)
+
+  // The registered overlaps match the slots, except for a slot written at the last edge
+`ifdef MK_ASSERT_ON
+  for (genvar e = 0; e < JobSlots; e++) begin : g_overlap_check
+    for (genvar k = 0; k < JobSlots; k++) begin : g_pair
+      logic fresh;
+
+      assign fresh = valid_q[e] && valid_q[k] &&
+          !(alloc_q && ((alloc_slot_q == slot_idx_t'(e)) || (alloc_slot_q == slot_idx_t'(k))));
+
+      `MK_ASSERT(OverlapAKept,
+                 fresh |-> overlap_a_q[e][k] == overlaps(
+                     slot_q[e].a_addr,
+                     slot_q[e].a_end,
+                     ResultLenWidth'(slot_q[e].a_len),
+                     slot_q[k].r_addr,
+                     slot_q[k].r_end,
+                     slot_q[k].r_len
+                 ),
+                 clk_i, rst_ni)
+      `MK_ASSERT(OverlapBKept,
+                 fresh |-> overlap_b_q[e][k] == overlaps(
+                     slot_q[e].b_addr,
+                     slot_q[e].b_end,
+                     ResultLenWidth'(slot_q[e].b_len),
+                     slot_q[k].r_addr,
+                     slot_q[k].r_end,
+                     slot_q[k].r_len
+                 ),
+                 clk_i, rst_ni)
+    end
+  end
+`endif
 
 endmodule
