@@ -84,6 +84,7 @@ map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 | `make top-verilator`, `make top-event`, `make perf-event` | parts of `make test` on their own; `make top-verilator-dp1 TOP_TESTS="$(cat dv/tests/top_tests.txt)"` runs the whole list on a reduced build under Verilator |
 | `make top-event-dp1`, `make top-event-nocarry` | the top-level tests on a reduced build in the event simulator, or those named in `TOP_TESTS` |
 | `make unit-spm-macros`, `make unit-dma-macros`, `make top-event-macros` | the scratchpad's and the DMA's unit tests, and the top-level tests of the layout build, on the simulation models of the RAM macros |
+| `make unit-dma-layout` | the DMA's unit test at the layout build's MaxLogN of 12, outside CI |
 | `make random-long` | the longer list (dv/tests/random_long.txt): seeds of the random, chained and stress job mixes, the compute-phase abort sweep and the full register, ring and round robin tests |
 | `make top-event-fstep`, `make perf-large` | the top-level tests of large jobs on the layout build (dv/tests/fstep_tests.txt), and the performance tests of large jobs at 2^18 points on the default build (dv/tests/perf_large_tests.txt), which report cycles and bus use beside the plan's estimate |
 | `make fstep-model` | the four-step chunk schedule model: every large job type against direct results at N1 = 256 and at 4,096 with chunks of N1 and of N1/4, and the cycle model of its passes (doc/datapath.rst, section "Four-step transforms"), in about a minute. `make test` runs its quick form (`make fstep-model-quick`, N1 = 256 only, a few seconds) |
@@ -280,11 +281,6 @@ What stands between main and release 1.1, which adds large jobs, is marked
   (dv/equiv/split_seq_table.eqy) proved 3,603 of 3,605 partitions and left
   two undecided, those of the two load-done flags, whose nets are named
   differently on the two sides (dv/equiv/README.rst).
-- Ordinary jobs read whole bursts and so may read up to 15 lines past the
-  end of an operand; the specification forbids reads beside an operand only
-  for large jobs, whose tests check it.
-- The DMA's unit test at the layout build's MaxLogN of 12 has no make rule
-  and runs only by hand (129 checks passed on b5c9a25).
 - One record per large job across errors and aborts is proved for the step
   expander only to bounded depths (10 cycles in `make formal`, and whole
   large jobs to 14 and 16 cycles in a directed environment in `make
@@ -334,14 +330,16 @@ What stands between main and release 1.1, which adds large jobs, is marked
 - The whole engine (1.6 million cells) and its top-level wiring have not
   been laid out; `make pnr` lays out its units one at a time, and the DMA
   as its four sub-units, whose own top wiring is not laid out either.
-- The DMA's sub-units are each timed against the usual port budgets. Some
-  paths cross three of them without a register (the unpacker's gather
-  request through the read path's arbiter back to its grant, its release
-  into the read path, and the load control's round request and grant), and
-  hold between them rests on the 100 ps early input delay that each was
-  repaired against. These paths were timed only in the synthesis of the
-  whole DMA (`make synth-unit-dma`, met), not on the routed sub-units,
-  because the DMA's top wiring is not laid out.
+- The DMA's sub-units are each timed against the usual port budgets. The
+  unpacker's gather request and release and the load control's round
+  request now leave from registers, but the read path's two grants are
+  still decided in the cycle from those registered requests, so the paths
+  from a request register through the read path's arbiter into the
+  requester's logic cross two sub-units without a register (syn/README.rst,
+  section "Unit borders"). A registered grant would need a request stream
+  with credits to keep one read per cycle. Hold between the sub-units rests
+  on the 100 ps early input delay that each was repaired against, because
+  the DMA's top wiring is not laid out.
 - Layout needed many hold buffers in the larger units: about 25,400 in
   `mk_spm` and 21,931 in the DMA's write path (their hold repair runs with
   the flow's cap lifted, with the reasons in syn/config.mk), 22,278 in
@@ -438,13 +436,10 @@ What stands between main and release 1.1, which adds large jobs, is marked
     the address generator's load stage; every use is qualified by its valid
     flag, so no output depends on them before their first load;
   - a few bare widths remain on lines that the mutation table names (the
-    descriptor read address in `mk_dma_rd`, the ring fetch address in
+    ring fetch address in
     `mk_jobq_queue`, two twiddle constants in `mk_agu_pkg`) and in the
-    address generator's size assertion, the packer's fill shift, the
-    two-load ports inside the DMA and the byte fields of the descriptor
+    address generator's size assertion, the packer's fill shift and the byte fields of the descriptor
     type in `mk_pkg`;
-  - a comment in the read path of the DMA (`mk_dma_rd`, above its slot
-    select) speaks of a case statement where the code has a loop;
   - the shared RAM FIFO keeps two forms of its room test and of its head's
     data select, so that each of its four users keeps the netlist it was
     signed off with; the forms differ only on an illegal pop;
