@@ -438,8 +438,8 @@ What stands between main and release 1.1, which adds large jobs, is marked
   - a few bare widths remain on lines that the mutation table names (the
     ring fetch address in
     `mk_jobq_queue`, two twiddle constants in `mk_agu_pkg`) and in the
-    address generator's size assertion, the packer's fill shift and the byte fields of the descriptor
-    type in `mk_pkg`;
+    address generator's size assertion, the packer's fill shift and the
+    byte fields of the descriptor type in `mk_pkg`;
   - the shared RAM FIFO keeps two forms of its room test and of its head's
     data select, so that each of its four users keeps the netlist it was
     signed off with; the forms differ only on an illegal pop;
