@@ -212,22 +212,29 @@ module mk_dma_issue
     endcase
   end
 
-  // First stage of the plan: clip the lane to the operand. The cycle after a command is taken
-  // only forms the first lane's end and the operand's end, so no sum runs from the command port
-  // into a register.
-  logic setup_q;
+  // First stage of the plan: clip the lane to the operand. Two cycles set the walk up after a
+  // command is taken. The first sizes the lanes and places the first lane's start, and the
+  // second adds the two for its end and forms the operand's end. We keep the shift of the lane
+  // size and the sum in separate cycles to hold the setup within the clock.
+  logic prepare_q, setup_q;
+  logic [RelWidth-1:0] lane_size_q;
+  logic plan_step;
+
+  assign plan_step = (state_q == LoadPlan) && !prepare_q && !setup_q && !plan_lane_q[LaneIdxWidth];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       plan_lane_q <= '0;
       plan_b_valid_q <= 1'b0;
+      prepare_q <= 1'b0;
       setup_q <= 1'b0;
     end else begin
       plan_b_valid_q <= 1'b0;
-      setup_q <= accept;
+      prepare_q <= accept;
+      setup_q <= prepare_q;
       if (accept) begin
         plan_lane_q <= '0;
-      end else if (state_q == LoadPlan && !setup_q && !plan_lane_q[LaneIdxWidth]) begin
+      end else if (plan_step) begin
         plan_lane_q <= plan_lane_q + 1'b1;
         plan_b_valid_q <= 1'b1;
       end
@@ -239,10 +246,13 @@ module mk_dma_issue
       cmd_q <= load_cmd_i;
       layout_q <= load_plan_i;
     end
+    if (prepare_q) begin
+      lane_size_q <= lane_bytes(cmd_q, layout_q);
+    end
     if (setup_q) begin
       op_end_q <= op_end_far ? '1 : op_end_sum[RelWidth-1:0];
       base_high_inc_q <= cmd_q.addr[AxiAddrWidth-1-:BaseHighWidth] + 1'b1;
-      quarter_q <= !wide ? lane_bytes(cmd_q, layout_q) : RelWidth'(group_outer);
+      quarter_q <= !wide ? lane_size_q : RelWidth'(group_outer);
       segment_q <= RelWidth'(group_inner);
       group_last_q <= wide ? group_last : '0;
       group_data_q <= wide ? group_data : LaneIdxWidth'(1);
@@ -263,11 +273,12 @@ module mk_dma_issue
   assign group_wrap = (group_lane_q == group_last_q);
 
   always_ff @(posedge clk_i) begin
-    if (setup_q) begin
+    if (prepare_q) begin
       rel_start_q <= first_start;
-      rel_end_q <= first_start + lane_bytes(cmd_q, layout_q);
       row_start_q <= first_start;
-      row_end_q <= first_start + lane_bytes(cmd_q, layout_q);
+    end else if (setup_q) begin
+      rel_end_q <= rel_start_q + lane_size_q;
+      row_end_q <= rel_start_q + lane_size_q;
       group_lane_q <= '0;
     end else if (state_q == LoadPlan && !plan_lane_q[LaneIdxWidth]) begin
       if (group_wrap) begin
