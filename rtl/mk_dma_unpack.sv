@@ -103,7 +103,8 @@ module mk_dma_unpack
   localparam int unsigned BeatBytes = AxiDataWidth / 8;
   localparam int unsigned PointBytesLog2 = $clog2(PointWidth / 8);
   localparam int unsigned BeatPoints = BeatBytes >> PointBytesLog2;
-  logic [LinearCountWidth-1:0] linear_requested_q, linear_returned_q, linear_total;
+  logic [LinearCountWidth-1:0] linear_requested_q, linear_returned_q;
+  logic [LinearCountWidth-1:0] linear_total_q, linear_beats_q;
   logic [LinearCountWidth-1:0] realigned_q;
   logic [LaneIdxWidth-1:0] linear_lane;
   logic [Lanes-1:0] linear_pick;
@@ -114,13 +115,12 @@ module mk_dma_unpack
   logic handed;
   logic delivered;
 
-  assign linear_total = (LinearCountWidth'(1) << (plan_log_n_i - log_n_t'(3))) + 1'b1;
   assign linear_lane = linear_requested_q[RoundBeatBits+:LaneIdxWidth];
   assign linear_fourth = (linear_requested_q[1:0] == 2'd0) && (linear_requested_q != '0);
   assign linear_pick = Lanes'(1) << linear_lane;
   assign linear_room = !linear_fourth || !s2_valid_q || delivered;
   assign linear_zero = run_q && linear_q && !halt_i && !req_valid_q && linear_room &&
-      (linear_requested_q >= plan_linear_beats_i) && (linear_requested_q != linear_total);
+      (linear_requested_q >= linear_beats_q) && (linear_requested_q != linear_total_q);
 
   logic step;
   logic enable;
@@ -129,9 +129,16 @@ module mk_dma_unpack
   logic [PairWidth:0] pairs_issued_q, pairs_done_q;
   logic [SplitLogWidth-1:0] spread_q;
   logic datapath_q;
+  logic is_int_q;
+  digit_bits_t digit_bits_q;
+  logic [MaxDigitBits-1:0] digit_mask_q;
+  logic [LinearByteWidth-1:0] linear_bytes_q;
+  logic [AxiBeatBytesLog2-PointBytesLog2-1:0] linear_offset_q;
+  logic [RoundCountWidth-1:0] rounds_q;
 
-  // Plan fields held from the plan's start, so that the step, the stage enable and the lane source
-  // select start from registers here rather than from the load control's command
+  // Plan fields held from the plan's start, so that every plan input reaches a register here
+  // through a short cone and the wide lane logic starts from local registers. The load control
+  // holds its plan outputs from the plan's start until the next command is taken.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_bits_q <= '0;
@@ -140,6 +147,14 @@ module mk_dma_unpack
       datapath_q <= 1'b0;
       linear_q <= 1'b0;
       narrow_q <= 1'b0;
+      is_int_q <= 1'b0;
+      digit_bits_q <= '0;
+      digit_mask_q <= '0;
+      linear_total_q <= '0;
+      linear_beats_q <= '0;
+      linear_bytes_q <= '0;
+      linear_offset_q <= '0;
+      rounds_q <= '0;
     end else if (plan_start_i) begin
       step_bits_q <= plan_is_int_i ? (PosWidth + 1)'(plan_digit_bits_i) << 1
                                    : (PosWidth + 1)'(2 * PointWidth);
@@ -148,6 +163,14 @@ module mk_dma_unpack
       datapath_q <= plan_datapath_i;
       linear_q <= plan_linear_i;
       narrow_q <= plan_narrow_i;
+      is_int_q <= plan_is_int_i;
+      digit_bits_q <= plan_digit_bits_i;
+      digit_mask_q <= MaxDigitBits'((1 << plan_digit_bits_i) - 1);
+      linear_total_q <= (LinearCountWidth'(1) << (plan_log_n_i - log_n_t'(3))) + 1'b1;
+      linear_beats_q <= plan_linear_beats_i;
+      linear_bytes_q <= plan_linear_bytes_i;
+      linear_offset_q <= plan_offset_i[0][AxiBeatBytesLog2-1:PointBytesLog2];
+      rounds_q <= plan_rounds_i;
     end
   end
 
@@ -166,8 +189,8 @@ module mk_dma_unpack
       eligible[l] = run_q && active[l] && (linear_q || (held + inflight_q[l] < 2'd2)) &&
           fetch_left_q[l] && (requested_q[l] < arrived_q[l]) &&
           (!linear_q || linear_pick[l]);
-      zero_fill[l] = run_q && active[l] && (requested_q[l] == plan_fetch_i[l]) &&
-          (inflight_q[l] == '0) && (held < 2'd2) && !linear_q;
+      zero_fill[l] = run_q && active[l] && !fetch_left_q[l] && (inflight_q[l] == '0) &&
+          (held < 2'd2) && !linear_q;
       reach = (PosWidth + 1)'(pos_q[l]) + step_bits_q;
       eligible_on_pop[l] = run_q && active[l] && !linear_q && (held + inflight_q[l] == 2'd2) &&
           reach[PosWidth] && fetch_left_q[l] && (requested_q[l] < arrived_q[l]);
@@ -221,7 +244,9 @@ module mk_dma_unpack
   assign pick = plain_valid ? plain_pick : pop_pick;
 
   // Round tag and place in the slot, as the issue side laid the round out
+  // verilator lint_off UNUSEDSIGNAL  // the beats above a round's tag pick no slot
   logic [BeatCountWidth-1:0] pick_beat;
+  // verilator lint_on UNUSEDSIGNAL
   logic [ RoundTagWidth-1:0] pick_round;
   logic [ SlotAddrWidth-1:0] pick_addr;
 
@@ -236,7 +261,6 @@ module mk_dma_unpack
   logic req_load;
   logic req_fire;
   logic [LaneIdxWidth-1:0] req_lane_q;
-  logic [BeatCountWidth-1:0] req_beat_q;
   logic [RoundTagWidth-1:0] req_round_q;
   logic [SlotAddrWidth-1:0] req_addr_q;
 
@@ -257,7 +281,6 @@ module mk_dma_unpack
   always_ff @(posedge clk_i) begin
     if (req_load) begin
       req_lane_q  <= pick;
-      req_beat_q  <= pick_beat;
       req_round_q <= pick_round;
       req_addr_q  <= pick_addr;
     end
@@ -285,25 +308,25 @@ module mk_dma_unpack
     end
   end
 
-  // Returned beats, with the operand's tail bytes cleared
+  // Returned beats, with the operand's tail bytes cleared. The first byte to clear is taken with
+  // the grant, from the lane's end offset when the request left the lane no beats to fetch, and
+  // zero clears nothing.
   logic [LaneIdxWidth-1:0] return_lane_q;
-  logic [BeatCountWidth-1:0] return_beat_q;
+  logic [AxiBeatBytesLog2-1:0] return_cut_q;
   beat_t return_data;
 
   always_ff @(posedge clk_i) begin
     if (req_fire) begin
       return_lane_q <= req_lane_q;
-      return_beat_q <= req_beat_q;
+      return_cut_q  <= fetch_left_q[req_lane_q] ? '0 : plan_end_offset_i[req_lane_q];
     end
   end
 
   always_comb begin
-    logic [AxiBeatBytesLog2-1:0] end_offset;
-    end_offset  = plan_end_offset_i[return_lane_q];
     return_data = gather_data_i;
-    if (return_beat_q + 1'b1 == plan_fetch_i[return_lane_q] && end_offset != '0 && !linear_q) begin
+    if (return_cut_q != '0 && !linear_q) begin
       for (int unsigned b = 0; b < AxiStrbWidth; b++) begin
-        if (AxiBeatBytesLog2'(b) >= end_offset) begin
+        if (AxiBeatBytesLog2'(b) >= return_cut_q) begin
           return_data[8*b+:8] = '0;
         end
       end
@@ -379,15 +402,13 @@ module mk_dma_unpack
   assign linear_return = linear_q && (gather_valid_i || zero_return_q);
   assign linear_beat_data = gather_valid_i ? gather_data_i : '0;
   assign linear_pair = {linear_beat_data, previous_q};
-  assign {linear_full_beats, linear_tail_bytes} = plan_linear_bytes_i;
+  assign {linear_full_beats, linear_tail_bytes} = linear_bytes_q;
   assign realign_index = linear_returned_q - 1'b1;
 
   always_comb begin
-    logic [AxiBeatBytesLog2-PointBytesLog2-1:0] offset;
-    offset = plan_offset_i[0][AxiBeatBytesLog2-1:PointBytesLog2];
     realigned = '0;
     for (int unsigned k = 0; k < BeatPoints; k++) begin
-      if (offset == (AxiBeatBytesLog2 - PointBytesLog2)'(k)) begin
+      if (linear_offset_q == (AxiBeatBytesLog2 - PointBytesLog2)'(k)) begin
         realigned = linear_pair[k*PointWidth+:BeatBits];
       end
     end
@@ -446,19 +467,20 @@ module mk_dma_unpack
   // path a cycle before the registered release would arrive.
   logic [RoundCountWidth-1:0] head_round_q;
   logic [BeatCountWidth:0] round_end_q;
-  logic [BeatCountWidth:0] round_beats;
+  logic [BeatCountWidth:0] round_beats, first_round_beats;
   logic round_left;
   logic head_pending;
   logic release_q;
 
-  assign round_beats = (BeatCountWidth + 1)'(1) << (plan_narrow_i ? 5 : 4);
+  assign first_round_beats = (BeatCountWidth + 1)'(1) << (plan_narrow_i ? 5 : 4);
+  assign round_beats = (BeatCountWidth + 1)'(1) << (narrow_q ? 5 : 4);
   assign head_pending = req_valid_q && !gather_gnt_i &&
       (req_round_q == head_round_q[RoundTagWidth-1:0]);
 
   // A lane is done with the head round once its requests reach the round's end or its fetch
   // count, both kept in registers
   always_comb begin
-    round_left = run_q && !halt_i && !head_pending && (head_round_q < plan_rounds_i);
+    round_left = run_q && !halt_i && !head_pending && (head_round_q < rounds_q);
     for (int unsigned l = 0; l < Lanes; l++) begin
       if (fetch_left_q[l] && (BeatCountWidth + 1)'(requested_q[l]) < round_end_q) begin
         round_left = 1'b0;
@@ -478,7 +500,7 @@ module mk_dma_unpack
     end else begin
       release_q <= round_left;
       if (plan_start_i) begin
-        round_end_q <= round_beats;
+        round_end_q <= first_round_beats;
       end
       if (round_left) begin
         head_round_q <= head_round_q + 1'b1;
@@ -556,10 +578,8 @@ module mk_dma_unpack
   end
 
   always_comb begin
-    logic [MaxDigitBits-1:0] digit_mask;
-    digit_mask = MaxDigitBits'((1 << plan_digit_bits_i) - 1);
     s2_word = '0;
-    s2_bad = 1'b0;
+    s2_bad  = 1'b0;
     for (int unsigned l = 0; l < Lanes; l++) begin
       // verilator lint_off UNUSEDSIGNAL  // two digits never reach past 2 * MaxDigitBits
       logic [2*ChunkBits-1:0] aligned;
@@ -567,12 +587,12 @@ module mk_dma_unpack
       // verilator lint_on UNUSEDSIGNAL
       aligned = '0;
       upper   = '0;
-      if (plan_is_int_i) begin
+      if (is_int_q) begin
         if (word_data[l]) begin
           aligned = s1_bits_q[l] >> s1_shift_q[l];
-          upper = (2 * MaxDigitBits)'(aligned) >> plan_digit_bits_i;
-          s2_word[0][l] = PointWidth'(aligned[MaxDigitBits-1:0] & digit_mask);
-          s2_word[1][l] = PointWidth'(upper[MaxDigitBits-1:0] & digit_mask);
+          upper = (2 * MaxDigitBits)'(aligned) >> digit_bits_q;
+          s2_word[0][l] = PointWidth'(aligned[MaxDigitBits-1:0] & digit_mask_q);
+          s2_word[1][l] = PointWidth'(upper[MaxDigitBits-1:0] & digit_mask_q);
         end
       end else begin
         s2_word[0][l] = s1_bits_q[l][ChunkBits-1:0];
@@ -722,7 +742,7 @@ module mk_dma_unpack
   `MK_ASSERT(LinearLandsEmpty, linear_land |-> !s2_valid_q, clk_i, rst_ni)
   `MK_ASSERT(LinearZeroAlone, linear_zero |-> !req_load && !gather_req_o, clk_i, rst_ni)
   `MK_ASSERT(LinearReturnsOne, !(gather_valid_i && zero_return_q), clk_i, rst_ni)
-  `MK_ASSERT(LinearWithinTotal, plan_linear_i |-> linear_requested_q <= linear_total, clk_i, rst_ni)
+  `MK_ASSERT(LinearWithinTotal, linear_q |-> linear_requested_q <= linear_total_q, clk_i, rst_ni)
   `MK_ASSERT(LinearInOrder, plan_linear_i && req_load |-> pick == linear_lane, clk_i, rst_ni)
   `MK_ASSERT(ReturnMatchesRequest, gather_valid_i |-> $past(gather_req_o && gather_gnt_i), clk_i,
              rst_ni)
@@ -731,5 +751,24 @@ module mk_dma_unpack
              gather_req_o && !gather_gnt_i && !halt_i && !plan_clear_i |=> gather_req_o && $stable
              ({gather_round_o, gather_addr_o}), clk_i, rst_ni)
   `MK_ASSERT(GatherGrantOnRequest, gather_gnt_i |-> gather_req_o, clk_i, rst_ni)
+  `MK_ASSERT(ReturnCutAtLaneEnd,
+             gather_valid_i && return_cut_q != '0 |-> !fetch_left_q[return_lane_q], clk_i, rst_ni)
+
+  // Held plan fields
+  `MK_ASSERT(IsIntHeld, run_q |-> is_int_q == plan_is_int_i, clk_i, rst_ni)
+  `MK_ASSERT(NarrowHeld, run_q |-> narrow_q == plan_narrow_i, clk_i, rst_ni)
+  `MK_ASSERT(LinearHeld, run_q |-> linear_q == plan_linear_i, clk_i, rst_ni)
+  `MK_ASSERT(DatapathHeld, run_q |-> datapath_q == plan_datapath_i, clk_i, rst_ni)
+  `MK_ASSERT(SpreadHeld, run_q |-> spread_q == plan_spread_i, clk_i, rst_ni)
+  `MK_ASSERT(DigitBitsHeld, run_q |-> digit_bits_q == plan_digit_bits_i, clk_i, rst_ni)
+  `MK_ASSERT(LinearBeatsHeld, run_q |-> linear_beats_q == plan_linear_beats_i, clk_i, rst_ni)
+  `MK_ASSERT(LinearBytesHeld, run_q |-> linear_bytes_q == plan_linear_bytes_i, clk_i, rst_ni)
+  `MK_ASSERT(RoundsHeld, run_q |-> rounds_q == plan_rounds_i, clk_i, rst_ni)
+  `MK_ASSERT(LinearOffsetHeld,
+             run_q |-> linear_offset_q == plan_offset_i[0][AxiBeatBytesLog2-1:PointBytesLog2],
+             clk_i, rst_ni)
+  `MK_ASSERT(LogNStable, run_q |-> $stable(plan_log_n_i), clk_i, rst_ni)
+  `MK_ASSERT(OffsetsStable, run_q |-> $stable({plan_offset_i, plan_end_offset_i}), clk_i, rst_ni)
+  `MK_ASSERT(FetchStable, run_q |-> $stable(plan_fetch_i), clk_i, rst_ni)
 
 endmodule
