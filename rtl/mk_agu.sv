@@ -93,6 +93,7 @@ module mk_agu
   agu_pass_t a_cfg_q;
   logic      a_lead_q;
   logic      a_go;
+  logic      a_run;
   logic      a_stop;
   logic      a_finish;
 
@@ -106,6 +107,7 @@ module mk_agu
   assign cmd_ready_o = !a_active_q && !abort_i;
   assign accept = cmd_valid_i && cmd_ready_o;
   assign a_go = a_active_q && !b_active_q;
+  assign a_run = a_go && !a_abort_q;
   assign a_stop = a_abort_q || abort_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -119,12 +121,18 @@ module mk_agu
       a_start_q <= accept;
       if (accept) begin
         a_active_q <= 1'b1;
-        a_abort_q <= 1'b0;
-        a_lead_q <= Leader || cmd_i.solo;
-        a_cfg_q <= decode_command(cmd_i, Leader);
+        a_lead_q   <= Leader || cmd_i.solo;
+        a_cfg_q    <= decode_command(cmd_i, Leader);
       end else if (a_finish) begin
         a_active_q <= 1'b0;
-      end else if (abort_i && a_active_q) begin
+      end
+      // An abort finishes a pass at once unless the completion slot is busy,
+      // so the flag is only set while that slot holds the previous pass.
+      if (!a_active_q) begin
+        if (accept) begin
+          a_abort_q <= 1'b0;
+        end
+      end else if (abort_i && b_active_q) begin
         a_abort_q <= 1'b1;
       end
     end
@@ -134,16 +142,21 @@ module mk_agu
   count_t words;
   loc_t   count_q;
   logic   count_last;
+  logic   rd_ready;
+  logic   st_ready;
   logic   rd_issue;
   logic   st_issue;
   logic   ld_last;
 
   assign words = count_t'(a_cfg_q.last_word) + 1'b1;
   assign count_last = (count_q == a_cfg_q.last_word);
-  assign rd_issue = a_go && !a_stop && (a_cfg_q.op == AguStage) && (!a_cfg_q.factor || tw_avail_i)
-                  && wb_room_i;
-  assign st_issue = a_go && !a_stop && (a_cfg_q.op == AguStore) && st_ready_i;
-  assign a_finish = ((rd_issue || st_issue) && count_last) || ld_last || (a_go && a_stop);
+  // The abort and the handshake inputs are kept to the last gates before the
+  // registers. ld_last ignores the abort, which a_finish takes on its own.
+  assign rd_ready = (a_cfg_q.op == AguStage) && (!a_cfg_q.factor || tw_avail_i) && wb_room_i;
+  assign st_ready = (a_cfg_q.op == AguStore) && st_ready_i;
+  assign rd_issue = a_run && rd_ready && !abort_i;
+  assign st_issue = a_run && st_ready && !abort_i;
+  assign a_finish = (a_run && count_last && (rd_ready || st_ready)) || ld_last || (a_go && a_stop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -226,7 +239,7 @@ module mk_agu
       .log_n_i          (a_cfg_q.log_n),
       .last_word_i      (a_cfg_q.load_last),
       .start_i          (a_start_q && (a_cfg_q.op == AguLoad)),
-      .go_i             (a_go && !a_stop && (a_cfg_q.op == AguLoad)),
+      .go_i             (a_run && (a_cfg_q.op == AguLoad)),
       .kill_i           (a_stop),
       .last_o           (ld_last),
       .busy_o           (ld_busy),
@@ -359,17 +372,20 @@ module mk_agu
       done_o     <= 1'b0;
     end else begin
       done_o <= b_finish;
-      if (a_finish) begin
-        b_active_q <= 1'b1;
+
+      // A pass finishes only into an idle slot, so the slot's fields follow the
+      // issue slot until then and a_finish sets the valid bit alone
+      if (b_active_q) begin
+        b_active_q <= !b_finish;
+        b_abort_q  <= b_abort_q || (abort_i && !b_finish);
+      end else begin
+        b_active_q <= a_finish;
         b_abort_q <= a_stop;
         b_drain_q  <= (a_cfg_q.op == AguStage)
                     || (a_cfg_q.op == AguLoad && (a_cfg_q.twist || a_cfg_q.chunk_load));
         b_expect_q <= (a_cfg_q.writes && a_cfg_q.op != AguStore) ? words : '0;
-      end else if (b_finish) begin
-        b_active_q <= 1'b0;
-      end else if (abort_i && b_active_q) begin
-        b_abort_q <= 1'b1;
       end
+
       if (b_finish) begin
         wr_count_q <= '0;
       end else begin
@@ -396,7 +412,7 @@ module mk_agu
       b_stage_q <= 1'b0;
     end else begin
       reads_q <= b_finish ? '0 : reads_q + count_t'(rd_valid_q);
-      if (a_finish) begin
+      if (!b_active_q) begin
         b_words_q <= words;
         b_stage_q <= (a_cfg_q.op == AguStage);
       end

@@ -55,9 +55,15 @@ module mk_agu_load
 
   logic   plain;
   count_t words;
+  logic   run;
+  logic   avail;
 
+  // go_i comes from registers and kill_i carries the abort, so the abort and
+  // the factor handshake join each path last
   assign plain = !twist_i && !chunk_i;
   assign words = count_t'(last_word_i) + 1'b1;
+  assign run   = go_i && !kill_i;
+  assign avail = chunk_i ? chunk_avail_i : tw_ld_avail_i;
 
   // Staging registers, one per bank for plain loads and one per slot for twisted loads
   logic  [      Slots-1:0] accept;
@@ -115,8 +121,8 @@ module mk_agu_load
 
   assign staged_count = StagedWidth'(staged_q[0]) + StagedWidth'(staged_q[1]);
   assign head = !(staged_q[0] && (!staged_q[1] || entry_loc_q[0] < entry_loc_q[1]));
-  assign send = go_i && (|staged_q) && (chunk_i ? chunk_avail_i : tw_ld_avail_i);
-  assign ld_ready_o = go_i && (plain || staged_count == '0 || (staged_count == StagedWidth'(1) && send));
+  assign send = run && (|staged_q) && avail;
+  assign ld_ready_o = run && (plain || staged_count == '0 || (staged_count == StagedWidth'(1) && avail));
 
   // Rows sent, the tag of a chunk load word
   loc_t order_q;
@@ -128,7 +134,7 @@ module mk_agu_load
     if (!rst_ni) begin
       order_q <= '0;
     end else begin
-      order_q <= order_loc + loc_t'(send);
+      order_q <= send ? order_loc + 1'b1 : order_loc;
     end
   end
 
@@ -138,13 +144,24 @@ module mk_agu_load
   assign tw_ld_claim_o = send && !chunk_i;
 
   // Word count of the pass
+  // Both sums and their compares come from registers, and the words taken
+  // this cycle pick one. last_o leaves out the kill, which the issue slot
+  // applies on its own.
   count_t done_q;
   count_t done_base;
+  count_t done_one;
+  count_t done_two;
   count_t done_next;
+  logic   take_one;
+  logic   take_two;
 
   assign done_base = start_i ? '0 : done_q;
-  assign done_next = done_base + (plain ? count_t'(accept[0]) + count_t'(accept[1]) : count_t'(send));
-  assign last_o = (done_next == words) && (done_base != words);
+  assign done_one  = done_base + count_t'(1);
+  assign done_two  = done_base + count_t'(2);
+  assign take_one  = plain ? ^ld_valid_i : (|staged_q) && avail;
+  assign take_two  = plain && (&ld_valid_i);
+  assign done_next = !run ? done_base : take_two ? done_two : take_one ? done_one : done_base;
+  assign last_o    = go_i && (take_two ? done_two == words : take_one && done_one == words);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -222,9 +239,9 @@ module mk_agu_load
       offered_q   <= '0;
       withdrawn_q <= '0;
     end else begin
-      offered_q <= ld_valid_i & {Slots{!ld_ready_o && go_i}};
+      offered_q <= ld_valid_i & {Slots{!ld_ready_o && run}};
       for (int s = 0; s < Slots; s++) begin
-        if (!go_i) begin
+        if (!run) begin
           withdrawn_q[s] <= 1'b0;
         end else if (offered_q[s] && !ld_valid_i[s]) begin
           withdrawn_q[s] <= 1'b1;
@@ -233,26 +250,25 @@ module mk_agu_load
     end
   end
 
-  `MK_ASSERT(Ld0Hold, offered_q[0] && go_i && ld_valid_i[0] |-> $stable
+  `MK_ASSERT(Ld0Hold, offered_q[0] && run && ld_valid_i[0] |-> $stable
                       ({ld_index_i[0], ld_data_i[0]}), clk_i, rst_ni)
-  `MK_ASSERT(Ld1Hold, offered_q[1] && go_i && ld_valid_i[1] |-> $stable
+  `MK_ASSERT(Ld1Hold, offered_q[1] && run && ld_valid_i[1] |-> $stable
                       ({ld_index_i[1], ld_data_i[1]}), clk_i, rst_ni)
-  `MK_ASSERT(Ld0StaysWithdrawn, withdrawn_q[0] && go_i |-> !ld_valid_i[0], clk_i, rst_ni)
-  `MK_ASSERT(Ld1StaysWithdrawn, withdrawn_q[1] && go_i |-> !ld_valid_i[1], clk_i, rst_ni)
+  `MK_ASSERT(Ld0StaysWithdrawn, withdrawn_q[0] && run |-> !ld_valid_i[0], clk_i, rst_ni)
+  `MK_ASSERT(Ld1StaysWithdrawn, withdrawn_q[1] && run |-> !ld_valid_i[1], clk_i, rst_ni)
   // An abort stops the load and flushes the twist channel, so a request may be withdrawn then
-  `MK_ASSERT(
-      TwLdReqHold,
-      tw_ld_req_valid_o && !tw_ld_req_ready_i && go_i |=> !go_i || tw_ld_req_valid_o && $stable
-      (tw_ld_req_o), clk_i, rst_ni)
+  `MK_ASSERT(TwLdReqHold,
+             tw_ld_req_valid_o && !tw_ld_req_ready_i && run |=> !run || tw_ld_req_valid_o && $stable
+             (tw_ld_req_o), clk_i, rst_ni)
   `MK_ASSERT(SlotBanksDiffer, accept == 2'b11 |-> slot_bank[0] != slot_bank[1], clk_i, rst_ni)
   `MK_ASSERT(Slot0InRange, accept[0] && !chunk_i |-> (ld_index_i[0] & ~last_word_i) == '0, clk_i,
              rst_ni)
   `MK_ASSERT(Slot1InRange, accept[1] |-> (ld_index_i[1] & ~last_word_i) == '0, clk_i, rst_ni)
   `MK_ASSERT(NoExtraWords, done_base == words |-> accept == '0 && !send, clk_i, rst_ni)
   `MK_ASSERT(TwistInOrder, send |-> tl_loc_o == order_loc, clk_i, rst_ni)
-  `MK_ASSERT(ChunkOneSlot, go_i && chunk_i |-> !ld_valid_i[1], clk_i, rst_ni)
+  `MK_ASSERT(ChunkOneSlot, run && chunk_i |-> !ld_valid_i[1], clk_i, rst_ni)
   `MK_ASSERT(ChunkNotTwisted, !(chunk_i && twist_i), clk_i, rst_ni)
   `MK_ASSERT(ClaimOnlyAvailable, tw_ld_claim_o |-> tw_ld_avail_i, clk_i, rst_ni)
-  `MK_ASSERT(NoLoadWhileStopped, !go_i |-> accept == '0 && !send, clk_i, rst_ni)
+  `MK_ASSERT(NoLoadWhileStopped, !run |-> accept == '0 && !send, clk_i, rst_ni)
 
 endmodule
