@@ -160,13 +160,15 @@ SYN_TIME := /usr/bin/time -f 'elapsed_s %e peak_kib %M'
 # times. SYN_CACHE_DIR keeps each unit's build for the next run.
 SYN_BUILD_KEEP := mk_agu mk_jobq mk_seq mk_fstep mk_mulmod mk_crr mk_spm mk_swr mk_bu mk_twg \
   mk_dma_rd mk_dma_wr mk_dma_issue mk_dma_unpack
+# The no-carry build has no carry resolution to keep
+SYN_BUILD_KEEP_nocarry := $(filter-out mk_crr,$(SYN_BUILD_KEEP))
 SYN_BORDERS_FILE ?= $(abspath $(BUILD))/synth/borders/$(BUILD_SEL).txt
 SYN_CACHE_DIR ?= $(abspath $(BUILD))/synth/cache
 
 .PHONY: synth synth-flat synth-units synth-builds
 synth: | $(BUILD)
 	rm -rf $(BUILD)/synth/$(BUILD_SEL) && mkdir -p $(BUILD)/synth/$(BUILD_SEL)
-	$(SYN_TIME) -o $(BUILD)/synth/$(BUILD_SEL)/time.txt env SYN_KEEP='$(SYN_BUILD_KEEP)' \
+	$(SYN_TIME) -o $(BUILD)/synth/$(BUILD_SEL)/time.txt env SYN_KEEP='$(or $(SYN_BUILD_KEEP_$(BUILD_SEL)),$(SYN_BUILD_KEEP))' \
 	  SYN_BORDERS=$(SYN_BORDERS_FILE) SYN_CACHE=$(SYN_CACHE_DIR) SYN_UNIT_REPORTS=1 \
 	  $(SYN_RUN) mk_engine $(BUILD)/synth/$(BUILD_SEL) $(SYN_SDC) rtl/build_$(BUILD_SEL).f \
 	  >$(BUILD)/synth/$(BUILD_SEL)/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$(BUILD_SEL)/synth.log; exit 1; }
