@@ -154,11 +154,12 @@ BUILD_SEL ?= default
 SYN_TIME := /usr/bin/time -f 'elapsed_s %e peak_kib %M'
 
 # A build is synthesized with each laid-out unit kept apart with the ports of
-# its text and built once, and the route of datapath 0 with them, because
-# built with the top its select drove over a thousand loads unbuffered, against the port times of SYN_BORDERS_FILE. The
+# its text and built once, against the port times of SYN_BORDERS_FILE. The
 # first run of a build writes that file, and later runs keep its times, so a
 # unit's netlist changes only with its own text. Delete the file to take new
-# times. SYN_CACHE_DIR keeps each unit's build for the next run.
+# times. SYN_CACHE_DIR keeps each unit's build for the next run. The route of
+# datapath 0 is kept apart too: built with the top, its select drove over a
+# thousand loads through one gate.
 SYN_BUILD_KEEP := mk_agu mk_jobq mk_seq mk_fstep mk_mulmod mk_crr mk_spm mk_swr mk_bu mk_twg \
   mk_dma_rd mk_dma_wr mk_dma_issue mk_dma_unpack mk_dp_route
 # The no-carry build has no carry resolution to keep
