@@ -110,10 +110,11 @@ which tool runs each step are in [tools/README.rst](tools/README.rst).
 Only figures that a make target measured are listed. Release 1.0's
 sign-off runs were made on the RTL of commit 1e056b7, before large jobs were
 connected; the rows of large jobs and of the connected engine name their own
-commits. The cycle and bus figures of ordinary jobs are from the CI run of
-commit c0b0277, whose RTL is that of 1e056b7: the performance tests up to N = 8,192 ran in the event simulator
-(`make perf-event`), and those at 16,384 to 65,536 under Verilator in `make
-test`. Cycle counts are at the
+commits. The cycle and bus figures of ordinary jobs are from the `.ci/run`
+of commit d68be14, whose RTL is that of main: the performance tests up to
+N = 8,192 ran in the event simulator (`make perf-event`), and those at
+16,384 to 65,536 under Verilator in `make test`. The figures of 1e056b7
+were the same but for the multiply at 65,536 (41,391 cycles). Cycle counts are at the
 400 MHz clock, with the memory model's read latency at 200 cycles where the
 figure says so. Synthesis and layout figures name the commit whose RTL they
 were run on; syn/README.rst has the details.
@@ -124,25 +125,25 @@ were run on; syn/README.rst has the details.
 | NTT + INTT phases, N = 256 / 4,096 | 256 / 1,824 | 224 / 1,777 | `make perf-event` |
 | NTT + INTT phases, N = 512 / 1,024 / 2,048 / 8,192 / 16,384 / 32,768, the last stage counted as one stage at its radix, 2·⌈m/4⌉·(N/16 + 48) | 480 / 672 / 1,056 / 4,480 / 8,576 / 16,768 | 402 / 601 / 993 / 4,387 / 8,487 / 16,687 | `make perf-event` |
 | the same against the formula read literally, 2·(m/4)·(N/16 + 48) | 360 / 560 / 968 / 3,640 / 7,504 / 15,720 | missed at every mixed-radix size, see known issues | `make perf-event` |
-| 786,432-bit INT_MUL, doorbell to completion record, 200-cycle reads | 43,225 cycles | 41,391 (41,390 in the event simulator on aa943bc) | `make test` (perf_mul_65536) |
+| 786,432-bit INT_MUL, doorbell to completion record, 200-cycle reads | 43,225 cycles | 41,398 (41,391 on 1e056b7) | `make test` (perf_mul_65536) |
 | operand read bus use, one point operand, N = 65,536, 200-cycle reads | 90 % | 97.6 % | `make unit-dma` |
 | operand read bus use, two point operands, N = 65,536, 200-cycle reads | 90 % | 95.5 % | `make test` (perf_ntt_65536), `make unit-dma` |
 | operand read bus use, two integer operands, b = 24, N = 65,536 | none given | 86.6 % | `make unit-dma` |
 | result write bus use, N = 65,536 points | 90 % | 100.0 % | `make test` (perf_ntt_65536) |
-| large jobs at 2^18, default build, first read to last write response, 200-cycle reads | none given (the plan's estimate for the multiply: about 345,000 cycles) | `INT_MUL` of two 1,179,648-bit operands 350,853 (all-ones at b = 23: 351,061), `POLY_NEGACYCLIC` 334,876, `NTT_FWD` 212,074, `NTT_INV` 216,687, RTL of a38ec7d | `make perf-large` |
+| large jobs at 2^18, default build, first read to last write response, 200-cycle reads | none given (the plan's estimate for the multiply: about 345,000 cycles) | `INT_MUL` of two 1,179,648-bit operands 350,968 (all-ones at b = 23: 351,165), `POLY_NEGACYCLIC` 335,024, `NTT_FWD` 212,158, `NTT_INV` 216,727, RTL of aa857c8 (on a38ec7d 350,853, 351,061, 334,876, 212,074 and 216,687) | `make perf-large` |
 | worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +102.0 ps (layout estimate +20 ps), commit 1e056b7 | `make synth BUILD_SEL=default`, flat (now `make synth-flat`) |
 | worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +38.5 ps (layout estimate +7 ps), commit 1e056b7 | `make synth BUILD_SEL=layout`, flat (now `make synth-flat`) |
 | worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | one-datapath +62.2 ps (layout estimate +9 ps), no-carry +143.6 ps (layout estimate +6 ps), commit 1e056b7 | `make synth BUILD_SEL=dp1`, `nocarry`, flat (now `make synth-flat`) |
 | worst setup slack, whole builds with large jobs connected | ≥ 0 ps | missed: layout build −42.3 ps on f925cb7 (job queue fetch address registered; worst path now in carry resolution), −187.0 ps on b5c9a25; default build −34.4 ps on b558fd1 and −63.9 ps on 2e07857; one-datapath build +110.6 ps on 2e07857; no-carry build not run; see known issues. With the laid-out units kept apart: layout build −67.3 ps on bfacc8d, on a path between units; default build −125.4 ps on bfacc8d, inside the load control | `make synth BUILD_SEL=<build>`, flat (now `make synth-flat`); the last two `make synth BUILD_SEL=layout`, `default` |
 | worst setup slack of each unit on its own | ≥ 0 ps | +73.1 ps (mk_crr) to +500.7 ps (mk_bu), every unit met, commit 1e056b7 | `make synth-units` |
 | units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | all 13 runs meet every check, nine units and the DMA's four sub-units, each on a commit whose RTL of that unit is the final RTL (table below); the whole engine and the DMA's own top were not laid out | `make pnr-unit-<unit>` |
-| units laid out again on the RTL of large jobs, 2,500 ps, every net routed, no DRC, no negative setup or hold at WC and BC, and proved equal | every changed unit | met by `mk_fstep`, `mk_swr`, `mk_bu`, `mk_twg`, `mk_agu`, `mk_jobq`, `mk_spm`, `mk_mulmod` (f19a332), `mk_crr` (2e07857), `mk_dma_unpack` and `mk_dma_issue` (b5c9a25), table in syn/README.rst; not run for `mk_seq`, `mk_dma_rd`, `mk_dma_wr`, and for `mk_jobq` after its fetch address change | `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
+| units laid out again on the RTL of large jobs and of the border registers, 2,500 ps, every net routed, no DRC, no negative setup or hold at WC and BC, and proved equal | every changed unit | met by every unit on its final RTL: `mk_swr`, `mk_bu`, `mk_twg`, `mk_spm`, `mk_mulmod` on f19a332, `mk_crr` and `mk_dma_wr` on c0cd792, `mk_seq`, `mk_jobq`, `mk_fstep` and `mk_dma_rd` on a47195c, `mk_agu`, `mk_dma_issue` and `mk_dma_unpack` on aa857c8 (syn/README.rst, sections "Units changed for large jobs" and "Units changed for the border registers") | `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
 | routed netlists equal to their RTL | every laid-out unit | all 13 proved equal; mk_twg by parts, because its flat proof had no answer: its synthesized netlist keeps four submodules, proved in six proofs of its modules with a cover check, and its routed netlist against that netlist (syn/README.rst, section Equivalence) | `make equiv-unit-<unit>` (`equiv-syn-unit-<unit>`, `equiv-route-unit-<unit>`) |
-| top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist of commit 1e056b7 (`gate-top`: 21 checks in 124 s on eight simulator threads; `gate-reset` passes) | `make gate-top`, `make gate-reset` |
-| line and branch coverage of rtl/ | 90 % / 90 % | 98.2 % (1,988 of 2,025) / 98.9 % (1,171 of 1,184), every unit at 90 % or more (lowest: the lines of `mk_twg`, 92.6 %, and the branches of the two FIFOs, 90.0 %), with the exclusions of dv/coverage/exclusions.txt, on the data of the `.ci/run` of commit 5dbedab, whose RTL is that of main (the layout build's large-job list included); 99.3 % / 99.2 % on 1e056b7 | `make coverage` |
-| cover points of the test plan | all hit | 182 of 183 hit on the same data, among them every large job type at both sizes; the one missed, a negacyclic product at N = 4,096, is hit by the test `poly_4096` added after that run (2 hits under Verilator on the default build, commit 577d001); 166 of 166 on 1e056b7 | `make coverage` |
-| mutation table, 42 rows | every survivor killed, proved or waived (two waivers at most) | run whole in the `.ci/run` of commit 5dbedab: 32 killed, 7 survivors proved equivalent (18, 22, 23, 24, 25, 32, 39), 2 waived (6, 17), and row 46 open; row 46 was then proved equivalent (81c14f9). Rows 23, 24, 25 and 46 were proved on this round's RTL; row 32's proof last finished on 6cfb124 (see known issues); 1,220 s with eight rows at once | `make mutants` |
-| CI, `bash .ci/run` on a clean clone with an empty HOME | half an hour aimed at | 2,837 s (47.3 minutes) on commit 5dbedab, beside two equivalence proofs and a simulation build: test 1,532 s, coverage 9 s (failed on the one cover point above), mutants 1,220 s (failed on row 46, proved since), with lint (167 s), elab (3 s) and formal (19 proofs, 1,617 s) beside the tests; 2,516 s on c0b0277; past the half hour, see known issues | `.ci/run` |
+| top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist of `make synth BUILD_SEL=layout` of commit aa857c8, with the units kept apart (`gate-top`: 21 checks in 57 s on eight simulator threads; `gate-reset` passes); likewise on the flat netlist of 1e056b7 | `make gate-top`, `make gate-reset` |
+| line and branch coverage of rtl/ | 90 % / 90 % | 98.2 % (2,067 of 2,104) / 99.0 % (1,231 of 1,244), every unit at 90 % or more (lowest: the lines of `mk_twg`, 92.6 %, and the branches of the two FIFOs, 90.0 %), with the exclusions of dv/coverage/exclusions.txt, on the data of the `.ci/run` of commit d68be14, whose RTL is that of main (the layout build's large-job list included); 99.3 % / 99.2 % on 1e056b7 | `make coverage` |
+| cover points of the test plan | all hit | 183 of 183 hit on the same data, among them every large job type at both sizes; 166 of 166 on 1e056b7 | `make coverage` |
+| mutation table, 45 rows | every survivor killed, proved or waived (two waivers at most) | run whole in the `.ci/run` of commit d68be14: 36 killed, 7 survivors proved equivalent (18, 23, 24, 25, 32, 39, 46), 2 waived (6, 17), in 1,006 s with eight rows at once. Rows 23 and 25 were proved again on this round's RTL; row 32's proof last finished on 6cfb124 (see known issues) | `make mutants` |
+| CI, `bash .ci/run` on a clean clone with an empty HOME | half an hour aimed at | passed in 1,901 s (31.7 minutes) on commit d68be14, beside whole-build syntheses and deep proofs: test 820 s, coverage 5 s, mutants 1,006 s, with lint (145 s), elab (1 s) and formal (20 proofs, 895 s) beside the tests; 2,837 s on 5dbedab | `.ci/run` |
 
 Layout of each unit of the layout build for release 1.0 (`make
 pnr-unit-<unit>`, then `make equiv-unit-<unit>`), at 2,500 ps at the WC and
@@ -179,9 +180,10 @@ for every reachable state; a bounded proof holds for the stated number of
 cycles from reset. The times in the table are wall-clock with two proofs at
 once on a loaded machine (load average 30 to 60). In the run of `.ci/run` on
 commit c0b0277, the fourteen proofs of the CI set passed in 1,342 s, three
-at a time beside the tests, and in a run on commit fa2ff35 the nineteen of
-the present set passed in 3,162 s, beside the tests and other work at a
-load average of about 35.
+at a time beside the tests, and in the run on commit d68be14 the twenty of
+the present set passed in 895 s, beside the tests and other work. The deep
+proofs of this round ran on 0e270a5 and on main, three at a time beside
+other work (load average 10 to 30).
 
 The harnesses of the address generator, the backlog and the switcher state
 their checks as clocked assertions, which the proof tool checks one cycle
@@ -210,11 +212,11 @@ no bank FIFO is written when full, which the backlog proofs show.
 | jobq_bmc24 | job queues, as above | four queues, rings of up to 4 entries | smtbmc yices | 24 cycles | PASS on 1e056b7, 1,364 s |
 | seq_offers_full, seq_dp1_offers_full | sequencer: a pass offer not taken stays the same, and every offer is a legal pass | `MaxLogN` = 8, two datapaths and one | abc pdr | unbounded | PASS on 1e056b7, 77 s and 85 s |
 | seq_bmc17, seq_dp1_bmc17 | sequencer: completions in acceptance order across aborts and load, store and ECC errors, scratchpad owners, the offer checks, offers taken at once and lockstep stages together | `MaxLogN` = 8, two datapaths and one | abc bmc3 | 17 cycles | PASS on 1e056b7, 517 s and 549 s; the first good completion needs 30 cycles, so only failed and aborted jobs complete |
-| seq_cover16 | reachability of an aborted job after its load, completions in consecutive cycles and a job failed by a read error | `MaxLogN` = 8, two datapaths | smtbmc yices | 16 cycles | PASS on 1e056b7, 95 s (reached at cycles 12, 9 and 14 on 0226e67) |
+| seq_cover16 | reachability of an aborted job after its load, completions in consecutive cycles and a job failed by a read error | `MaxLogN` = 8, two datapaths | smtbmc yices | 16 cycles | PASS on 0e270a5, 43 s (on 1e056b7 95 s; reached at cycles 12, 9 and 14 on 0226e67) |
 | seq_cover56 | reachability of good completions in a directed environment: one, two in a row, one after an aborted job | `MaxLogN` = 8, two datapaths | smtbmc bitwuzla | 56 cycles | PASS on 1e056b7, 1,408 s (reached at cycles 31, 53 and 32 on 0226e67) |
 | agu_chunk_cover28 | reachability of chunk load tags, write-backs and store reads of every chunk pass | log_n = 12 | smtbmc yices | 28 cycles | PASS, 48 s, on 6d74f0c |
-| fstep_bmc12, fstep_fair_bmc30, fstep_directed_bmc16, fstep_directed_steps_bmc14 | step expander: as fstep_bmc10 to 12 cycles; no stall and records that do not wait in a fair environment to 30; the record checks and the item, step field and abort checks of whole large jobs in a directed environment to 16 and 14 | `MaxLogN` = 12 | abc bmc3 | 12, 30, 16 and 14 cycles | PASS on c8d5cf7, 302 s, 188 s, 667 s and 203 s |
-| fstep_cover16 | reachability, in the directed environment, of a large job that completes OK, one with a step error, one aborted after a step, a job passed through after a large one and the last of six steps | `MaxLogN` = 12 | smtbmc bitwuzla | 16 cycles | PASS on c8d5cf7, 287 s: reached at cycles 12 to 15 |
+| fstep_bmc12, fstep_fair_bmc30, fstep_directed_bmc16, fstep_directed_steps_bmc14 | step expander: as fstep_bmc10 to 12 cycles; no stall and records that do not wait in a fair environment to 30; the record checks and the item, step field and abort checks of whole large jobs in a directed environment to 16 and 14 | `MaxLogN` = 12 | abc bmc3 | 12, 30, 16 and 14 cycles | PASS on 0e270a5, 262 s, 141 s, 295 s and 141 s (on c8d5cf7 302 s, 188 s, 667 s and 203 s) |
+| fstep_cover16 | reachability, in the directed environment, of a large job that completes OK, one with a step error, one aborted after a step, a job passed through after a large one and the last of six steps | `MaxLogN` = 12 | smtbmc bitwuzla | 16 cycles | PASS on 0e270a5, 144 s (on c8d5cf7 287 s, reached at cycles 12 to 15) |
 
 ## Known issues
 
@@ -285,9 +287,8 @@ What stands between main and release 1.1, which adds large jobs, is marked
   expander only to bounded depths (10 cycles in `make formal`, and whole
   large jobs to 14 and 16 cycles in a directed environment in `make
   formal-deep`); the unbounded proof covers the port rules only. The deep
-  proofs last ran on c8d5cf7, whose step expander and descriptor check are
-  those of main, though the package has gained types since; `make
-  formal-deep` was not run on the connected engine.
+  proofs of the step expander passed again on 0e270a5, whose step expander
+  is that of main (section "Proofs").
 - `mk_fstep` acts on the abort level that it sees while a large job waits
   for its barrier or runs, and relies on the job queue holding a queue's
   abort until none of its jobs is in flight, as it does. A shorter abort
@@ -297,22 +298,10 @@ What stands between main and release 1.1, which adds large jobs, is marked
   and bit flips by counting operand read beats, which assumes that scratch
   reads use the operand read ID and that each pass reads each line about
   once.
-
-- CI takes about 47 minutes (2,837 s in a run of `.ci/run` on a clean clone
-  of commit 5dbedab, beside two equivalence proofs), past the half hour it
-  aims at. The top-level tests (1,532 s, of which the four Verilator
-  builds take about 21 minutes at -O1 on a loaded machine) and the proofs
-  beside them (1,617 s) set its length, and the mutation run adds 1,220 s
-  after them. That run failed twice, on a cover point (a negacyclic product
-  at N = 4,096 that earlier runs reached and this one did not, cause not
-  found; the generated jobs of the random and chained mixes are unchanged,
-  and the new test `poly_4096` hits the point) and on
-  mutation row 46, which survived and was then proved equivalent (a reset
-  value that the chunk engine clears when a step starts). Neither fix has
-  been through a whole CI run. An earlier run on fa2ff35, with every
-  simulation binary at -O1, was stopped after its unit test of the
-  butterfly had compiled for 50 minutes; its lint, elab, formal (19 of 19)
-  and every top-level list had passed.
+- CI took 1,901 s (31.7 minutes) in a run of `.ci/run` on a clean clone of
+  commit d68be14, beside other runs, just past the half hour it aims at.
+  The top-level tests (820 s) and the mutation run after them (1,006 s) set
+  its length; the proofs (895 s) run beside the tests.
 - Mutation row 32 (a reset value in the sequencer's store phase) survives
   as before. Its proof over the whole sequencer last finished on 6cfb124; a
   rerun on the present sequencer, with the job table split out, had not
