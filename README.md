@@ -134,8 +134,8 @@ were run on; syn/README.rst has the details.
 | worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +102.0 ps (layout estimate +20 ps), commit 1e056b7 | `make synth BUILD_SEL=default`, flat (now `make synth-flat`) |
 | worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +38.5 ps (layout estimate +7 ps), commit 1e056b7 | `make synth BUILD_SEL=layout`, flat (now `make synth-flat`) |
 | worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | one-datapath +62.2 ps (layout estimate +9 ps), no-carry +143.6 ps (layout estimate +6 ps), commit 1e056b7 | `make synth BUILD_SEL=dp1`, `nocarry`, flat (now `make synth-flat`) |
-| worst setup slack, whole builds with large jobs connected | ≥ 0 ps | missed: layout build −42.3 ps on f925cb7 (job queue fetch address registered; worst path now in carry resolution), −187.0 ps on b5c9a25; default build −34.4 ps on b558fd1 and −63.9 ps on 2e07857; one-datapath build +110.6 ps on 2e07857; no-carry build not run; see known issues. With the laid-out units kept apart: layout build −67.3 ps on bfacc8d, on a path between units; default build −125.4 ps on bfacc8d, inside the load control | `make synth BUILD_SEL=<build>`, flat (now `make synth-flat`); the last two `make synth BUILD_SEL=layout`, `default` |
-| worst setup slack of each unit on its own | ≥ 0 ps | +73.1 ps (mk_crr) to +500.7 ps (mk_bu), every unit met, commit 1e056b7 | `make synth-units` |
+| worst setup slack, whole builds with large jobs connected, units kept apart | ≥ 0 ps in every build on one commit | missed in one set of runs: on the final RTL, with the route of datapath 0 kept apart (e3bb47c), layout +42.7 ps, default +11.8 ps, one-datapath −146.0 ps, no-carry −71.0 ps; with it built with the top (aa857c8, bcb8988) layout −88.5 ps, default +63.9 ps, one-datapath +58.4 ps, no-carry +21.4 ps; see known issues. Flat runs of earlier RTL: layout −42.3 ps on f925cb7, default −63.9 ps on 2e07857 | `make synth BUILD_SEL=<build>` (the flat ones: `make synth-flat`) |
+| worst setup slack of each unit on its own | ≥ 0 ps | +174.4 ps (mk_crr) to +519.8 ps (mk_jobq), every unit met, commit 8417b76 (RTL of aa857c8); +73.1 ps to +500.7 ps on 1e056b7 | `make synth-units` |
 | units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | all 13 runs meet every check, nine units and the DMA's four sub-units, each on a commit whose RTL of that unit is the final RTL (table below); the whole engine and the DMA's own top were not laid out | `make pnr-unit-<unit>` |
 | units laid out again on the RTL of large jobs and of the border registers, 2,500 ps, every net routed, no DRC, no negative setup or hold at WC and BC, and proved equal | every changed unit | met by every unit on its final RTL: `mk_swr`, `mk_bu`, `mk_twg`, `mk_spm`, `mk_mulmod` on f19a332, `mk_crr` and `mk_dma_wr` on c0cd792, `mk_seq`, `mk_jobq`, `mk_fstep` and `mk_dma_rd` on a47195c, `mk_agu`, `mk_dma_issue` and `mk_dma_unpack` on aa857c8 (syn/README.rst, sections "Units changed for large jobs" and "Units changed for the border registers") | `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
 | routed netlists equal to their RTL | every laid-out unit | all 13 proved equal; mk_twg by parts, because its flat proof had no answer: its synthesized netlist keeps four submodules, proved in six proofs of its modules with a cover check, and its routed netlist against that netlist (syn/README.rst, section Equivalence) | `make equiv-unit-<unit>` (`equiv-syn-unit-<unit>`, `equiv-route-unit-<unit>`) |
@@ -223,60 +223,46 @@ no bank FIFO is written when full, which the backlog proofs show.
 What stands between main and release 1.1, which adds large jobs, is marked
 (1.1).
 
-- (1.1) Large jobs run, but the closure runs of release 1.1 are not all
-  made. Every job type passes at both large sizes on the layout build
-  (dv/tests/fstep_tests.txt, 15 tests, in `make test` in the event simulator
-  and under Verilator), at 2^17 on the default, one-datapath and no-carry
-  builds (dv/tests/large_long.txt, outside CI) and at 2^18 on the default
-  build (`make perf-large`, outside CI). Still open: the whole builds miss
-  2,500 ps in synthesis (next item), `mk_seq` (with its new chunk engine,
-  load phase and job table) and the DMA's read and write paths have not been
-  laid out on their new RTL, the gate-level runs (`make gate-top`,
-  `gate-reset`) were not made on it, and `make edge-long`, `make
-  random-long` and `make formal-deep` were not run on it. The other changed
-  units were laid out and proved equal on the new RTL (syn/README.rst,
-  section "Units changed for large jobs"): `mk_fstep`, `mk_swr`, `mk_bu`,
-  `mk_twg`, `mk_agu`, `mk_jobq`, `mk_spm` and `mk_mulmod` on f19a332,
-  `mk_crr` on 2e07857, the DMA's unpacker and load control on b5c9a25. The
-  job queue changed again after its layout (fetch address register, ECC
-  count's increment), and was not laid out on that RTL.
-- (1.1) The whole engine misses 2,500 ps in synthesis since large jobs were
-  connected (`make synth BUILD_SEL=<build>`, slow corner, ideal clocks). The
-  worst paths are the job queue's descriptor address (a queue's `cq_size_q`
-  through its room check, the fetch arbiter and a 64-bit add into
-  `desc_addr_q`, 43 to 49 cells; the queue's RTL is that of release 1.0 and
-  alone it meets the clock by 148.7 ps) and, in the layout build, the DMA
-  write path's packer into its burst ring. The best figures of this round:
-  default build +11.7 ps on b56ab88 and -34.4 ps on b558fd1 (after a
-  sequencer fix that took the chunk engine's command registers off the
-  list), layout build -52.1 ps on b56ab88 and -73.5 ps on b558fd1, one-datapath
-  build -66.1 ps on 9500e30 (carry resolution's chained low add) and +110.6
-  ps after that add was split (2e07857). On the RTL with the split add and
-  the unpacker's first-stage change (b5c9a25) the layout build misses by
-  187.0 ps. The figures move by up to 150 ps between runs whose changes lie
-  elsewhere, because the synthesis tool spreads its effort over the whole
-  engine. After the job queue's fetch address became a register (f925cb7,
-  unit +390.9 ps) the layout build misses by 42.3 ps (total -100.3 ps), now
-  in carry resolution's group sum (`u_group.sum_q` to `total_q`); the
-  default, one-datapath and no-carry builds were not synthesized on that
-  RTL. These were the round's attempts: the chunk engine's issue from
-  registered status, then the split low add, the unpacker's enables and the
-  fetch address register. All of these were flat runs (now `make
-  synth-flat`). `make synth` now keeps the laid-out units apart, each built
-  against stored port times, and on bfacc8d the layout build misses by
-  67.3 ps (total -196.6 ps) on the sequencer's pass abort into an address
-  generator, a path between units. Inside the units only the sequencer
-  misses (-31.1 ps, `slot_q` to `hazard_b_q`). The default build misses by
-  125.4 ps (total -872.2 ps) inside the DMA's load control (`cmd_q` to
-  `row_end_q`), and its sequencer by 8.0 ps.
-- (1.1) An `INT_MUL` of two 1,179,648-bit operands at 2^18 takes 350,853
+- (1.1) Large jobs run, and the closure runs of release 1.1 were made on
+  the final RTL (commit aa857c8), except that the four builds did not all
+  meet 2,500 ps in one set of synthesis runs (next item). Every job type
+  passes at both large sizes on the layout build (dv/tests/fstep_tests.txt,
+  15 tests, in `make test` in the event simulator and under Verilator), at
+  2^17 on the default, one-datapath and no-carry builds
+  (dv/tests/large_long.txt, outside CI, last run on 5dbedab) and at 2^18 on
+  the default build (`make perf-large` on aa857c8). Every unit whose RTL
+  changed was laid out and proved equal on its final RTL, the gate-level
+  runs passed on the layout build's netlist, and a clean-clone `.ci/run`
+  passed with every cover point hit (Measured results). `make formal-deep`
+  ran on this RTL with the results of section "Proofs".
+- (1.1) The four builds do not meet 2,500 ps in one set of `make synth`
+  runs on one commit. Two attempts were made this round, and the miss is
+  listed with its best figures. The first put registers or shorter cones on
+  every path that was among the five worst of a whole-build run (carry
+  resolution's group sum, the job queue's ring room, the unpacker's first
+  stage, the write path's packer and write response) and on many unit
+  borders (the DMA's gather request, release and round request, the
+  sequencer's commands and pair overlaps, the load control's setup, the
+  address generator's abort and twiddle cones). On its final RTL (aa857c8)
+  the default build met by 63.9 ps, the one-datapath build by 58.4 ps and
+  the no-carry build by 21.4 ps, and the layout build missed by 88.5 ps on
+  the route of datapath 0, whose select drove 1,056 loads through one gate.
+  The second kept that route apart in `make synth`, and the layout build
+  then met by 42.7 ps (e3bb47c, same RTL), but the other three builds, run
+  again with new stored port times, gave +11.8 ps, −146.0 ps (one-datapath,
+  inside a scratchpad) and −71.0 ps (no-carry, inside the sequencer). Every
+  path between units met in those runs, and every unit meets by 174 ps or
+  more on its own (`make synth-units`), so the misses come from the port
+  times that a build's first run stores, against which each unit is built
+  (syn/README.rst, section "Builds on the final RTL").
+- (1.1) An `INT_MUL` of two 1,179,648-bit operands at 2^18 takes 350,968
   cycles from its first read to its last write response in the default build
-  (351,061 with all-ones operands at b = 23, `make perf-large`, RTL of
-  a38ec7d), 1.4 % above the schedule model's 345,899 and 1.7 % above the
+  (351,165 with all-ones operands at b = 23, `make perf-large`, RTL of
+  aa857c8), 1.5 % above the schedule model's 345,899 and 1.7 % above the
   plan's estimate of about 345,000. A chunk step waits until the step before
   it has retired, where the model lets a pass start while the previous one
-  drains. `NTT_FWD`, `NTT_INV` and `POLY_NEGACYCLIC` at 2^18 take 212,074,
-  216,687 and 334,876 cycles against the model's 211,284, 209,366 and
+  drains. `NTT_FWD`, `NTT_INV` and `POLY_NEGACYCLIC` at 2^18 take 212,158,
+  216,727 and 335,024 cycles against the model's 211,284, 209,366 and
   323,067.
 - The sequencer's split into `mk_seq` and `mk_seq_table` (commit b18ceea)
   is carried by the tests: its eqy proof against the sequencer before it
