@@ -182,8 +182,11 @@ once on a loaded machine (load average 30 to 60). In the run of `.ci/run` on
 commit c0b0277, the fourteen proofs of the CI set passed in 1,342 s, three
 at a time beside the tests, and in the run on commit d68be14 the twenty of
 the present set passed in 895 s, beside the tests and other work. The deep
-proofs of this round ran on 0e270a5 and on main, three at a time beside
-other work (load average 10 to 30).
+proofs of this round ran on 0e270a5 and on bcb8988, three at a time beside
+other work (load average 10 to 30). The RTL of bcb8988 is that of main; 0e270a5
+has main's RTL of every unit but the address generator and the DMA, so its
+results stand for the step expander and the sequencer. `agu_n64_full` was
+not run again.
 
 The harnesses of the address generator, the backlog and the switcher state
 their checks as clocked assertions, which the proof tool checks one cycle
@@ -208,13 +211,13 @@ no bank FIFO is written when full, which the backlog proofs show.
 | fstep_ports_full | step expander: abort of the sequencer's queue only while a large job's steps are there, records held until taken, never more than JobSlots items in the sequencer | `MaxLogN` = 12, free environment | abc pdr | unbounded | PASS, 43 s, on c8d5cf7, and in the CI run of fa2ff35 |
 | fstep_cover12 | reachability of a step, a failed job's record, records in consecutive cycles and the unit's own abort | `MaxLogN` = 12, free environment | smtbmc yices | 12 cycles | PASS, 24 s, on c8d5cf7, and in the CI run of fa2ff35 |
 | agu_n64_full | address generator, as above, with a read bitmap and the backlog bound of 4 | N = 64 | abc pdr | unbounded | undecided: timed out at 3,840 s in `make formal-deep` on 1e056b7 (limit 3,600 s); its checks are proved by agu_n64_ind and backlog_n64, see known issues |
-| agu_n64_bmc40, agu_n64_cover40 | as above, with the backlog bound of 4; reachability of a whole stage and store pass | N = 64 | smtbmc bitwuzla | 40 cycles | PASS on 1e056b7, 663 s and 219 s; both passes reached |
-| jobq_bmc24 | job queues, as above | four queues, rings of up to 4 entries | smtbmc yices | 24 cycles | PASS on 1e056b7, 1,364 s |
+| agu_n64_bmc40, agu_n64_cover40 | as above, with the backlog bound of 4; reachability of a whole stage and store pass | N = 64 | smtbmc bitwuzla | 40 cycles | PASS on bcb8988 (RTL of aa857c8), 881 s and 443 s (on 1e056b7 663 s and 219 s); both passes reached |
+| jobq_bmc24 | job queues, as above | four queues, rings of up to 4 entries | smtbmc yices | 24 cycles | PASS on bcb8988, 966 s (on 1e056b7 1,364 s) |
 | seq_offers_full, seq_dp1_offers_full | sequencer: a pass offer not taken stays the same, and every offer is a legal pass | `MaxLogN` = 8, two datapaths and one | abc pdr | unbounded | PASS on 1e056b7, 77 s and 85 s |
-| seq_bmc17, seq_dp1_bmc17 | sequencer: completions in acceptance order across aborts and load, store and ECC errors, scratchpad owners, the offer checks, offers taken at once and lockstep stages together | `MaxLogN` = 8, two datapaths and one | abc bmc3 | 17 cycles | PASS on 1e056b7, 517 s and 549 s; the first good completion needs 30 cycles, so only failed and aborted jobs complete |
+| seq_bmc17, seq_dp1_bmc17 | sequencer: completions in acceptance order across aborts and load, store and ECC errors, scratchpad owners, the offer checks, offers taken at once and lockstep stages together | `MaxLogN` = 8, two datapaths and one | abc bmc3 | 17 cycles | PASS on 0e270a5 and bcb8988, 107 s and 87 s (on 1e056b7 517 s and 549 s); the first good completion needs 30 cycles, so only failed and aborted jobs complete |
 | seq_cover16 | reachability of an aborted job after its load, completions in consecutive cycles and a job failed by a read error | `MaxLogN` = 8, two datapaths | smtbmc yices | 16 cycles | PASS on 0e270a5, 43 s (on 1e056b7 95 s; reached at cycles 12, 9 and 14 on 0226e67) |
-| seq_cover56 | reachability of good completions in a directed environment: one, two in a row, one after an aborted job | `MaxLogN` = 8, two datapaths | smtbmc bitwuzla | 56 cycles | PASS on 1e056b7, 1,408 s (reached at cycles 31, 53 and 32 on 0226e67) |
-| agu_chunk_cover28 | reachability of chunk load tags, write-backs and store reads of every chunk pass | log_n = 12 | smtbmc yices | 28 cycles | PASS, 48 s, on 6d74f0c |
+| seq_cover56 | reachability of good completions in a directed environment: one, two in a row, one after an aborted job | `MaxLogN` = 8, two datapaths | smtbmc bitwuzla | 56 cycles | PASS on bcb8988, 807 s (on 1e056b7 1,408 s; reached at cycles 31, 53 and 32 on 0226e67) |
+| agu_chunk_cover28 | reachability of chunk load tags, write-backs and store reads of every chunk pass | log_n = 12 | smtbmc yices | 28 cycles | PASS on bcb8988, 183 s (48 s on 6d74f0c) |
 | fstep_bmc12, fstep_fair_bmc30, fstep_directed_bmc16, fstep_directed_steps_bmc14 | step expander: as fstep_bmc10 to 12 cycles; no stall and records that do not wait in a fair environment to 30; the record checks and the item, step field and abort checks of whole large jobs in a directed environment to 16 and 14 | `MaxLogN` = 12 | abc bmc3 | 12, 30, 16 and 14 cycles | PASS on 0e270a5, 262 s, 141 s, 295 s and 141 s (on c8d5cf7 302 s, 188 s, 667 s and 203 s) |
 | fstep_cover16 | reachability, in the directed environment, of a large job that completes OK, one with a step error, one aborted after a step, a job passed through after a large one and the last of six steps | `MaxLogN` = 12 | smtbmc bitwuzla | 16 cycles | PASS on 0e270a5, 144 s (on c8d5cf7 287 s, reached at cycles 12 to 15) |
 
