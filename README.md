@@ -335,7 +335,7 @@ What stands between main and release 1.1, which adds large jobs, is marked
   once wires and clock tree are in. Those were flat runs. With the units
   kept apart a unit's figures stay put while its stored port times are
   kept, but new port times moved inside figures by more than 200 ps on the
-  same RTL this round (previous item on the four builds).
+  same RTL this round (the (1.1) item on the four builds).
 - `mk_twg` is synthesized for layout with `mk_twg_base`, `mk_twg_shift`,
   `mk_twg_queue` and `mk_twg_load` kept as modules, so that its netlist can
   be proved module by module. Nothing is optimized across their borders, and
