@@ -257,7 +257,10 @@ What stands between main and release 1.1, which adds large jobs, is marked
   path between units met in those runs, and every unit meets by 174 ps or
   more on its own (`make synth-units`), so the misses come from the port
   times that a build's first run stores, against which each unit is built
-  (syn/README.rst, section "Builds on the final RTL").
+  (syn/README.rst, section "Builds on the final RTL"). The layout
+  estimates of the runs on e3bb47c are negative in every build (−7.7 to
+  −24.9 ps), on the sequencer's store-read ready or pass abort into an
+  address generator or the route.
 - (1.1) An `INT_MUL` of two 1,179,648-bit operands at 2^18 takes 350,968
   cycles from its first read to its last write response in the default build
   (351,165 with all-ones operands at b = 23, `make perf-large`, RTL of
