@@ -134,7 +134,7 @@ were run on; syn/README.rst has the details.
 | worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +102.0 ps (layout estimate +20 ps), commit 1e056b7 | `make synth BUILD_SEL=default`, flat (now `make synth-flat`) |
 | worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +38.5 ps (layout estimate +7 ps), commit 1e056b7 | `make synth BUILD_SEL=layout`, flat (now `make synth-flat`) |
 | worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | one-datapath +62.2 ps (layout estimate +9 ps), no-carry +143.6 ps (layout estimate +6 ps), commit 1e056b7 | `make synth BUILD_SEL=dp1`, `nocarry`, flat (now `make synth-flat`) |
-| worst setup slack, whole builds with large jobs connected, units kept apart | ≥ 0 ps in every build on one commit | missed in one set of runs: on the final RTL, with the route of datapath 0 kept apart (e3bb47c), layout +42.7 ps, default +11.8 ps, one-datapath −146.0 ps, no-carry −71.0 ps; with it built with the top (aa857c8, bcb8988) layout −88.5 ps, default +63.9 ps, one-datapath +58.4 ps, no-carry +21.4 ps; see known issues. Flat runs of earlier RTL: layout −42.3 ps on f925cb7, default −63.9 ps on 2e07857 | `make synth BUILD_SEL=<build>` (the flat ones: `make synth-flat`) |
+| worst setup slack, whole builds with large jobs connected, units kept apart | ≥ 0 ps in every build on one commit | missed in one set of runs: on the final RTL, with the route of datapath 0 kept apart (e3bb47c), layout +42.7 ps, default +11.8 ps, one-datapath −146.0 ps, no-carry −71.0 ps; with it built with the top (aa857c8, bcb8988) layout −88.5 ps, default +63.9 ps, one-datapath +58.4 ps, no-carry +21.4 ps; see known issues. Flat: layout +140.9 ps (layout estimate +10.9 ps) on b9a0dc0 (RTL of aa857c8), the other builds not run flat on this RTL; layout −42.3 ps on f925cb7, default −63.9 ps on 2e07857 | `make synth BUILD_SEL=<build>` (the flat ones: `make synth-flat`) |
 | worst setup slack of each unit on its own | ≥ 0 ps | +174.4 ps (mk_crr) to +519.8 ps (mk_jobq), every unit met, commit 8417b76 (RTL of aa857c8); +73.1 ps to +500.7 ps on 1e056b7 | `make synth-units` |
 | units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | all 13 runs meet every check, nine units and the DMA's four sub-units, each on a commit whose RTL of that unit is the final RTL (table below); the whole engine and the DMA's own top were not laid out | `make pnr-unit-<unit>` |
 | units laid out again on the RTL of large jobs and of the border registers, 2,500 ps, every net routed, no DRC, no negative setup or hold at WC and BC, and proved equal | every changed unit | met by every unit on its final RTL: `mk_swr`, `mk_bu`, `mk_twg`, `mk_spm`, `mk_mulmod` on f19a332, `mk_crr` and `mk_dma_wr` on c0cd792, `mk_seq`, `mk_jobq`, `mk_fstep` and `mk_dma_rd` on a47195c, `mk_agu`, `mk_dma_issue` and `mk_dma_unpack` on aa857c8 (syn/README.rst, sections "Units changed for large jobs" and "Units changed for the border registers") | `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
