@@ -352,24 +352,16 @@ What stands between main and release 1.1, which adds large jobs, is marked
   of the mix, 3 to 32 of the chained mix, 1 to 12 of the stress mix,
   `abort_compute`, the abort and reset sweeps and the full register map,
   ring and round robin tests) runs outside CI in the event simulator only,
-  so it adds no coverage. It last ran whole on the RTL of commit fc8bc5e,
-  with its 126 entries of then: `make random-long`, `make random-long-dp1`
-  and `make random-long-nocarry` each passed 126 of 126 (about 1,520 s,
-  1,498 s and 1,293 s with `TOP_JOBS=3` at a load average of 11 to 42). No
-  test ran slowly there; `random_47`, which once took 2,753 s of wall time
-  on the one-datapath build (cause not found, the test passed and its cycle
-  watchdog did not fire), took 20 s. On the final RTL (commit 4b1e902) the
-  three runs were started and stopped so that the CI run had the machine to
-  itself. Before they stopped, every test that ended passed, 11 on the
-  default build, 13 on the one-datapath build and 26 on the no-carry build,
-  among them the five one-cycle abort and reset sweeps and `reset_sweep` on
-  each build. The rest of the list was not run on the final RTL.
-- The arithmetic edge tests at every N (`make edge-long`, outside CI) passed
-  on the default build, 19 of 19, before commit 740cf98, and were not run
-  again on later RTL. On commit 86ec3df (whose RTL is that of
-  aa943bc) `make edge-long-dp1` and `make edge-long-nocarry` passed 19 of 19
-  each, in 507 s and 179 s with `TOP_JOBS=3`; they were not run on the
-  final RTL.
+  so it adds no coverage. On bfacc8d, the engine with large jobs connected
+  before this round's timing work, `make random-long`, `make
+  random-long-dp1` and `make random-long-nocarry` each passed 133 of 133
+  (`TOP_JOBS=2`). It ran whole before on fc8bc5e (126 of 126 on each
+  build); `random_47`, which once took 2,753 s of wall time on the
+  one-datapath build (cause not found, the test passed and its cycle
+  watchdog did not fire), has not been slow since.
+- The arithmetic edge tests at every N (`make edge-long`, `make
+  edge-long-dp1`, `make edge-long-nocarry`, outside CI) passed 19 of 19 on
+  each build on bfacc8d.
 - The mixed-radix cycle figure read literally, 2·log16 N·(N/16 + 48) with
   log16 N = m/4, is missed at every mixed-radix size. At N = 8,192, 16,384
   and 32,768 it is below the time needed to stream N points through
