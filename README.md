@@ -355,13 +355,16 @@ What stands between main and release 1.1, which adds large jobs, is marked
   so it adds no coverage. On bfacc8d, the engine with large jobs connected
   before this round's timing work, `make random-long`, `make
   random-long-dp1` and `make random-long-nocarry` each passed 133 of 133
-  (`TOP_JOBS=2`). It ran whole before on fc8bc5e (126 of 126 on each
+  (`TOP_JOBS=2`), and on 61440f0, whose RTL is that of main, `make
+  random-long` passed 133 of 133 (`TOP_JOBS=3`). It ran whole before on
+  fc8bc5e (126 of 126 on each
   build); `random_47`, which once took 2,753 s of wall time on the
   one-datapath build (cause not found, the test passed and its cycle
   watchdog did not fire), has not been slow since.
 - The arithmetic edge tests at every N (`make edge-long`, `make
   edge-long-dp1`, `make edge-long-nocarry`, outside CI) passed 19 of 19 on
-  each build on bfacc8d.
+  each build on bfacc8d, and `make edge-long` 19 of 19 on 61440f0 (RTL of
+  main); the reduced builds were not run on that RTL.
 - The mixed-radix cycle figure read literally, 2·log16 N·(N/16 + 48) with
   log16 N = m/4, is missed at every mixed-radix size. At N = 8,192, 16,384
   and 32,768 it is below the time needed to stream N points through
