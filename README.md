@@ -213,7 +213,7 @@ no bank FIFO is written when full, which the backlog proofs show.
 | agu_n64_full | address generator, as above, with a read bitmap and the backlog bound of 4 | N = 64 | abc pdr | unbounded | undecided: timed out at 3,840 s in `make formal-deep` on 1e056b7 (limit 3,600 s); its checks are proved by agu_n64_ind and backlog_n64, see known issues |
 | agu_n64_bmc40, agu_n64_cover40 | as above, with the backlog bound of 4; reachability of a whole stage and store pass | N = 64 | smtbmc bitwuzla | 40 cycles | PASS on bcb8988 (RTL of aa857c8), 881 s and 443 s (on 1e056b7 663 s and 219 s); both passes reached |
 | jobq_bmc24 | job queues, as above | four queues, rings of up to 4 entries | smtbmc yices | 24 cycles | PASS on bcb8988, 966 s (on 1e056b7 1,364 s) |
-| seq_offers_full, seq_dp1_offers_full | sequencer: a pass offer not taken stays the same, and every offer is a legal pass | `MaxLogN` = 8, two datapaths and one | abc pdr | unbounded | PASS on 1e056b7, 77 s and 85 s |
+| seq_offers_full, seq_dp1_offers_full | sequencer: a pass offer not taken stays the same, and every offer is a legal pass | `MaxLogN` = 8, two datapaths and one | abc pdr | unbounded | undecided on the connected engine: timed out at their limit of 1,200 s on bfacc8d and on the sequencer of this round, and at 3,000 s on bcb8988 with the limit raised for that run (PASS on 1e056b7, 77 s and 85 s), see known issues |
 | seq_bmc17, seq_dp1_bmc17 | sequencer: completions in acceptance order across aborts and load, store and ECC errors, scratchpad owners, the offer checks, offers taken at once and lockstep stages together | `MaxLogN` = 8, two datapaths and one | abc bmc3 | 17 cycles | PASS on 0e270a5 and bcb8988, 107 s and 87 s (on 1e056b7 517 s and 549 s); the first good completion needs 30 cycles, so only failed and aborted jobs complete |
 | seq_cover16 | reachability of an aborted job after its load, completions in consecutive cycles and a job failed by a read error | `MaxLogN` = 8, two datapaths | smtbmc yices | 16 cycles | PASS on 0e270a5, 43 s (on 1e056b7 95 s; reached at cycles 12, 9 and 14 on 0226e67) |
 | seq_cover56 | reachability of good completions in a directed environment: one, two in a row, one after an aborted job | `MaxLogN` = 8, two datapaths | smtbmc bitwuzla | 56 cycles | PASS on bcb8988, 807 s (on 1e056b7 1,408 s; reached at cycles 31, 53 and 32 on 0226e67) |
@@ -237,7 +237,8 @@ What stands between main and release 1.1, which adds large jobs, is marked
   changed was laid out and proved equal on its final RTL, the gate-level
   runs passed on the layout build's netlist, and a clean-clone `.ci/run`
   passed with every cover point hit (Measured results). `make formal-deep`
-  ran on this RTL with the results of section "Proofs".
+  ran on this RTL, and two of its proofs had no answer (the item after
+  next).
 - (1.1) The four builds do not meet 2,500 ps in one set of `make synth`
   runs on one commit. Two attempts were made this round, and the miss is
   listed with its best figures. The first put registers or shorter cones on
@@ -261,6 +262,15 @@ What stands between main and release 1.1, which adds large jobs, is marked
   estimates of the runs on e3bb47c are negative in every build (−7.7 to
   −24.9 ps), on the sequencer's store-read ready or pass abort into an
   address generator or the route.
+- (1.1) The deep proofs `seq_offers_full` and `seq_dp1_offers_full` (the
+  sequencer's pass offers held until taken and always legal, by PDR,
+  unbounded) have no answer since the chunk engine joined the sequencer.
+  They timed out at their limit of 1,200 s on bfacc8d and on this round's
+  sequencer, and at 3,000 s on bcb8988 (RTL of main) in a run with the
+  limit raised; they passed in 77 s and 85 s on 1e056b7. The same checks
+  hold for 17 cycles from reset (`seq_bmc17`, `seq_dp1_bmc17`) and as
+  assertions in every simulation. An undecided proof is a failed check,
+  so `make formal-deep` fails on these two and on `agu_n64_full`.
 - (1.1) An `INT_MUL` of two 1,179,648-bit operands at 2^18 takes 350,968
   cycles from its first read to its last write response in the default build
   (351,165 with all-ones operands at b = 23, `make perf-large`, RTL of
