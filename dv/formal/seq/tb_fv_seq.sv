@@ -162,6 +162,150 @@ module tb_fv_seq;
     end
   end
 
+  // Chunk engine alone
+  // It has a reset of its own, which comes back every few hundred cycles,
+  // because its rule holds from a reset to the first start. The units around
+  // it answer as the sequencer's pass registers, the DMA and carry resolution
+  // do, and a running step fails in about one cycle in 500.
+  localparam int unsigned MinChunkResets = 100;
+  localparam int unsigned MinChunkSteps = 200;
+
+  logic chunk_rst_n = 1'b1;
+  logic chunk_start;
+  step_kind_e chunk_kind;
+  logic chunk_negacyclic;
+  log_n_t chunk_big_log_n;
+  logic chunk_is_int;
+  logic chunk_fail;
+  logic [1:0] chunk_load_ready;
+  logic [1:0] chunk_load_end;
+  logic [1:0] chunk_grant_pick;
+  logic [1:0] chunk_taken_pick;
+  logic [1:0] chunk_pass_end;
+  logic chunk_store_ready;
+  logic chunk_store_end;
+  logic chunk_crr_end;
+  logic chunk_active;
+  logic chunk_done;
+  logic [1:0] chunk_pass_offer;
+  logic chunk_store_valid;
+  logic [1:0] chunk_load_valid;
+  logic chunk_failed_q;
+  logic [1:0] chunk_load_busy_q;
+  logic [1:0] chunk_granted_q;
+  logic [1:0] chunk_pass_busy_q;
+  logic chunk_store_busy_q;
+  logic [1:0] chunk_grant;
+  logic [1:0] chunk_taken;
+  logic [1:0] chunk_load_done;
+  logic [1:0] chunk_pass_done;
+  logic chunk_store_done;
+  int unsigned chunk_resets;
+  int unsigned chunk_steps;
+
+  initial begin
+    chunk_resets = 0;
+    #1 chunk_rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    chunk_rst_n = 1'b1;
+    forever begin
+      repeat ($urandom_range(50, 800)) @(negedge clk);
+      chunk_rst_n = 1'b0;
+      chunk_resets++;
+      repeat ($urandom_range(1, 3)) @(negedge clk);
+      chunk_rst_n = 1'b1;
+    end
+  end
+
+  always @(negedge clk) begin
+    chunk_start <= chance(50);
+    chunk_kind <= step_kind_e'($urandom_range(1, 5));
+    chunk_negacyclic <= 1'($urandom);
+    chunk_big_log_n <= log_n_t'($urandom_range(9, 10));
+    chunk_is_int <= 1'($urandom);
+    chunk_fail <= chance(2);
+    chunk_load_ready <= {chance(500), chance(500)};
+    chunk_load_end <= {chance(100), chance(100)};
+    chunk_grant_pick <= {chance(600), chance(600)};
+    chunk_taken_pick <= {chance(700), chance(700)};
+    chunk_pass_end <= {chance(100), chance(100)};
+    chunk_store_ready <= chance(500);
+    chunk_store_end <= chance(100);
+    chunk_crr_end <= chance(100);
+  end
+
+  assign chunk_grant = chunk_pass_offer & chunk_grant_pick & ~chunk_granted_q & ~chunk_pass_busy_q;
+  assign chunk_taken = chunk_granted_q & chunk_taken_pick;
+  assign chunk_load_done = chunk_load_busy_q & chunk_load_end;
+  assign chunk_pass_done = chunk_pass_busy_q & chunk_pass_end;
+  assign chunk_store_done = chunk_store_busy_q && chunk_store_end;
+
+  always_ff @(posedge clk or negedge chunk_rst_n) begin
+    if (!chunk_rst_n) begin
+      chunk_failed_q <= 1'b0;
+      chunk_load_busy_q <= '0;
+      chunk_granted_q <= '0;
+      chunk_pass_busy_q <= '0;
+      chunk_store_busy_q <= 1'b0;
+    end else begin
+      if (chunk_start && !chunk_active) begin
+        chunk_failed_q <= 1'b0;
+      end else if (chunk_active && chunk_fail) begin
+        chunk_failed_q <= 1'b1;
+      end
+      chunk_load_busy_q <= (chunk_load_busy_q & ~chunk_load_done) |
+          (chunk_load_valid & chunk_load_ready);
+      chunk_granted_q <= (chunk_granted_q & ~chunk_taken) | chunk_grant;
+      chunk_pass_busy_q <= (chunk_pass_busy_q & ~chunk_pass_done) | chunk_taken;
+      if (chunk_store_valid && chunk_store_ready) begin
+        chunk_store_busy_q <= 1'b1;
+      end else if (chunk_store_done) begin
+        chunk_store_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  fv_mk_seq_chunk u_fv_chunk (
+      .clk_i        (clk),
+      .rst_ni       (chunk_rst_n),
+      .start_i      (chunk_start && !chunk_active),
+      .kind_i       (chunk_kind),
+      .negacyclic_i (chunk_negacyclic),
+      .big_log_n_i  (chunk_big_log_n),
+      .is_int_i     (chunk_is_int),
+      .digit_bits_i (digit_bits_t'(MinDigitBits)),
+      .src_addr_i   ('0),
+      .src_len_i    (OperandLenWidth'(1) << (chunk_big_log_n + 3)),
+      .dst_addr_i   ('0),
+      .out_bytes_i  (ResultLenWidth'(1) << (chunk_big_log_n + 3)),
+      .ok_i         (!chunk_failed_q && !(chunk_active && chunk_fail)),
+      .failed_i     (chunk_failed_q),
+      .load_ready_i (chunk_load_ready & ~chunk_load_busy_q),
+      .load_done_i  (chunk_load_done),
+      .pass_grant_i (chunk_grant),
+      .pass_taken_i (chunk_taken),
+      .pass_done_i  (chunk_pass_done),
+      .store_ready_i(chunk_store_ready && !chunk_store_busy_q),
+      .store_done_i (chunk_store_done),
+      .crr_done_i   (chunk_crr_end),
+      .reads_idle_i (1'b1),
+      .active_o     (chunk_active),
+      .done_o       (chunk_done),
+      .load_valid_o (chunk_load_valid),
+      .pass_offer_o (chunk_pass_offer),
+      .pass_cmd_o   (),
+      .store_valid_o(chunk_store_valid)
+  );
+
+  initial chunk_steps = 0;
+
+  always @(posedge clk) begin
+    if (chunk_rst_n && chunk_done) begin
+      chunk_steps <= chunk_steps + 1;
+    end
+  end
+
   initial begin
     int unsigned passed;
     int unsigned failed;
@@ -177,6 +321,15 @@ module tb_fv_seq;
         failed++;
         $error("fv_seq: harness %0d failed", b);
       end
+    end
+    $display("fv_seq: chunk engine: %0d resets, %0d steps, %0d checks failed", chunk_resets,
+             chunk_steps, u_fv_chunk.u_rules.failures);
+    if (u_fv_chunk.u_rules.failures == 0 && chunk_resets >= MinChunkResets &&
+        chunk_steps >= MinChunkSteps) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("fv_seq: chunk engine harness failed");
     end
     $display("fv_seq: %0d passed, %0d failed", passed, failed);
     $finish;
