@@ -111,6 +111,13 @@ module mk_tb_axi_mem
   // The oldest due read or response goes first instead of a random one, so
   // that a run repeats cycle for cycle
   bit oldest_first = 1'b0;
+  // Fixed patterns that hold WREADY low, and B responses back, for the first
+  // cycles of every period, counted from the last change of a pattern
+  int unsigned w_period = 0;
+  int unsigned w_hold = 0;
+  int unsigned b_period = 0;
+  int unsigned b_hold = 0;
+  longint unsigned pattern_start = 0;
 
   // Contents and ranges
   logic [7:0] mem[logic [63:0]];
@@ -251,6 +258,11 @@ module mk_tb_axi_mem
 
   function automatic bit chance(input int unsigned percent);
     return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic bit held(input int unsigned period, input int unsigned hold);
+    if (period == 0) return 1'b0;
+    return (now - pattern_start) % 64'(period) < 64'(hold);
   endfunction
 
   function automatic void check_burst(input string channel, input logic [IdWidth-1:0] id,
@@ -462,7 +474,7 @@ module mk_tb_axi_mem
         end
       end
       if (!bvalid_o || bready_i) begin
-        index = chance(b_gap) ? -1 : pick_response();
+        index = chance(b_gap) || held(b_period, b_hold) ? -1 : pick_response();
         if (index >= 0) begin
           bid_o <= bs[index].id;
           bresp_o <= bs[index].resp;
@@ -473,7 +485,7 @@ module mk_tb_axi_mem
       end
 
       awready_o <= !chance(aw_stall);
-      wready_o  <= ws.size() < WriteBuffer && !chance(w_stall);
+      wready_o  <= ws.size() < WriteBuffer && !chance(w_stall) && !held(w_period, w_hold);
       arready_o <= !chance(ar_stall);
       reads_outstanding  = reads.size();
       writes_outstanding = aws.size() + bs.size();

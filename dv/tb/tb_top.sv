@@ -91,7 +91,14 @@ module tb_top
     CmdBusIdle = 8'd57,
     CmdPerfRegion = 8'd58,
     CmdWaitRegion = 8'd59,
-    CmdReadAllow = 8'd60
+    CmdReadAllow = 8'd60,
+    CmdWatch = 8'd61,
+    CmdWatchAbort = 8'd62,
+    CmdWatchAnchor = 8'd63,
+    CmdWaitAnchor = 8'd64,
+    CmdWatchCheck = 8'd65,
+    CmdWatchTally = 8'd66,
+    CmdOverlap = 8'd67
   } cmd_e;
 
   // Operations of CmdSweep
@@ -739,6 +746,208 @@ module tb_top
     endcase
   endtask
 
+  // Store of one watched job, told apart at the ports. Every AW and W burst is
+  // logged from a quiet bus on, and the two are paired in order at the check,
+  // so a W beat that runs ahead of its address still counts for its burst.
+  // The anchors are the AW handshakes of the first result burst and of the
+  // record in a run without an abort, counted from the doorbell (SweepOrigin).
+  // The store starts at the first, whatever W backpressure follows.
+  typedef struct {
+    logic [63:0] addr;
+    logic [AxiIdWidth-1:0] id;
+    longint unsigned cycle;
+  } watch_aw_t;
+
+  typedef struct {
+    longint unsigned first;
+    longint unsigned last;
+  } watch_w_t;
+
+  localparam int unsigned WatchClasses = 5;
+  bit watching = 1'b0;
+  watch_aw_t watch_aws[$];
+  watch_w_t watch_ws[$];
+  longint unsigned watch_w_first = 0;
+  bit watch_in_burst = 1'b0;
+  logic [63:0] watch_lo = '0;
+  logic [63:0] watch_hi = '0;
+  logic [63:0] watch_slot = '0;
+  longint unsigned watch_abort_cycle = 0;
+  longint anchor_first = -1;
+  longint anchor_record = -1;
+  int watch_class_steps[WatchClasses];
+  int watch_class_aborted[WatchClasses];
+  longint watch_latest_burst = -1;
+
+  // Operand beats while a result write is open, which only another job's
+  // load can give, because a job's own operand reads end before its store
+  int results_open = 0;
+  longint unsigned overlap_beats = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watching = 1'b0;
+      watch_in_burst = 1'b0;
+      results_open = 0;
+    end else begin
+      if (watching && axi_awvalid && axi_awready) begin
+        watch_aws.push_back('{addr: 64'(axi_awaddr), id: axi_awid, cycle: cycle});
+      end
+      if (watching && axi_wvalid && axi_wready) begin
+        if (!watch_in_burst) watch_w_first = cycle;
+        watch_in_burst = !axi_wlast;
+        if (axi_wlast) watch_ws.push_back('{first: watch_w_first, last: cycle});
+      end
+      if (axi_rvalid && axi_rready && axi_rid == AxiIdWidth'(RdIdOperand) && results_open > 0) begin
+        overlap_beats++;
+      end
+      results_open += int'(axi_awvalid && axi_awready && axi_awid == AxiIdWidth'(WrIdResult)) -
+          int'(axi_bvalid && axi_bready && axi_bid == AxiIdWidth'(WrIdResult));
+    end
+  end
+
+  function automatic void watch_start(input logic [63:0] addr, input logic [63:0] length,
+                                      input logic [63:0] slot);
+    report(u_monitor.idle(), $sformatf(
+           "watch started with the bus busy: %s", u_monitor.open_summary()));
+    watch_aws.delete();
+    watch_ws.delete();
+    watch_in_burst = 1'b0;
+    watch_lo = addr;
+    watch_hi = addr + length;
+    watch_slot = slot;
+    watching = 1'b1;
+  endfunction
+
+  // Result bursts of the watched job: the AW cycle of the first, the last W
+  // beat, the count, and the AW cycle of the latest
+  function automatic void watch_result(output longint first, output longint last,
+                                       output int bursts, output longint latest_aw);
+    first = -1;
+    last = -1;
+    bursts = 0;
+    latest_aw = -1;
+    for (int i = 0; i < watch_aws.size() && i < watch_ws.size(); i++) begin
+      if (watch_aws[i].id != AxiIdWidth'(WrIdResult) || watch_aws[i].addr + 64 <= watch_lo ||
+          watch_aws[i].addr >= watch_hi) begin
+        continue;
+      end
+      if (first < 0) first = longint'(watch_aws[i].cycle);
+      last = longint'(watch_ws[i].last);
+      latest_aw = longint'(watch_aws[i].cycle);
+      bursts++;
+    end
+  endfunction
+
+  function automatic longint watch_record();
+    foreach (watch_aws[i]) begin
+      if (watch_aws[i].id == AxiIdWidth'(WrIdCompletion) &&
+          watch_aws[i].addr == {watch_slot[63:6], 6'd0}) begin
+        return longint'(watch_aws[i].cycle);
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void watch_anchor();
+    longint first, last, latest_aw, record;
+    int bursts;
+    watching = 1'b0;
+    watch_result(first, last, bursts, latest_aw);
+    record = watch_record();
+    report(first >= 0 && record > first, $sformatf(
+           "run without an abort: first result burst at %0d, record AW at %0d", first, record));
+    anchor_first  = first - longint'(sweep_origin);
+    anchor_record = record - longint'(sweep_origin);
+    for (int i = 0; i < WatchClasses; i++) begin
+      watch_class_steps[i]   = 0;
+      watch_class_aborted[i] = 0;
+    end
+    watch_latest_burst = -1;
+    $display("%s: from the doorbell, first result burst at %0d, last beat at %0d, record AW at %0d",
+             test_name, anchor_first, last - longint'(sweep_origin), anchor_record);
+  endfunction
+
+  // The abort goes in the given number of cycles after the anchored first
+  // result burst, negative for before it
+  task automatic wait_anchor(input logic [63:0] offset);
+    longint target;
+    target = longint'(sweep_origin) + anchor_first + longint'(offset);
+    if (anchor_first < 0 || longint'(cycle) > target) begin
+      report(1'b0, $sformatf("abort offset %0d from the first result burst lies behind cycle %0d",
+                             longint'(offset), cycle));
+      return;
+    end
+    while (longint'(cycle) < target) @(posedge clk);
+  endtask
+
+  // The record must be OK where it was issued before the abort, and ABORTED
+  // where the abort came more than status_margin cycles before it. No result
+  // burst may start more than burst_margin cycles after the abort. The step
+  // is counted by where the abort met the store.
+  function automatic void watch_check(input logic [63:0] status_margin,
+                                      input logic [63:0] burst_margin);
+    longint first, last, latest_aw, record, abort_at;
+    int bursts, kind;
+    logic [7:0] status;
+    string where;
+    watching = 1'b0;
+    abort_at = longint'(watch_abort_cycle);
+    report(watch_aws.size() == watch_ws.size(), $sformatf(
+           "%0d write addresses and %0d W bursts in the step", watch_aws.size(), watch_ws.size()));
+    watch_result(first, last, bursts, latest_aw);
+    record = watch_record();
+    status = u_mem.read_byte(watch_slot + 6);
+    if (record < 0) begin
+      report(1'b0, $sformatf("no record write to %h", watch_slot));
+      return;
+    end
+    if (record < abort_at) begin
+      report(status == RecordOk, $sformatf(
+             "record issued %0d cycles before the abort has status %0d", abort_at - record, status));
+    end else if (abort_at + longint'(status_margin) < record) begin
+      report(status == RecordAborted, $sformatf(
+             "record issued %0d cycles after the abort has status %0d", record - abort_at, status));
+    end
+    if (latest_aw >= 0) begin
+      report(latest_aw <= abort_at + longint'(burst_margin), $sformatf(
+             "result burst started %0d cycles after the abort", latest_aw - abort_at));
+      if (latest_aw - abort_at > watch_latest_burst) watch_latest_burst = latest_aw - abort_at;
+    end
+    if (bursts == 0) kind = 0;
+    else if (abort_at < first) kind = 1;
+    else if (abort_at <= last) kind = 2;
+    else if (abort_at < record) kind = 3;
+    else kind = 4;
+    watch_class_steps[kind]++;
+    if (status == RecordAborted) watch_class_aborted[kind]++;
+    where = bursts == 0 ? "no result write" : $sformatf(
+        "first result burst %0d, last beat %0d, %0d bursts", first - abort_at, last - abort_at, bursts);
+    $display("%s: step %0d: abort at doorbell + %0d, %s, record AW %0d, status %0d", test_name,
+             step_label, abort_at - longint'(sweep_origin), where, record - abort_at, status);
+  endfunction
+
+  // Each class of the mask must have had a step
+  function automatic void watch_tally(input logic [63:0] mask);
+    string names[WatchClasses] = '{
+        "no result write",
+        "before the first result burst",
+        "during the store",
+        "after the last result beat",
+        "after the record"
+    };
+    for (int i = 0; i < WatchClasses; i++) begin
+      $display("%s: abort %s: %0d steps, %0d ABORTED", test_name, names[i], watch_class_steps[i],
+               watch_class_aborted[i]);
+      if (mask[i]) begin
+        report(watch_class_steps[i] > 0, $sformatf("no abort landed %s", names[i]));
+      end
+    end
+    if (watch_latest_burst >= 0) begin
+      $display("%s: latest result burst %0d cycles after its abort", test_name, watch_latest_burst);
+    end
+  endfunction
+
   // Descriptor fetches in AR order, for the ring order and arbitration checks
   logic [63:0] fetch_log[$];
   longint unsigned fetch_cycles[$];
@@ -1371,6 +1580,8 @@ module tb_top
   endfunction
 
   task automatic configure(input logic [63:0] key, input logic [63:0] value);
+    // A pattern starts its period again whenever one is set
+    if (key >= 14 && key <= 17) u_mem.pattern_start = u_mem.now;
     case (key)
       0: u_mem.rd_latency = int'(value);
       1: u_mem.rd_jitter = int'(value);
@@ -1386,6 +1597,10 @@ module tb_top
       11: u_axil.write_strobe = value[3:0];
       12: u_mem.b_jitter = int'(value);
       13: u_mem.oldest_first = value[0];
+      14: u_mem.w_period = int'(value);
+      15: u_mem.w_hold = int'(value);
+      16: u_mem.b_period = int'(value);
+      17: u_mem.b_hold = int'(value);
       default: report(1'b0, $sformatf("unknown setting %0d", key));
     endcase
   endtask
@@ -1474,6 +1689,23 @@ module tb_top
         CmdAllow: u_mem.allow(a, b);
         CmdAllowClear: u_mem.allow_clear();
         CmdReadAllow: u_mem.read_allow(a, b);
+        CmdWatch: watch_start(a, b, c);
+        CmdWatchAbort: watch_abort_cycle = lite_aw_cycle;
+        CmdWatchAnchor: watch_anchor();
+        CmdWaitAnchor: wait_anchor(a);
+        CmdWatchCheck: watch_check(a, b);
+        CmdWatchTally: watch_tally(a);
+        CmdOverlap: begin
+          if (a[0]) begin
+            report(overlap_beats >= b, $sformatf(
+                   "%0d operand beats while a result write was open, expected at least %0d",
+                   overlap_beats,
+                   b
+                   ));
+            $display("%s: %0d operand beats while a result write was open", test_name, overlap_beats);
+          end
+          overlap_beats = 0;
+        end
         CmdErrorRange: u_mem.add_error(a, b, int'(c));
         CmdErrorClear: u_mem.clear_errors();
         CmdWait: repeat (int'(a)) @(posedge clk);
