@@ -30,6 +30,7 @@ FETCH_LOG, FETCH_CHECK, ACCESS_PAIR, FETCH_BOUND, LITE_RESET, IRQ_WATCH, IRQ_SEE
 FETCH_QUIET, SWEEP_TALLY, FETCH_RUN, SKIP_UNLESS_FETCHED, SWEEP_READ, RESET_HELD = range(44, 50)
 ORDER_MARK, SWEEP_ORDER, SKIP_UNLESS_STEP, ACCESS_SAME = range(50, 54)
 SKIP_UNLESS_REG, SWEEP, STEP, BUS_IDLE, PERF_REGION, WAIT_REGION, READ_ALLOW = range(54, 61)
+WATCH, WATCH_ABORT, WATCH_ANCHOR, WAIT_ANCHOR, WATCH_CHECK, WATCH_TALLY, OVERLAP = range(61, 68)
 
 # Operations of SWEEP
 SWEEP_START, SWEEP_ORIGIN, SWEEP_MARK, SWEEP_OUTCOME, SWEEP_COUNT, SWEEP_FIXED = range(6)
@@ -42,7 +43,8 @@ RD_SLVERR, RD_DECERR, WR_SLVERR, WR_DECERR, RD_FORBIDDEN = 1, 2, 3, 4, 5
 
 # Memory model settings
 (RD_LATENCY, RD_JITTER, AR_STALL, AW_STALL, W_STALL, R_GAP, B_GAP, B_LATENCY,
- COMMIT_AT_B, INTERLEAVE, LITE_DELAY, WRITE_STROBE, B_JITTER, OLDEST_FIRST) = range(14)
+ COMMIT_AT_B, INTERLEAVE, LITE_DELAY, WRITE_STROBE, B_JITTER, OLDEST_FIRST,
+ W_PERIOD, W_HOLD, B_PERIOD, B_HOLD) = range(18)
 
 # Registers
 ID, VERSION, CAPABILITY, ECC_COUNT = 0x000, 0x004, 0x008, 0x00C
@@ -3105,6 +3107,11 @@ class SweepJob:
     def allow(self):
         self.s.cmd(ALLOW, self.r_addr, self.length)
 
+    def check_guards(self):
+        """The line's worth of bytes on either side of the result, whatever the job's status."""
+        self.s.cmd(CHECK, self.r_addr - 64, self.fill, 64)
+        self.s.cmd(CHECK, self.r_addr + self.length, self.fill + 64 + self.length, 64)
+
 
 class SweepEntry:
     def __init__(self, job, tag, sq_index, slot, phase):
@@ -3385,6 +3392,252 @@ def reset_sweep_test(kinds, step):
             s.cmd(SWEEP, SWEEP_COUNT)
             s.cmd(RESET, 2)
         s.cmd(STEP, NO_STEP, 200_000)
+    return run
+
+
+# Store phase under backpressure
+
+# Memory settings that every store round starts from
+STORE_BASE = dict(rd_latency=20, rd_jitter=0, ar_stall=0, aw_stall=0, w_stall=0, r_gap=0, b_gap=0, b_latency=0,
+                  b_jitter=4, interleave=0, w_period=0, w_hold=0, b_period=0, b_hold=0)
+
+# A period and a hold keep WREADY low, or the B responses back, for the first
+# cycles of every period
+STORE_PATTERNS = {
+    None: {},
+    "w_alternate": dict(w_period=2, w_hold=1),
+    "w_long": dict(w_period=300, w_hold=260),
+    "w_random": dict(w_stall=60),
+    "b_alternate": dict(b_period=2, b_hold=1),
+    "b_long": dict(b_period=500, b_hold=420),
+    "b_random": dict(b_gap=50, b_latency=250, b_jitter=200),
+}
+
+# W pattern, B pattern and read settings of each round
+STORE_ROUNDS = [
+    ("w_alternate", None, dict(rd_latency=1)),
+    ("w_long", "b_alternate", dict(rd_latency=40, rd_jitter=20)),
+    ("w_random", "b_long", dict(rd_latency=200, rd_jitter=100)),
+    ("w_alternate", "b_alternate", dict(rd_latency=80, interleave=1, aw_stall=30)),
+    ("w_long", "b_long", dict(rd_latency=12, r_gap=30)),
+    ("w_random", "b_random", dict(rd_latency=150, rd_jitter=60, interleave=1)),
+]
+
+
+def store_settings(round_):
+    w, b, reads = round_
+    return {**STORE_BASE, **reads, **STORE_PATTERNS[w], **STORE_PATTERNS[b]}
+
+
+def store_jobs(s, log_n, tag, kinds=(m.INT_MUL, m.POLY_CYCLIC, m.POLY_NEGACYCLIC, m.NTT_FWD, m.NTT_INV)):
+    """One job of each kind at N, with full operands apart from a short B and a
+    short inverse transform input, so that the store also writes zero-padded
+    products. INT_MUL takes b_max, odd addresses and an odd result length."""
+    n = 1 << log_n
+    bits = m.b_max(log_n)
+    full = (n // 2) * bits // 8
+    jobs = []
+    for index, kind in enumerate(kinds):
+        if kind == m.INT_MUL:
+            desc = s.int_mul(log_n, bits, s.rng.randbytes(full), s.rng.randbytes(full - 5), tag + index,
+                             offsets=(3, 17, 29))
+        elif kind in (m.POLY_CYCLIC, m.POLY_NEGACYCLIC):
+            desc = s.point_job(kind, log_n, s.points(n), s.points(n - 3 * index), tag + index)
+        else:
+            desc = s.point_job(kind, log_n, s.points(n - (n // 3 if kind == m.NTT_INV else 0)), b"", tag + index)
+        jobs.append(desc)
+    return jobs
+
+
+# Every job type's store under each round's W and B backpressure and read
+# latency, one queue with the job table full. The sizes of the round list
+# run in every round, and the extra sizes in the rounds named beside them.
+def store_backpressure_test(sizes, extra):
+    def run(s, case):
+        s.cmd(BUDGET, 8_000_000)
+        s.cfg(lite_delay=0)
+        s.setup_queue(0, sq_log=6, cq_log=6)
+        for index, round_ in enumerate(STORE_ROUNDS):
+            s.cfg(**store_settings(round_))
+            jobs = []
+            for log_n in sizes + [log_n for log_n, rounds in extra if index in rounds]:
+                jobs += store_jobs(s, log_n, 0x57000 | index << 8 | log_n << 4)
+            s.submit(0, jobs)
+            s.wait_done(0)
+        s.cfg(**STORE_BASE)
+        s.rd32(qreg(0, STATUS), 1, 0x703)
+    return run
+
+
+# Back-to-back jobs of two queues, mixed types and sizes, so that one job's
+# store runs beside the next job's load, under W backpressure. Operand beats
+# must arrive while a result write is open at some point of the test.
+def store_overlap_test(rounds, max_log_n):
+    def run(s, case):
+        rng = s.rng
+        s.cmd(BUDGET, 8_000_000)
+        s.cfg(lite_delay=0)
+        s.setup_queue(0, sq_log=6, cq_log=6, weight=2)
+        s.setup_queue(1, sq_log=6, cq_log=6, weight=3)
+        s.cmd(OVERLAP, 0)
+        kinds = list(OPCODE_WEIGHTS)
+        for index in range(rounds):
+            round_ = STORE_ROUNDS[index % len(STORE_ROUNDS)]
+            s.cfg(**store_settings(round_))
+            for q in (0, 1):
+                jobs = []
+                for slot in range(rng.randint(3, 5)):
+                    log_n = rng.randint(8, max_log_n)
+                    n = 1 << log_n
+                    tag = 0x5B0000 | index << 12 | q << 8 | slot
+                    kind = rng.choice(kinds)
+                    if kind == m.INT_MUL:
+                        jobs.append(s.random_int_mul(log_n, rng.randint(8, m.b_max(log_n)), tag))
+                    elif kind in (m.POLY_CYCLIC, m.POLY_NEGACYCLIC):
+                        jobs.append(s.point_job(kind, log_n, s.points(rng.randint(1, n)), s.points(rng.randint(1, n)),
+                                                tag))
+                    else:
+                        jobs.append(s.point_job(kind, log_n, s.points(rng.randint(n // 2, n)), b"", tag))
+                s.submit(q, jobs)
+            s.wait_done(0)
+            s.wait_done(1)
+        s.cmd(OVERLAP, 1, 1)
+        s.cfg(**STORE_BASE)
+    return run
+
+
+# Aborts around the store
+
+# Fixed settings, so that every step of a sweep repeats cycle for cycle up to
+# its abort
+STORE_SWEEP_BASE = {**STORE_BASE, "b_jitter": 0, "b_latency": 10, "rd_latency": 30, "oldest_first": 1}
+
+# The record must say OK where it went out before the abort's AW handshake,
+# and ABORTED where it went out more than STATUS_MARGIN cycles after it. The
+# cycles in between leave the register write time to reach the queue.
+STATUS_MARGIN = 16
+
+# An aborted store may not start a result burst more than BURST_MARGIN cycles
+# after the abort. The interface gives no figure for the next safe point, so
+# we allow a burst of alternating W beats, far more than a burst boundary
+# needs.
+BURST_MARGIN = 32
+
+# Where an abort must have met the store in some step of every sweep: before
+# any result write, during the store and after the record (classes 0, 2 and 4
+# of tb_top's watch)
+SWEEP_CLASSES = 0b10101
+
+
+def store_sweep_job(s, kind, log_n):
+    n = 1 << log_n
+    if kind == m.INT_MUL:
+        desc = s.product(log_n, m.b_max(log_n), 0)
+    elif kind in (m.POLY_CYCLIC, m.POLY_NEGACYCLIC):
+        desc = s.point_job(kind, log_n, s.points(n), s.points(n), 0)
+    else:
+        desc = s.point_job(kind, log_n, s.points(n), b"", 0)
+    return SweepJob(s, desc)
+
+
+def store_window(s, job, log_n, settings):
+    """Offsets from the first result burst that reach from before the last
+    transform pass to past the record, with room for the patterns."""
+    lo, hi = m.lines_of(job.r_addr, job.length)
+    beats = (hi - lo) // m.BEAT
+    if settings["w_period"]:
+        open_cycles = settings["w_period"] - settings["w_hold"]
+        beats += -(-beats // open_cycles) * settings["w_hold"]
+    per_pass = (1 << log_n) // 16 + 48
+    return -(per_pass + 80), beats + settings["b_hold"] + settings["b_latency"] + 60
+
+
+def store_step_allow(s, job, other):
+    """Only the rings and the two results of the step are open to writes."""
+    s.cmd(ALLOW_CLEAR)
+    for queue in s.queues.values():
+        s.cmd(ALLOW, queue.cq_base, 16 << queue.cq_log)
+    job.allow()
+    other.allow()
+
+
+# One step: queue 0's job with queue 1's behind it, and the abort the given
+# number of cycles after the first result burst of the run without one. With no
+# offset the step is that run, and it sets the anchors.
+def store_abort_step(s, job, other, settings, offset, label):
+    q0, q1 = s.queues[0], s.queues[1]
+    s.cmd(STEP, label, 400_000)
+    job.refill()
+    other.refill()
+    store_step_allow(s, job, other)
+    entry = sweep_submit(s, 0, job, sweep_tag(label, 0), 1)
+    behind = sweep_submit(s, 1, other, sweep_tag(label, 3), 0)
+    s.cfg(**settings)
+    s.cmd(WATCH, job.r_addr, job.length, entry.slot)
+    s.wr32(qreg(0, SQ_TAIL), q0.sq_tail)
+    s.cmd(SWEEP, SWEEP_ORIGIN)
+    s.wr32(qreg(1, SQ_TAIL), q1.sq_tail)
+    if offset is None:
+        s.poll(qreg(0, CQ_TAIL), q0.cq_tail | 1 << 16, 0x1FFFF)
+        s.check_bytes(entry.slot, entry.record())
+        job.check_result()
+        s.rd32(qreg(0, IRQ_STATUS), 1)
+    else:
+        s.cmd(WAIT_ANCHOR, offset % (1 << 64))
+        s.wr32(qreg(0, ABORT), 1)
+        s.cmd(WATCH_ABORT)
+        s.cmd(SWEEP, SWEEP_MARK, 0)
+        s.poll(qreg(0, STATUS), 2, 0x703)
+        s.rd32(qreg(0, CONTROL), 0, 1)
+        s.rd32(qreg(0, CQ_TAIL), q0.cq_tail | 1 << 16)
+        s.rd32(qreg(0, SQ_HEAD), q0.sq_tail, 0xFFFF)
+        s.rd32(qreg(0, IRQ_STATUS), 3)
+        check_aborted_or_own(s, entry)
+        job.check_guards()
+        s.cmd(SWEEP, SWEEP_OUTCOME, entry.slot, m.OK)
+        s.wr32(qreg(0, CONTROL), 1)
+    s.wr32(qreg(0, IRQ_STATUS), 7)
+
+    # Queue 1's job, which waited behind the aborted one
+    s.poll(qreg(1, CQ_TAIL), q1.cq_tail | 1 << 16, 0x1FFFF)
+    s.check_bytes(behind.slot, behind.record())
+    other.check_result()
+    s.rd32(qreg(1, STATUS), 1, 0x703)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
+    s.cmd(WATCH_ANCHOR if offset is None else WATCH_CHECK, STATUS_MARGIN, BURST_MARGIN)
+    for queue in (q0, q1):
+        s.check_bytes(queue.cq_base + 16 * queue.cq_tail, RECORD_FILL)
+        s.wr32(qreg(queue.q, CQ_HEAD), queue.cq_tail)
+
+
+# Abort sweeps over the end of the last transform pass, the store and the
+# record, for each (job type, log2 N, pattern, step) of the list. Queue 1's
+# job waits behind each one and must complete, and each sweep ends with a run
+# without an abort on queue 0.
+def store_abort_sweep_test(sweeps):
+    def run(s, case):
+        s.cmd(BUDGET, 4_000_000)
+        s.cfg(lite_delay=0)
+        s.setup_queue(0, sq_log=12, cq_log=12)
+        s.setup_queue(1, sq_log=12, cq_log=12)
+        label = 0
+        for kind, log_n, pattern, step in sweeps:
+            job = store_sweep_job(s, kind, log_n)
+            other = SweepJob(s, s.product(8, 24, 0, full_size=False))
+            settings = {**STORE_SWEEP_BASE, **STORE_PATTERNS[pattern]}
+            store_abort_step(s, job, other, settings, None, label)
+            label += 1
+            s.cmd(SWEEP, SWEEP_START, step)
+            first, last = store_window(s, job, log_n, settings)
+            for offset in range(first, last, step):
+                store_abort_step(s, job, other, settings, offset, label)
+                label += 1
+            s.cmd(SWEEP, SWEEP_COUNT)
+            s.cmd(WATCH_TALLY, SWEEP_CLASSES)
+            store_abort_step(s, job, other, settings, None, label)
+            label += 1
+        s.cmd(STEP, NO_STEP, 200_000)
+        s.cfg(**STORE_BASE)
     return run
 
 
@@ -4645,6 +4898,18 @@ TESTS = {
     "cq_head_past_tail": test_cq_head_past_tail,
     "abort_record": test_abort_record,
     "store_depth": test_store_depth,
+    "store_backpressure": store_backpressure_test([8, 9], [(11, (0, 2)), (12, (5,))]),
+    "store_backpressure_long": store_backpressure_test([11], [(12, (0, 1, 2, 3, 4, 5))]),
+    "store_overlap": store_overlap_test(4, 11),
+    "store_overlap_long": store_overlap_test(24, 12),
+    "abort_store_sweep": store_abort_sweep_test([(m.INT_MUL, 8, "w_alternate", 5), (m.POLY_CYCLIC, 9, "w_long", 9),
+                                                 (m.POLY_NEGACYCLIC, 8, "b_alternate", 5),
+                                                 (m.NTT_FWD, 9, "b_long", 9), (m.NTT_INV, 8, "w_alternate", 5)]),
+    **{f"abort_store_sweep_{kind_name}": store_abort_sweep_test(
+        [(kind, 8, "w_alternate", 1), (kind, 9, "w_long", 1), (kind, 11, "b_alternate", 3)]
+        + ([(kind, 12, "w_alternate", 7)] if kind == m.POLY_NEGACYCLIC else []))
+       for kind_name, kind in (("int_mul", m.INT_MUL), ("cyclic", m.POLY_CYCLIC), ("negacyclic", m.POLY_NEGACYCLIC),
+                               ("ntt_fwd", m.NTT_FWD), ("ntt_inv", m.NTT_INV))},
     "regs_map": regs_map_test(2, 16, 6),
     "regs_map_all": regs_map_test(4, 160, 24),
     "ring_wrap": ring_wrap_test(3, 0.1),
