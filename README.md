@@ -85,7 +85,7 @@ map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 | `make top-event-dp1`, `make top-event-nocarry` | the top-level tests on a reduced build in the event simulator, or those named in `TOP_TESTS` |
 | `make unit-spm-macros`, `make unit-dma-macros`, `make top-event-macros` | the scratchpad's and the DMA's unit tests, and the top-level tests of the layout build, on the simulation models of the RAM macros |
 | `make unit-dma-layout` | the DMA's unit test at the layout build's MaxLogN of 12, outside CI |
-| `make random-long` | the longer list (dv/tests/random_long.txt): seeds of the random, chained and stress job mixes, the compute-phase abort sweep and the full register, ring and round robin tests |
+| `make random-long` | the longer list (dv/tests/random_long.txt): seeds of the random, chained and stress job mixes, the compute-phase abort sweep, the abort sweeps over the store and the longer store backpressure tests, and the full register, ring and round robin tests |
 | `make top-event-fstep`, `make perf-large` | the top-level tests of large jobs on the layout build (dv/tests/fstep_tests.txt), and the performance tests of large jobs at 2^18 points on the default build (dv/tests/perf_large_tests.txt), which report cycles and bus use beside the plan's estimate |
 | `make fstep-model` | the four-step chunk schedule model: every large job type against direct results at N1 = 256 and at 4,096 with chunks of N1 and of N1/4, and the cycle model of its passes (doc/datapath.rst, section "Four-step transforms"), in about a minute. `make test` runs its quick form (`make fstep-model-quick`, N1 = 256 only, a few seconds) |
 | `make edge-long` | the arithmetic edge tests at every N from 256 to 65,536 (dv/tests/edge_long.txt) |
