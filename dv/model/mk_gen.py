@@ -3613,8 +3613,10 @@ def store_abort_step(s, job, other, settings, offset, label):
 # Abort sweeps over the end of the last transform pass, the store and the
 # record, for each (job type, log2 N, pattern, step) of the list. Queue 1's
 # job waits behind each one and must complete, and each sweep ends with a run
-# without an abort on queue 0.
-def store_abort_sweep_test(sweeps):
+# without an abort on queue 0. Offsets in the dense range, taken from the
+# first result burst, step by one cycle, so that a coarse sweep still meets
+# the hand-over from the last pass to the store in every cycle.
+def store_abort_sweep_test(sweeps, dense=(0, 0)):
     def run(s, case):
         s.cmd(BUDGET, 4_000_000)
         s.cfg(lite_delay=0)
@@ -3629,7 +3631,7 @@ def store_abort_sweep_test(sweeps):
             label += 1
             s.cmd(SWEEP, SWEEP_START, step)
             first, last = store_window(s, job, log_n, settings)
-            for offset in range(first, last, step):
+            for offset in sorted(set(range(first, last, step)) | set(range(*dense))):
                 store_abort_step(s, job, other, settings, offset, label)
                 label += 1
             s.cmd(SWEEP, SWEEP_COUNT)
@@ -4904,7 +4906,8 @@ TESTS = {
     "store_overlap_long": store_overlap_test(24, 12),
     "abort_store_sweep": store_abort_sweep_test([(m.INT_MUL, 8, "w_alternate", 5), (m.POLY_CYCLIC, 9, "w_long", 9),
                                                  (m.POLY_NEGACYCLIC, 8, "b_alternate", 5),
-                                                 (m.NTT_FWD, 9, "b_long", 9), (m.NTT_INV, 8, "w_alternate", 5)]),
+                                                 (m.NTT_FWD, 9, "b_long", 9), (m.NTT_INV, 8, "w_alternate", 5)],
+                                                (-24, 8)),
     **{f"abort_store_sweep_{kind_name}": store_abort_sweep_test(
         [(kind, 8, "w_alternate", 1), (kind, 9, "w_long", 1), (kind, 11, "b_alternate", 3)]
         + ([(kind, 12, "w_alternate", 7)] if kind == m.POLY_NEGACYCLIC else []))
