@@ -3424,8 +3424,8 @@ STORE_ROUNDS = [
 ]
 
 
-def store_settings(round_):
-    w, b, reads = round_
+def store_settings(store_round):
+    w, b, reads = store_round
     return {**STORE_BASE, **reads, **STORE_PATTERNS[w], **STORE_PATTERNS[b]}
 
 
@@ -3450,15 +3450,15 @@ def store_jobs(s, log_n, tag, kinds=(m.INT_MUL, m.POLY_CYCLIC, m.POLY_NEGACYCLIC
 
 
 # Every job type's store under each round's W and B backpressure and read
-# latency, one queue with the job table full. The sizes of the round list
-# run in every round, and the extra sizes in the rounds named beside them.
+# latency, on one queue with the job table full. Each log2 N of sizes runs in
+# every round, and each (log2 N, rounds) pair of extra in the rounds it names.
 def store_backpressure_test(sizes, extra):
     def run(s, case):
         s.cmd(BUDGET, 8_000_000)
         s.cfg(lite_delay=0)
         s.setup_queue(0, sq_log=6, cq_log=6)
-        for index, round_ in enumerate(STORE_ROUNDS):
-            s.cfg(**store_settings(round_))
+        for index, store_round in enumerate(STORE_ROUNDS):
+            s.cfg(**store_settings(store_round))
             jobs = []
             for log_n in sizes + [log_n for log_n, rounds in extra if index in rounds]:
                 jobs += store_jobs(s, log_n, 0x57000 | index << 8 | log_n << 4)
@@ -3482,14 +3482,13 @@ def store_overlap_test(rounds, max_log_n):
         s.cmd(OVERLAP, 0)
         kinds = list(OPCODE_WEIGHTS)
         for index in range(rounds):
-            round_ = STORE_ROUNDS[index % len(STORE_ROUNDS)]
-            s.cfg(**store_settings(round_))
+            s.cfg(**store_settings(STORE_ROUNDS[index % len(STORE_ROUNDS)]))
             for q in (0, 1):
                 jobs = []
-                for slot in range(rng.randint(3, 5)):
+                for position in range(rng.randint(3, 5)):
                     log_n = rng.randint(8, max_log_n)
                     n = 1 << log_n
-                    tag = 0x5B0000 | index << 12 | q << 8 | slot
+                    tag = 0x5B0000 | index << 12 | q << 8 | position
                     kind = rng.choice(kinds)
                     if kind == m.INT_MUL:
                         jobs.append(s.random_int_mul(log_n, rng.randint(8, m.b_max(log_n)), tag))
@@ -3519,8 +3518,7 @@ STATUS_MARGIN = 16
 
 # An aborted store may not start a result burst more than BURST_MARGIN cycles
 # after the abort. The interface gives no figure for the next safe point, so
-# we allow a burst of alternating W beats, far more than a burst boundary
-# needs.
+# we allow the time of one 16-beat burst under alternating W backpressure.
 BURST_MARGIN = 32
 
 # Where an abort must have met the store in some step of every sweep: before
