@@ -3411,6 +3411,10 @@ STORE_PATTERNS = {
     "b_alternate": dict(b_period=2, b_hold=1),
     "b_long": dict(b_period=500, b_hold=420),
     "b_random": dict(b_gap=50, b_latency=250, b_jitter=200),
+    "w_third": dict(w_period=3, w_hold=2),
+    "w_pairs": dict(w_period=4, w_hold=2),
+    "w_gaps": dict(w_period=17, w_hold=1),
+    "b_third": dict(b_period=3, b_hold=2),
 }
 
 # W pattern, B pattern and read settings of each round
@@ -3421,6 +3425,13 @@ STORE_ROUNDS = [
     ("w_alternate", "b_alternate", dict(rd_latency=80, interleave=1, aw_stall=30)),
     ("w_long", "b_long", dict(rd_latency=12, r_gap=30)),
     ("w_random", "b_random", dict(rd_latency=150, rd_jitter=60, interleave=1)),
+]
+
+# Short periods in other phases against the store's own rate, for the longer list
+STORE_ROUNDS_SHORT = [
+    ("w_third", "b_third", dict(rd_latency=30)),
+    ("w_pairs", None, dict(rd_latency=5, r_gap=10)),
+    ("w_gaps", "b_alternate", dict(rd_latency=100, rd_jitter=40)),
 ]
 
 
@@ -3452,12 +3463,12 @@ def store_jobs(s, log_n, tag, kinds=(m.INT_MUL, m.POLY_CYCLIC, m.POLY_NEGACYCLIC
 # Every job type's store under each round's W and B backpressure and read
 # latency, on one queue with the job table full. Each log2 N of sizes runs in
 # every round, and each (log2 N, rounds) pair of extra in the rounds it names.
-def store_backpressure_test(sizes, extra):
+def store_backpressure_test(sizes, extra, rounds=STORE_ROUNDS):
     def run(s, case):
         s.cmd(BUDGET, 8_000_000)
         s.cfg(lite_delay=0)
         s.setup_queue(0, sq_log=6, cq_log=6)
-        for index, store_round in enumerate(STORE_ROUNDS):
+        for index, store_round in enumerate(rounds):
             s.cfg(**store_settings(store_round))
             jobs = []
             for log_n in sizes + [log_n for log_n, rounds in extra if index in rounds]:
@@ -4899,7 +4910,7 @@ TESTS = {
     "abort_record": test_abort_record,
     "store_depth": test_store_depth,
     "store_backpressure": store_backpressure_test([8, 9], [(11, (0, 2)), (12, (5,))]),
-    "store_backpressure_long": store_backpressure_test([11], [(12, (0, 1, 2, 3, 4, 5))]),
+    "store_backpressure_long": store_backpressure_test([9, 11], [(12, range(9))], STORE_ROUNDS + STORE_ROUNDS_SHORT),
     "store_overlap": store_overlap_test(4, 11),
     "store_overlap_long": store_overlap_test(24, 12),
     "abort_store_sweep": store_abort_sweep_test([(m.INT_MUL, 8, "w_alternate", 5), (m.POLY_CYCLIC, 9, "w_long", 9),
