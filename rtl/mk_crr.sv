@@ -638,11 +638,13 @@ module mk_crr
 
   // Input credit in 16-bit slots
   // A word is charged 16*b bits from its read until the gearbox takes it, so
-  // any read latency works. The address generator shows a read on in_issue_i
-  // one cycle after our ready, and that read and the one this ready may grant
-  // are charged up front. Reads still in flight at an abort are counted out
-  // as they land. The extra chunk covers the partial last chunk. The sum of
-  // both counts is kept in its own register to keep the ready path short.
+  // any read latency works. Our ready reaches the address generator through a
+  // register in the sequencer, and the read it grants shows on in_issue_i two
+  // cycles after the ready. The read shown now, the one our last ready may
+  // have granted and the one this ready may grant are charged up front.
+  // Reads still in flight at an abort are counted out as they land. The extra
+  // chunk covers the partial last chunk. The sum of both counts is kept in
+  // its own register to keep the ready path short.
   units_t flight_units_q;
   units_t flight_units_d;
   units_t pipe_units_q;
@@ -651,6 +653,9 @@ module mk_crr
   units_t committed;
   logic   room_one;
   logic   room_two;
+  logic   room_three;
+  logic   room;
+  logic   ready_q;
 
   always_comb begin
     unique case ({
@@ -678,20 +683,34 @@ module mk_crr
       flight_units_q <= '0;
       pipe_units_q   <= '0;
       held_units_q   <= '0;
+      ready_q        <= 1'b0;
     end else begin
       flight_units_q <= flight_units_d;
       pipe_units_q   <= pipe_units_d;
       held_units_q   <= flight_units_d + pipe_units_d;
+      ready_q        <= in_ready_o;
     end
   end
 
-  // Both charges are compared from registers and the issue only picks one, so
+  // The charges are compared from registers and the issue only picks one, so
   // that in_issue_i reaches in_ready_o through a single select.
   assign committed = (units_t'(out_count) << SlotIdxWidth) + held_units_q + units_t'(fill_q)
                    + units_t'(ChunkSlots - 1) + units_t'(digit_bits_q);
   assign room_one = committed <= units_t'(OutDepth * ChunkSlots);
   assign room_two = committed + units_t'(digit_bits_q) <= units_t'(OutDepth * ChunkSlots);
-  assign in_ready_o = active_q && words_left_q && (in_issue_i ? room_two : room_one);
+  assign room_three = committed + (units_t'(digit_bits_q) << 1) <= units_t'(OutDepth * ChunkSlots);
+
+  always_comb begin
+    unique case ({
+      in_issue_i, ready_q
+    })
+      2'b00:   room = room_one;
+      2'b11:   room = room_three;
+      default: room = room_two;
+    endcase
+  end
+
+  assign in_ready_o = active_q && words_left_q && room;
 
   // Job end
   // A chunk with more to come ends once its last group is in the gearbox, and
@@ -735,6 +754,14 @@ module mk_crr
   `MK_ASSERT(
       CreditWithinRoom,
       (units_t'(out_count) << SlotIdxWidth) + held_units_q <= units_t'(OutDepth * ChunkSlots),
+      clk_i, rst_ni)
+  // A read shows two cycles after the ready it was granted on, through the
+  // address generator's register and the sequencer's
+  `MK_ASSERT(IssueOnReady, in_issue_i |-> $past(in_ready_o, 2), clk_i, rst_ni)
+  // The room also holds the reads shown now and granted by the last ready
+  `MK_ASSERT(
+      CreditCoversGranted,
+      (units_t'(out_count) << SlotIdxWidth) + held_units_q + (units_t'(in_issue_i) + units_t'(ready_q)) * units_t'(digit_bits_q) <= units_t'(OutDepth * ChunkSlots),
       clk_i, rst_ni)
   `MK_ASSERT(OutputRoom, out_push |-> !out_full, clk_i, rst_ni)
   `MK_ASSERT(QuadsInStep, quad_valid == {Quads{quad_valid[0]}}, clk_i, rst_ni)

@@ -142,29 +142,47 @@ module mk_dma_pack
   // verilator lint_on PINCONNECTEMPTY
 
   // Point credit
-  // A read is charged from its ready until its word arrives. The address generator shows it on
-  // pts_issue_i one cycle after the ready, and that cycle's read is charged in advance, so the
-  // FIFO takes every word whatever the scratchpad latency. A discarding store keeps its FIFO
-  // empty, so its remaining reads still go at full rate, and the words of a discarded or
-  // finished store are counted out as they arrive.
+  // A read is charged from its ready until its word arrives. The ready reaches the address
+  // generator through a register in the sequencer, and the read shows on pts_issue_i two cycles
+  // after the ready. The read shown now, the one the last ready may have granted and the one
+  // this ready may grant are charged in advance, so the FIFO takes every word whatever the
+  // scratchpad latency. A discarding store keeps its FIFO empty, so its remaining reads still go
+  // at full rate, and the words of a discarded or finished store are counted out as they arrive.
   logic [PointFifoCountWidth-1:0] point_flight_q;
+  logic point_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       point_flight_q <= '0;
+      point_ready_q  <= 1'b0;
     end else begin
       point_flight_q <= point_flight_q + PointFifoCountWidth'(pts_issue_i)
                       - PointFifoCountWidth'(pts_valid_i);
+      point_ready_q <= pts_ready_o;
     end
   end
 
-  // Both charges are compared from registers, so pts_issue_i only selects one
+  // The charges are compared from registers, so pts_issue_i only selects one
   logic point_room_one;
   logic point_room_two;
+  logic point_room_three;
+  logic point_room;
 
-  assign point_room_one = (32'(point_count) + 32'(point_flight_q) + 1 <= PointFifoDepth);
-  assign point_room_two = (32'(point_count) + 32'(point_flight_q) + 2 <= PointFifoDepth);
-  assign pts_ready_o = run_q && (pts_issue_i ? point_room_two : point_room_one);
+  assign point_room_one   = (32'(point_count) + 32'(point_flight_q) + 1 <= PointFifoDepth);
+  assign point_room_two   = (32'(point_count) + 32'(point_flight_q) + 2 <= PointFifoDepth);
+  assign point_room_three = (32'(point_count) + 32'(point_flight_q) + 3 <= PointFifoDepth);
+
+  always_comb begin
+    unique case ({
+      pts_issue_i, point_ready_q
+    })
+      2'b00:   point_room = point_room_one;
+      2'b11:   point_room = point_room_three;
+      default: point_room = point_room_two;
+    endcase
+  end
+
+  assign pts_ready_o = run_q && point_room;
 
   // Chunk selection
   logic chunk_valid;
@@ -374,11 +392,14 @@ module mk_dma_pack
   end
 
   // Assertions
-  `MK_ASSERT(PointIssuedOnReady, pts_issue_i |-> $past(pts_ready_o), clk_i, rst_ni)
+  // A read shows two cycles after its ready, through the address generator's register and the
+  // sequencer's
+  `MK_ASSERT(PointIssuedOnReady, pts_issue_i |-> $past(pts_ready_o, 2), clk_i, rst_ni)
   `MK_ASSERT(PointArrivalIssued, pts_valid_i |-> point_flight_q != '0, clk_i, rst_ni)
-  `MK_ASSERT(PointCommittedBound,
-             32'(point_count) + 32'(point_flight_q) + 32'(pts_issue_i) <= PointFifoDepth, clk_i,
-             rst_ni)
+  `MK_ASSERT(
+      PointCommittedBound,
+      32'(point_count) + 32'(point_flight_q) + 32'(pts_issue_i) + 32'(point_ready_q) <= PointFifoDepth,
+      clk_i, rst_ni)
   `MK_ASSERT(PointNoOverflow,
              pts_valid_i && run_q && !discard_i |-> 32'(point_count) < PointFifoDepth || point_pop,
              clk_i, rst_ni)

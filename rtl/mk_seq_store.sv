@@ -244,13 +244,26 @@ module mk_seq_store
   // credit. Store reads happen only between that start and the pointer's
   // next step.
   logic route_int;
+  logic st_ready_q;
 
   assign route_int = chunk_active_i ? chunk_int_i : store_int_q;
   assign crr_in_issue_o = spm_st_issue_i && route_int;
   assign crr_in_valid_o = spm_st_valid_i && route_int;
   assign dma_pts_issue_o = spm_st_issue_i && !route_int;
   assign dma_pts_valid_o = spm_st_valid_i && !route_int;
-  assign st_ready_o = route_int ? crr_in_ready_i : dma_pts_ready_i;
+
+  // The consumer's ready reaches the address generators a cycle late, from
+  // this register, so each consumer charges the read that the ready before
+  // may still grant as well.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_ready_q <= 1'b0;
+    end else begin
+      st_ready_q <= route_int ? crr_in_ready_i : dma_pts_ready_i;
+    end
+  end
+
+  assign st_ready_o = st_ready_q;
 
   // Store pass
   assign pass_open_o = (store_state_q == StoreIssue) && store_cmd_sent_q &&
@@ -288,6 +301,9 @@ module mk_seq_store
   `MK_ASSERT(StoreRouteKept,
              (spm_st_issue_i || spm_st_valid_i) && !chunk_active_i |-> store_int_q == store_is_int,
              clk_i, rst_ni)
+  // The consumer that gave a read's ready is the one that takes it
+  `MK_ASSERT(StoreRouteHeldForReady, spm_st_issue_i |-> route_int == $past(route_int, 2), clk_i,
+             rst_ni)
   `MK_ASSERT(ChunkSkippedIdle, job_chunk_i && store_has_job |-> store_state_q == StoreIdle, clk_i,
              rst_ni)
   // The store read count above is sized for this latency. The check waits

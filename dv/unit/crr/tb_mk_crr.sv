@@ -224,8 +224,9 @@ module tb_mk_crr
   endfunction
 
   // Producer
-  // A read granted on in_ready shows on in_issue in the next cycle, as the
-  // address generator registers it, and its word arrives SpmReadLatency
+  // The ready reaches the reader through the sequencer's register, a read
+  // granted on that registered ready shows on in_issue in the next cycle, as
+  // the address generator registers it, and its word arrives SpmReadLatency
   // cycles after that. +read_extra=N adds N cycles to every read and
   // +read_jitter=N up to N more at random, with the words kept in order.
   typedef struct {
@@ -237,6 +238,7 @@ module tb_mk_crr
   int unsigned     read_jitter = 0;
   longint unsigned cycle;
   int unsigned     issued;
+  logic            ready_q;
   read_t           reads           [$];
 
   always @(posedge clk or negedge rst_n) begin
@@ -245,11 +247,13 @@ module tb_mk_crr
       issued   <= 0;
       in_issue <= 1'b0;
       in_valid <= 1'b0;
+      ready_q  <= 1'b0;
       reads.delete();
     end else begin
       logic  grant;
       read_t read;
-      grant = running && in_ready && (issued < issue_limit) && ($urandom_range(99) < issue_percent);
+      grant = running && ready_q && (issued < issue_limit) && ($urandom_range(99) < issue_percent);
+      ready_q <= in_ready;
       if (grant) begin
         for (int l = 0; l < int'(Lanes); l++) begin
           read.word[l] = coeffs[issued*Lanes+l];

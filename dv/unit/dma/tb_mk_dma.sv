@@ -577,9 +577,10 @@ module tb_mk_dma #(
     wait_load(s, StOk, $sformatf("point load N=%0d count=%0d", 1 << m, count));
   endtask
 
-  // Store drivers. A point word read while pts_ready_o is high shows on pts_issue_i in the next
-  // cycle, as the address generator registers the read, and arrives SpmReadLatency + 1 cycles
-  // after the ready, or pts_extra cycles later still.
+  // Store drivers. The ready reaches the reader through the sequencer's register, a point word
+  // read on that registered ready shows on pts_issue_i in the next cycle, as the address
+  // generator registers the read, and arrives SpmReadLatency + 1 cycles after the read, or
+  // pts_extra cycles later still.
   byte unsigned store_bytes[];
   int unsigned pts_sent;
   word_t pts_pipe[$];
@@ -587,10 +588,12 @@ module tb_mk_dma #(
   int unsigned pts_rate = 100;
   int unsigned pts_extra = 0;
   bit pts_on = 0;
+  logic pts_ready_q = 1'b0;
 
   always @(posedge clk) begin
-    pts_valid <= 1'b0;
-    pts_issue <= 1'b0;
+    pts_valid   <= 1'b0;
+    pts_issue   <= 1'b0;
+    pts_ready_q <= pts_ready;
     if (pts_on) begin
       if (pts_due.size() > 0 && pts_due[0] == 0) begin
         void'(pts_due.pop_front());
@@ -598,7 +601,7 @@ module tb_mk_dma #(
         pts_data  <= pts_pipe.pop_front();
       end
       foreach (pts_due[i]) pts_due[i]--;
-      if (pts_ready && pts_sent < store_bytes.size() / 128 && $urandom_range(99) < pts_rate) begin
+      if (pts_ready_q && pts_sent < store_bytes.size() / 128 && $urandom_range(99) < pts_rate) begin
         word_t w;
         for (int k = 0; k < 128; k++) w[k/8][8*(k%8)+:8] = store_bytes[128*pts_sent+k];
         pts_pipe.push_back(w);
