@@ -630,17 +630,33 @@ module mk_seq
   );
 
   // Aborts of taken passes
+  // The abort leaves from a register, so a generator sees it a cycle after
+  // the phase that raised it. The phases free a generator only on the
+  // aborted pass's done and offer its next pass two cycles later at the
+  // earliest, so the late abort meets only the passes it was raised for.
+  logic [NumSpms-1:0] pass_abort, pass_abort_q;
+
   always_comb begin
-    pass_abort_o = comp_abort | chunk_pass_abort;
+    pass_abort = comp_abort | chunk_pass_abort;
     for (int s = 0; s < NumSpms; s++) begin
       if (!load_idle[s] && load_pass_sent[s] && load_ord_abort[s]) begin
-        pass_abort_o[s] = 1'b1;
+        pass_abort[s] = 1'b1;
       end
     end
     if (store_pass_abort) begin
-      pass_abort_o[0] = 1'b1;
+      pass_abort[0] = 1'b1;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_abort_q <= '0;
+    end else begin
+      pass_abort_q <= pass_abort;
+    end
+  end
+
+  assign pass_abort_o = pass_abort_q;
 
   // ---------------------------------------------------------------------------
   // Job table, its records and completions
@@ -728,5 +744,11 @@ module mk_seq
   `MK_ASSERT(DatapathFreeForTwist, (dp_load_busy != '0) |-> !comp_active && dp_load_busy != '1,
              clk_i, rst_ni)
   `MK_ASSERT(OneComputeUser, comp_active |-> slot_valid[compute_ptr_q], clk_i, rst_ni)
+  // A pass is offered only while no abort of its generator is raised or on
+  // its way, so the registered abort never reaches a pass taken after it
+  for (genvar s = 0; s < NumSpms; s++) begin : g_abort_check
+    `MK_ASSERT(OfferApartFromAbort, pass_valid_o[s] |-> !pass_abort[s] && !pass_abort_q[s], clk_i,
+               rst_ni)
+  end
 
 endmodule
