@@ -254,6 +254,17 @@ its last read, and an aborted pass ends 32 quiet cycles after its pipeline has
 emptied. Datapath 1 stalls on the same ``tw_avail_i`` as datapath 0, so the
 two stay in lockstep without claiming factors.
 
+The sequencer sends a pass abort (``pass_abort_o``) from a register, so the
+address generator, the route of datapath 0 and the switcher of datapath 1
+see it one cycle after the phase raised it, and a generator may issue one
+more read in that cycle. The abort is held until the aborted pass has ended,
+so it stays one cycle past that done at the generator, which is then idle.
+No pass is offered to a generator while its abort is raised or still on its
+way (``OfferApartFromAbort`` in ``mk_seq``), so a late abort never reaches
+the next pass. The phases that free a generator or a scratchpad on a done
+offer the next pass two cycles later at the earliest, for example a load
+after the store pass's release of scratchpad 0.
+
 The schedule model (``dv/unit/agu/schedule.py``) replays every pass through a
 write-back queue that holds a word while its bank is read. With reads
 starting 19 to 38 cycles ahead of the switcher output, at most 1 word waits
@@ -506,18 +517,26 @@ Store reads
 
 A store pass reads one word per cycle while its consumer is ready: carry
 resolution for an ``INT_MUL``, the DMA's point packer for a point job. The
-address generator registers each read (``st_valid_o``), and the word leaves
-the scratchpad ``SpmReadLatency`` (3) cycles later, so it arrives four cycles
-after the ready it was read on.
+consumer's ready goes through a register in the sequencer's store phase
+before it reaches the address generator, which registers each read
+(``st_valid_o``). So a ready given in cycle t lets the generator read in
+cycle t + 1, the consumer sees that read on its issue input in cycle t + 2,
+and the word leaves the scratchpad ``SpmReadLatency`` (3) cycles after the
+read, in cycle t + 5.
 
 Both consumers count every read from its ready until its word arrives,
 learning of each read from the address generator's register, so neither
-relies on the latency. The point packer holds words in a FIFO of 7 and never
-takes more reads than the FIFO has room for. Carry resolution charges each
-read the 16 digits of b bits that it adds to the output queue, from the
-ready until the gearbox has taken the word, and gives its ready only while
-the queue has room for every word charged. Both depths are chosen so that
-four cycles keep the store at full rate, and a longer path only slows it.
+relies on the latency. When a consumer gives its ready it cannot yet tell
+whether its ready of the cycle before was used, so it charges three reads in
+advance: the one its issue input shows now, the one its last ready may have
+granted, and the one the new ready may grant. The point packer holds words
+in a FIFO of 7 and never takes more reads than the FIFO has room for. Carry
+resolution charges each read the 16 digits of b bits that it adds to the
+output queue, from the ready until the gearbox has taken the word, and gives
+its ready only while the queue has room for every word charged. Both depths
+are chosen so that five cycles from ready to word keep the store at full
+rate, and a longer path only slows it. The assertions ``PointIssuedOnReady``
+and ``IssueOnReady`` check that every read shows two cycles after a ready.
 ``make unit-dma`` runs point stores with up to six more cycles, and ``make
 unit-crr`` runs its cases again with 3 and 17 more cycles and random jitter.
 The store read count in the sequencer's store phase (``mk_seq_store``) is
