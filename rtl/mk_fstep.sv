@@ -429,4 +429,34 @@ module mk_fstep
   `MK_ASSERT(RetireOnlyWithSteps, retire_q |-> in_steps, clk_i, rst_ni)
   `MK_ASSERT(AbortPassed, (seq_abort_o & abort_i) == abort_i, clk_i, rst_ni)
 
+  // Abort held by the queues
+  // We act on the abort level while a large job waits or runs, so the queues
+  // must keep a queue's abort up in the cycle after any cycle in which one of
+  // its jobs is here. A job is here from the cycle it is offered to the cycle
+  // its record is taken, in the hold, as the large job, in the sequencer or
+  // in the record register.
+`ifdef MK_ASSERT_ON
+  for (genvar q = 0; q < NumQueues; q++) begin : g_abort_held
+    logic arrive, leave, in_flight;
+    count_t flight_q;
+
+    assign arrive = job_valid_i && (job_i.queue == queue_idx_t'(q));
+    assign leave  = done_valid_o && done_ready_i && (done_o.queue == queue_idx_t'(q));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        flight_q <= '0;
+      end else begin
+        flight_q <= flight_q + count_t'(arrive) - count_t'(leave);
+      end
+    end
+
+    assign in_flight = (flight_q != '0) || arrive;
+
+    `MK_ASSERT(FlightWithinSlots, 32'(flight_q) <= JobSlots, clk_i, rst_ni)
+    `MK_ASSERT(RecordOfJobInFlight, leave |-> (flight_q != '0), clk_i, rst_ni)
+    `MK_ASSERT(AbortHeldInFlight, abort_i[q] && in_flight |=> abort_i[q], clk_i, rst_ni)
+  end
+`endif
+
 endmodule

@@ -571,11 +571,15 @@ module tb_mk_fstep
         step_done_valid <= 1'b0;
       end
       // Aborts, held until the queue has no job in flight
+      // A record taken at this edge keeps its queue's abort up for another
+      // cycle, as the real queues do. The count may or may not have dropped
+      // for that record yet, depending on which block runs first.
       for (int q = 0; q < NumQueues; q++) begin
         if (abort_armed[q] && now >= abort_at[q]) begin
           abort[q] <= 1'b1;
           abort_armed[q] = 1'b0;
-        end else if (inflight_per_queue[q] == 0) begin
+        end else if (inflight_per_queue[q] == 0 &&
+                     !(done_valid && done_ready && done.queue == queue_idx_t'(q))) begin
           abort[q] <= 1'b0;
         end
       end
