@@ -142,21 +142,35 @@ sequencer at that time. An abort of the queue also stops the issue at once,
 and the steps already issued are aborted by the sequencer itself, because
 ``seq_abort_o`` always contains ``abort_i``.
 
-The queues hold a queue's abort until none of its jobs is in flight, and a
-job waiting behind the barrier is still in flight. Such a job therefore meets
-the abort when it enters the sequencer and completes as ABORTED there.
+The expander acts on the abort level that it sees while a large job waits for
+its barrier or runs its steps, and we rely on the queues to hold a queue's
+abort until none of its jobs is in flight, as ``mk_jobq`` does. A job waiting
+behind the barrier is still in flight. Such a job therefore meets the abort
+when it enters the sequencer and completes as ABORTED there. With a shorter
+pulse it would enter the sequencer after the abort and run as if none had
+come.
+
+The assertion ``AbortHeldInFlight`` checks this at the expander's port in
+every simulation. A job counts as in flight from the cycle in which it is
+offered on ``job_valid_i`` to the cycle in which the queues take its record,
+so it covers the hold, the large job, everything passed to the sequencer and
+the record register. When a queue's abort is high in a cycle in which one of
+its jobs is in flight, it must still be high in the next cycle. The proof
+harness holds its aborts by the same rule, so the proofs assume what the
+assertion checks.
 
 Verification
 ------------
 
-The unit testbench ``dv/unit/fstep/tb_mk_fstep.sv`` (``make unit-fstep``,
-part of ``make test``) runs at MaxLogN = 16 and at the layout build's 12. It
-models the queues, which keep at most JobSlots jobs in flight and hold an
-abort as the real ones do, and the sequencer, which returns records in issue
-order after a chosen latency, marks items of an aborted queue ABORTED and
-gives each step a chosen status and ECC count. Every step is compared with a
-list built from the step table above, and every record with the status,
-count and flag worked out from the events seen. The tests are these.
+The unit testbench ``dv/unit/fstep/tb_mk_fstep.sv`` (``make unit-fstep``, part
+of ``make test``) runs at MaxLogN = 16 and at the layout build's 12. It models
+the queues, which keep at most JobSlots jobs in flight and hold an abort as
+the real ones do, until the cycle after the queue's last record is taken, and
+the sequencer, which returns records in issue order after a chosen latency,
+marks items of an aborted queue ABORTED and gives each step a chosen status
+and ECC count. Every step is compared with a list built from the step table
+above, and every record with the status, count and flag worked out from the
+events seen. The tests are these.
 
 .. list-table::
    :header-rows: 1

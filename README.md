@@ -293,9 +293,11 @@ What stands between main and release 1.1, which adds large jobs, is marked
   is that of main (section "Proofs").
 - `mk_fstep` acts on the abort level that it sees while a large job waits
   for its barrier or runs, and relies on the job queue holding a queue's
-  abort until none of its jobs is in flight, as it does. A shorter abort
-  pulse would not retire the large job. Its formal harness models the held
-  level; a simulation with pulses fails as expected.
+  abort until none of its jobs is in flight, as it does. The assertion
+  `AbortHeldInFlight` checks that contract at the expander's port in every
+  simulation (doc/fstep.rst, section "Records, errors and aborts"), and the
+  proofs of the expander assume it, but no proof shows that `mk_jobq` meets
+  it; only the top-level tests check it with the real job queue.
 - The top-level tests `large_abort` and `large_ecc_double` place their abort
   and bit flips by counting operand read beats, which assumes that scratch
   reads use the operand read ID and that each pass reads each line about
