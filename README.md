@@ -142,7 +142,7 @@ were run on; syn/README.rst has the details.
 | top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist of `make synth BUILD_SEL=layout` of commit aa857c8, with the units kept apart (`gate-top`: 21 checks in 57 s on eight simulator threads; `gate-reset` passes); likewise on the flat netlist of 1e056b7 | `make gate-top`, `make gate-reset` |
 | line and branch coverage of rtl/ | 90 % / 90 % | 98.2 % (2,067 of 2,104) / 99.0 % (1,231 of 1,244), every unit at 90 % or more (lowest: the lines of `mk_twg`, 92.6 %, and the branches of the two FIFOs, 90.0 %), with the exclusions of dv/coverage/exclusions.txt, on the data of the `.ci/run` of commit d68be14, whose RTL is that of main (the layout build's large-job list included); 99.3 % / 99.2 % on 1e056b7 | `make coverage` |
 | cover points of the test plan | all hit | 183 of 183 hit on the same data, among them every large job type at both sizes; 166 of 166 on 1e056b7 | `make coverage` |
-| mutation table, 45 rows | every survivor killed, proved or waived (two waivers at most) | run whole in the `.ci/run` of commit d68be14: 36 killed, 7 survivors proved equivalent (18, 23, 24, 25, 32, 39, 46), 2 waived (6, 17), in 1,006 s with eight rows at once. Rows 23 and 25 were proved again on this round's RTL; row 32's proof last finished on 6cfb124 (see known issues) | `make mutants` |
+| mutation table, 45 rows | every survivor killed, proved or waived (two waivers at most) | run whole in the `.ci/run` of commit d68be14: 36 killed, 7 survivors proved equivalent (18, 23, 24, 25, 32, 39, 46), 2 waived (6, 17), in 1,006 s with eight rows at once. Rows 23 and 25 were proved again on this round's RTL, and rows 32 and 46, which change reset values, by a miter of their unit from reset on the RTL of 3701498 (dv/mutants/README.rst) | `make mutants` |
 | CI, `bash .ci/run` on a clean clone with an empty HOME | half an hour aimed at | passed in 1,853 s (30.9 minutes) on commit ae9ee3a, whose RTL and tests are those of main, beside a flat synthesis, the longer test lists and deep proofs: test 1,056 s, coverage 4 s, mutants 738 s, with lint (170 s), elab (3 s) and formal (20 proofs, 1,115 s) beside the tests; 1,901 s on d68be14, 2,837 s on 5dbedab | `.ci/run` |
 
 Layout of each unit of the layout build for release 1.0 (`make
@@ -306,11 +306,6 @@ What stands between main and release 1.1, which adds large jobs, is marked
   commit ae9ee3a, beside other runs, just past the half hour it aims at.
   The top-level tests (1,056 s) and the mutation run after them (738 s)
   set its length; the proofs (1,115 s) run beside the tests.
-- Mutation row 32 (a reset value in the sequencer's store phase) survives
-  as before. Its proof over the whole sequencer last finished on 6cfb124; a
-  rerun on the present sequencer, with the job table split out, had not
-  finished after an hour when this round ended, so its record in
-  dv/mutants/proved.tsv predates the chunk engine.
 - The deep proof `agu_n64_full` (the address generator at N = 64 with a
   read bitmap and the backlog bound of 4, by PDR, unbounded, with a limit of
   3,600 s) has no answer, so `make formal-deep` fails on it. It timed out at
