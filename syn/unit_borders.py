@@ -263,7 +263,7 @@ def bit_name(info, port, index):
 
 
 def unit_name(kind):
-    return re.sub(r'(__[0-9a-f]+|\$\w+)$', '', kind)
+    return re.sub(r'((__[0-9a-f]+)?(__net\d+)?|\$\w+)$', '', kind)
 
 
 if __name__ == '__main__':
