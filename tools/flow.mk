@@ -144,7 +144,6 @@ SYN_LIBS ?= $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 SYN_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_SDC ?= syn/mk_engine.sdc
-SYN_UNITS := mulmod bu twg swr agu spm dma crr jobq seq fstep
 SYN_THREADS ?= $(JOBS)
 SYN_RUN = env SYN_LIBS='$(SYN_LIBS)' SYN_DONT_USE='$(SYN_DONT_USE)' SYN_THREADS=$(SYN_THREADS) RESET_UNTIMED=1 \
   $(GATESYN) tools/synth.tcl
@@ -153,31 +152,65 @@ SYN_RUN = env SYN_LIBS='$(SYN_LIBS)' SYN_DONT_USE='$(SYN_DONT_USE)' SYN_THREADS=
 BUILD_SEL ?= default
 SYN_TIME := /usr/bin/time -f 'elapsed_s %e peak_kib %M'
 
-# A build is synthesized with each laid-out unit kept apart with the ports of
-# its text and built once, against the port times of SYN_BORDERS_FILE. The
-# first run of a build writes that file, and later runs keep its times, so a
-# unit's netlist changes only with its own text. Delete the file to take new
-# times. SYN_CACHE_DIR keeps each unit's build for the next run. The route of
-# datapath 0 is kept apart too: built with the top, its select drove over a
+# A build is synthesized from the netlists of its laid-out units, each built
+# alone as top against the port budgets of the constraints, with the
+# settings of its layout run. The reference of the build, with those units as
+# boxes named by their parameters, lists the unit runs. A wrapper with each
+# unit's name, parameters and ports then stands for its RTL and instantiates
+# the netlist of its parameters, which the whole run keeps as it is. The route
+# of datapath 0 is kept apart too: built with the top, its select drove over a
 # thousand loads through one gate.
 SYN_BUILD_KEEP := mk_agu mk_jobq mk_seq mk_fstep mk_mulmod mk_crr mk_spm mk_swr mk_bu mk_twg \
   mk_dma_rd mk_dma_wr mk_dma_issue mk_dma_unpack mk_dp_route
 # The no-carry build has no carry resolution to keep
 SYN_BUILD_KEEP_nocarry := $(filter-out mk_crr,$(SYN_BUILD_KEEP))
-SYN_BORDERS_FILE ?= $(abspath $(BUILD))/synth/borders/$(BUILD_SEL).txt
+SYN_KEEP_LIST = $(or $(SYN_BUILD_KEEP_$(BUILD_SEL)),$(SYN_BUILD_KEEP))
 SYN_CACHE_DIR ?= $(abspath $(BUILD))/synth/cache
+SYN_KEPT_DIR = $(BUILD)/synth/kept
+SYN_OUT = $(BUILD)/synth/$(BUILD_SEL)
+# A unit run is made again when any source, the constraints or these rules change
+SYN_KEPT_DEPS := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f) $(SYN_SDC) tools/synth.tcl tools/flow.mk
+# Cell types whose counts in a unit may differ between its own run and the whole
+# one: the whole run adds buffers and inverter pairs where a port drives more
+# than the unit's own run saw
+SYN_KEPT_ALLOW ?= ^(BUF|INV|HB[0-9])
 
-.PHONY: synth synth-flat synth-units synth-builds
-synth: | $(BUILD)
-	rm -rf $(BUILD)/synth/$(BUILD_SEL) && mkdir -p $(BUILD)/synth/$(BUILD_SEL)
-	$(SYN_TIME) -o $(BUILD)/synth/$(BUILD_SEL)/time.txt env SYN_KEEP='$(or $(SYN_BUILD_KEEP_$(BUILD_SEL)),$(SYN_BUILD_KEEP))' \
-	  SYN_BORDERS=$(SYN_BORDERS_FILE) SYN_CACHE=$(SYN_CACHE_DIR) SYN_UNIT_REPORTS=1 \
-	  $(SYN_RUN) mk_engine $(BUILD)/synth/$(BUILD_SEL) $(SYN_SDC) rtl/build_$(BUILD_SEL).f \
-	  >$(BUILD)/synth/$(BUILD_SEL)/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$(BUILD_SEL)/synth.log; exit 1; }
-	@bash tools/synth_summary.sh $(BUILD)/synth/$(BUILD_SEL)
-	@bash tools/synth_paths.sh $(BUILD)/synth/$(BUILD_SEL)
-	@grep -h 'FLOW-110' $(BUILD)/synth/$(BUILD_SEL)/synth.log || true
-	@cat $(BUILD)/synth/$(BUILD_SEL)/time.txt
+.PHONY: synth synth-kept synth-flat synth-units synth-builds
+synth-kept: | $(BUILD)
+	rm -rf $(SYN_KEPT_DIR)/$(BUILD_SEL)-boxes && mkdir -p $(SYN_KEPT_DIR)/$(BUILD_SEL)-boxes
+	$(GATESYN) ref --top mk_engine $(addprefix --blackbox ,$(SYN_KEEP_LIST) mk_ram_sp mk_ram_2p) --boxes-by-parameters \
+	  --ignore-assertions -f rtl/build_$(BUILD_SEL).f -o $(SYN_KEPT_DIR)/$(BUILD_SEL)-boxes/ref.v \
+	  >$(SYN_KEPT_DIR)/$(BUILD_SEL)-boxes/ref.log 2>&1 || { tail -20 $(SYN_KEPT_DIR)/$(BUILD_SEL)-boxes/ref.log; exit 1; }
+	$(PYTHON) syn/unit_wrappers.py runs $(SYN_KEPT_DIR)/$(BUILD_SEL)-boxes/ref.v.boxes $(SYN_KEEP_LIST) \
+	  >$(SYN_KEPT_DIR)/$(BUILD_SEL).txt
+	while read -r name module params; do \
+	  $(MAKE) --no-print-directory $(SYN_KEPT_DIR)/$$name/done SYN_KEPT_TOP=$$module SYN_KEPT_PARAMS="$$params" || exit 1; \
+	done <$(SYN_KEPT_DIR)/$(BUILD_SEL).txt
+
+$(SYN_KEPT_DIR)/%/done: $(SYN_KEPT_DEPS)
+	test -n '$(SYN_KEPT_TOP)' || { echo "$@ is made by make synth-kept"; exit 1; }
+	rm -rf $(@D) && mkdir -p $(@D)
+	$(SYN_TIME) -o $(@D)/time.txt env SYN_KEEP='$(SYN_KEEP_$(SYN_KEPT_TOP:mk_%=%))' SYN_CACHE=$(SYN_CACHE_DIR) \
+	  $(SYN_RUN) $(SYN_KEPT_TOP) $(@D) $(SYN_SDC) rtl/mk_engine.f $(SYN_KEPT_PARAMS) \
+	  >$(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
+	@bash tools/synth_summary.sh $(@D)
+	touch $@
+
+synth: synth-kept
+	rm -rf $(SYN_OUT) && mkdir -p $(SYN_OUT)
+	$(PYTHON) syn/unit_wrappers.py wrap --runs $(SYN_KEPT_DIR)/$(BUILD_SEL).txt --units $(SYN_KEPT_DIR) \
+	  --files rtl/build_$(BUILD_SEL).f --out $(SYN_OUT)/wrap
+	$(SYN_TIME) -o $(SYN_OUT)/time.txt env SYN_KEEP="$$(cat $(SYN_OUT)/wrap/keep.txt)" SYN_CACHE=$(SYN_CACHE_DIR) \
+	  SYN_UNIT_REPORTS=1 $(SYN_RUN) mk_engine $(SYN_OUT) $(SYN_SDC) $(SYN_OUT)/wrap/files.f \
+	  >$(SYN_OUT)/synth.log 2>&1 || { tail -20 $(SYN_OUT)/synth.log; exit 1; }
+	@bash tools/synth_summary.sh $(SYN_OUT)
+	@grep -h 'FLOW-040' $(SYN_OUT)/synth.log || { echo "no FLOW-040 estimate in $(SYN_OUT)/synth.log"; exit 1; }
+	@bash tools/synth_paths.sh $(SYN_OUT)
+	@$(PYTHON) tools/synth_misses.py $(SYN_OUT)
+	$(PYTHON) syn/unit_wrappers.py compare --runs $(SYN_KEPT_DIR)/$(BUILD_SEL).txt --units $(SYN_KEPT_DIR) \
+	  --netlist $(SYN_OUT)/mk_engine.v --allow '$(SYN_KEPT_ALLOW)' --out $(SYN_OUT)/kept_cells.tsv
+	@grep -h 'FLOW-110' $(SYN_OUT)/synth.log || true
+	@cat $(SYN_OUT)/time.txt
 
 # The same build flat, as one module, into $(BUILD)/synth/<build>-flat/
 synth-flat: | $(BUILD)
@@ -192,8 +225,10 @@ synth-flat: | $(BUILD)
 synth-builds:
 	for build in $(BUILDS); do $(MAKE) synth BUILD_SEL=$$build || exit 1; done
 
-synth-units: $(addprefix synth-unit-,$(SYN_UNITS))
-	@bash tools/synth_summary.sh $(addprefix $(BUILD)/synth/units/mk_,$(SYN_UNITS))
+# The unit runs of the default build, as make synth takes them
+synth-units:
+	$(MAKE) synth-kept BUILD_SEL=default
+	@bash tools/synth_summary.sh $$(awk '{print "$(SYN_KEPT_DIR)/" $$1}' $(SYN_KEPT_DIR)/default.txt)
 
 # The step expander from its own file list, since no build holds it yet
 synth-unit-fstep: | $(BUILD)

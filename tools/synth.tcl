@@ -58,7 +58,7 @@ if {[info exists env(SYN_KEEP)] && $env(SYN_KEEP) ne ""} {
   set_keep_hierarchy -ports {*}$env(SYN_KEEP)
 }
 
-# SYN_CACHE keeps each kept module's build, so a later run takes those whose text and borders are the same
+# SYN_CACHE keeps each module's build, so a later run takes those whose text and neighbours are the same
 if {[info exists env(SYN_CACHE)] && $env(SYN_CACHE) ne ""} {
   file mkdir $env(SYN_CACHE)
   set_build_cache $env(SYN_CACHE)
@@ -68,17 +68,7 @@ read_rtl {*}$options $sources
 set_design_rules -same_polarity
 read_sdc $sdc
 
-# SYN_BORDERS holds the times at the kept modules' ports from an earlier run. Each kept module is then
-# built against those times, so its netlist follows its own text alone. A first run writes the file.
 set synth_options {}
-set borders_new 0
-if {[info exists env(SYN_BORDERS)] && $env(SYN_BORDERS) ne ""} {
-  if {[file exists $env(SYN_BORDERS)]} {
-    lappend synth_options -borders $env(SYN_BORDERS)
-  } else {
-    set borders_new 1
-  }
-}
 
 # SYN_STAGES keeps the steps for the equivalence checker's hints
 if {[info exists env(SYN_STAGES)] && $env(SYN_STAGES) ne ""} {
@@ -91,13 +81,8 @@ write_netlist $out/$top.v
 report_checks -path_count 5 > $out/timing.rpt
 report_cell_usage > $out/cells.rpt
 report_results > $out/results.rpt
-report_estimate > $out/estimate.rpt
-if {[info exists env(SYN_KEEP)] && $env(SYN_KEEP) ne ""} {
-  report_borders > $out/borders.txt
-  if {$borders_new} {
-    file mkdir [file dirname $env(SYN_BORDERS)]
-    file copy $out/borders.txt $env(SYN_BORDERS)
-  }
+report_estimate -path_count 4 > $out/estimate.rpt
+if {[info exists env(SYN_CACHE)] && $env(SYN_CACHE) ne ""} {
   report_cache > $out/cache.txt
 }
 
@@ -166,7 +151,7 @@ if {[info exists env(SYN_UNIT_REPORTS)] && $env(SYN_UNIT_REPORTS)} {
   set done {}
   dict for {inst cells} $members {
     set module [dict get $module_of $inst]
-    set name [regsub {__[0-9a-f]+$} $module {}]
+    set name [regsub {__(net[0-9]+|[0-9a-f]+)$} $module {}]
     set file [string map {[ _ ] _ . _} $inst]
 
     # The pins outside the unit on its port nets: every path that leaves the unit passes one
@@ -207,4 +192,7 @@ if {[info exists env(SYN_UNIT_REPORTS)] && $env(SYN_UNIT_REPORTS)} {
     puts $list "border around around paths/border_around.rpt"
   }
   close $list
+
+  # Every endpoint that misses, with its worst path, for the list of misses between units
+  report_checks -path_count 1000000 -slack_max 0 > $out/paths/misses.rpt
 }
