@@ -92,7 +92,7 @@ def range_of(high, low):
     return range(high, low - 1, -1) if high >= low else range(high, low + 1)
 
 
-def parse_module(body, pins, state, units, top):
+def parse_module(body, pins, state, units, top, bodies):
     """Ports, widths, cells (kind, inputs, outputs) of one module."""
     widths, ports, cells = {}, {}, []
     for statement in body:
@@ -114,7 +114,7 @@ def parse_module(body, pins, state, units, top):
             match = re.match(r'(' + NAME + r')\s*(?:#\((?:[^()]|\([^()]*\))*\))?\s+(' + NAME + r')\s*\((.*)\)\s*;$',
                              statement)
             kind, name, conns = match.groups()
-            ins, outs = [], []
+            ins, outs, connected = [], [], {}
             for conn in re.finditer(r'\.(' + NAME + r')\s*\(', conns):
                 pin = conn.group(1)
                 end, depth = conn.end(), 1
@@ -123,6 +123,7 @@ def parse_module(body, pins, state, units, top):
                     depth -= conns[end] == ')'
                     end += 1
                 net_bits = bits(conns[conn.end():end - 1], widths) if conns[conn.end():end - 1].strip() else []
+                connected[pin] = net_bits
                 if kind in pins:
                     (outs if pins[kind].get(pin) == 'output' else ins).append(net_bits[0] if net_bits else None)
                 else:
@@ -131,13 +132,31 @@ def parse_module(body, pins, state, units, top):
                     (outs if direction == 'output' else ins).extend((pin, i, b) for i, b in enumerate(net_bits))
             if kind in units and top:
                 cells.append(('unit', kind, name, ins, outs))
+            elif kind in bodies:
+                cells.extend(inline(bodies[kind], name, connected))
             elif kind in pins and kind not in state:
                 logic = not re.match(r'(BUF|INV|HB\d)', kind)
                 cells.append(('logic' if logic else 'wire', [b for b in ins if b], [b for b in outs if b]))
             else:
-                # registers, boxes and units inside a unit: outputs start a path, inputs end one
+                # registers and boxes: outputs start a path, inputs end one
                 cells.append(('state', net_list(ins), net_list(outs)))
     return widths, ports, cells
+
+
+def inline(body, instance, connected):
+    """Cells of a kept module inside a unit, on the nets of the unit, so that paths run through it."""
+    widths, ports, cells = body
+    mapping = {}
+    for port in ports:
+        span = widths.get(port)
+        names = [port] if span is None else [f'{port}[{i}]' for i in range_of(*span)]
+        mapping.update(zip(names, connected.get(port, [])))
+
+    def rename(nets):
+        renamed = [mapping[net] if net in mapping else f'{instance}/{net}' for net in nets]
+        return [net for net in renamed if net]
+
+    return [(kind, rename(ins), rename(outs)) for kind, ins, outs in cells]
 
 
 def net_list(side):
@@ -211,12 +230,13 @@ def main():
         args.remove('--short')
     netlist, top, libs = args[0], args[1], args[2:]
     pins, state = read_liberty(libs)
-    units = {}
+    units, bodies = {}, {}
     rows = defaultdict(lambda: [-1, -1, -1, set(), set()])
     for module, body in statements(netlist):
-        widths, ports, cells = parse_module(body, pins, state, units, module == top)
+        widths, ports, cells = parse_module(body, pins, state, units, module == top, bodies)
         if module != top:
             units[module] = unit_depths(widths, ports, cells)
+            bodies[module] = (widths, ports, cells)
             continue
         # Around the units: sources are the units' output bits, tagged by instance and port
         sources, ends = {}, []
