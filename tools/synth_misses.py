@@ -53,8 +53,7 @@ def ideal_misses(out, units):
     report = out / "paths" / "misses.rpt"
     if not report.is_file():
         fail(f"no {report}")
-    groups = {}
-    inside = 0
+    groups, inside = {}, {}
     path = None
     for line in report.read_text().splitlines():
         if line.startswith("No paths") or line.startswith("no path"):
@@ -78,7 +77,10 @@ def ideal_misses(out, units):
             path["owners"].append(owner(path["end"], units))
             chain = [o for i, o in enumerate(path["owners"]) if i == 0 or o != path["owners"][i - 1]]
             if len(chain) == 1:
-                inside += 1
+                group = inside.setdefault(chain[0], {"count": 0, "worst": path})
+                group["count"] += 1
+                if path["slack"] < group["worst"]["slack"]:
+                    group["worst"] = path
             else:
                 end_unit = units.get(chain[-1], chain[-1])
                 key = (chain[0], end_unit, tuple(o for o in chain[1:-1] if o != "around"))
@@ -128,7 +130,12 @@ def main():
         target = short(next(iter(ends))) if len(ends) == 1 else f"{end} ({len(ends)} instances)"
         lines.append(f"{worst['slack']:9.1f} {group['count']:5d}  {short(start):<26} {target:<30} "
                      f"{' '.join(map(short, through)) or '-':<26} {worst['start']} -> {worst['end']}")
-    lines.append(f"endpoints that miss inside one unit or the logic around them: {inside}")
+    lines.append("")
+    lines.append("Ideal clocks: worst path of the endpoints that miss inside one unit or the logic around the units")
+    lines.append(f"{'slack_ps':>9} {'ends':>5}  {'in':<26} worst path")
+    for where, group in sorted(inside.items(), key=lambda item: item[1]["worst"]["slack"]):
+        worst = group["worst"]
+        lines.append(f"{worst['slack']:9.1f} {group['count']:5d}  {short(where):<26} {worst['start']} -> {worst['end']}")
     lines.append("")
     lines.append("Layout estimate: paths that miss, by the module that holds their part shown")
     lines.append(f"{'slack_ps':>9}  {'module':<32} path")
