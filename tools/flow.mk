@@ -171,8 +171,8 @@ SYN_OUT = $(BUILD)/synth/$(BUILD_SEL)
 # A unit run is made again when any source, the constraints or these rules change
 SYN_KEPT_DEPS := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f) $(SYN_SDC) tools/synth.tcl tools/flow.mk
 # Cell types whose counts in a unit may differ between its own run and the whole
-# one: the whole run adds buffers and inverter pairs where a port drives more
-# than the unit's own run saw
+# one: the whole run adds buffers and inverter pairs on output ports and on
+# nets inside a unit that drive many pins
 SYN_KEPT_ALLOW ?= ^(BUF|INV|HB[0-9])
 
 .PHONY: synth synth-kept synth-flat synth-units synth-builds
