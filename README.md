@@ -138,12 +138,13 @@ were run on; syn/README.rst has the details.
 | worst setup slack of each unit on its own | ≥ 0 ps | +174.4 ps (mk_crr) to +519.8 ps (mk_jobq), every unit met, commit 8417b76 (RTL of aa857c8); +73.1 ps to +500.7 ps on 1e056b7 | `make synth-units` |
 | units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | all 13 runs meet every check, nine units and the DMA's four sub-units, each on a commit whose RTL of that unit is the final RTL (table below); the whole engine and the DMA's own top were not laid out | `make pnr-unit-<unit>` |
 | units laid out again on the RTL of large jobs and of the border registers, 2,500 ps, every net routed, no DRC, no negative setup or hold at WC and BC, and proved equal | every changed unit | met by every unit on its final RTL: `mk_swr`, `mk_bu`, `mk_twg`, `mk_spm`, `mk_mulmod` on f19a332, `mk_crr` and `mk_dma_wr` on c0cd792, `mk_seq`, `mk_jobq`, `mk_fstep` and `mk_dma_rd` on a47195c, `mk_agu`, `mk_dma_issue` and `mk_dma_unpack` on aa857c8 (syn/README.rst, sections "Units changed for large jobs" and "Units changed for the border registers") | `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
+| units laid out again on the RTL of the registered store-read ready and pass abort, 2,500 ps, every net routed, no DRC, no negative setup or hold at WC and BC, and proved equal | every changed unit | met and proved equal: `mk_seq` (setup WC +386.9 ps), `mk_crr` (+416.0 ps, hold BC +15.5 ps) and `mk_dma_wr` (+465.1 ps) on 2b090ec, `mk_fstep` (+626.9 ps, its change is an assertion only) on 544b82a (syn/README.rst) | `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
 | routed netlists equal to their RTL | every laid-out unit | all 13 proved equal; mk_twg by parts, because its flat proof had no answer: its synthesized netlist keeps four submodules, proved in six proofs of its modules with a cover check, and its routed netlist against that netlist (syn/README.rst, section Equivalence) | `make equiv-unit-<unit>` (`equiv-syn-unit-<unit>`, `equiv-route-unit-<unit>`) |
 | top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist of `make synth BUILD_SEL=layout` of commit aa857c8, with the units kept apart (`gate-top`: 21 checks in 57 s on eight simulator threads; `gate-reset` passes); likewise on the flat netlist of 1e056b7 | `make gate-top`, `make gate-reset` |
 | line and branch coverage of rtl/ | 90 % / 90 % | 98.2 % (2,067 of 2,104) / 99.0 % (1,231 of 1,244), every unit at 90 % or more (lowest: the lines of `mk_twg`, 92.6 %, and the branches of the two FIFOs, 90.0 %), with the exclusions of dv/coverage/exclusions.txt, on the data of the `.ci/run` of commit d68be14, whose RTL is that of main (the layout build's large-job list included); 99.3 % / 99.2 % on 1e056b7 | `make coverage` |
 | cover points of the test plan | all hit | 183 of 183 hit on the same data, among them every large job type at both sizes; 166 of 166 on 1e056b7 | `make coverage` |
 | mutation table, 45 rows | every survivor killed, proved or waived (two waivers at most) | run whole in the `.ci/run` of commit d68be14: 36 killed, 7 survivors proved equivalent (18, 23, 24, 25, 32, 39, 46), 2 waived (6, 17), in 1,006 s with eight rows at once. Rows 23 and 25 were proved again on this round's RTL, and rows 32 and 46, which change reset values, by a miter of their unit from reset on the RTL of 3701498 (dv/mutants/README.rst) | `make mutants` |
-| CI, `bash .ci/run` on a clean clone with an empty HOME | half an hour aimed at | passed in 1,853 s (30.9 minutes) on commit ae9ee3a, whose RTL and tests are those of main, beside a flat synthesis, the longer test lists and deep proofs: test 1,056 s, coverage 4 s, mutants 738 s, with lint (170 s), elab (3 s) and formal (20 proofs, 1,115 s) beside the tests; 1,901 s on d68be14, 2,837 s on 5dbedab | `.ci/run` |
+| CI, `bash .ci/run` on a clean clone with an empty HOME | half an hour aimed at | passed in 3,558 s on commit 544b82a, whose RTL and tests are those of main, under a load average of 20 to 40 from synthesis, layout and simulation runs beside it (test 2,153 s, formal 2,170 s, mutants 1,388 s); 1,853 s on ae9ee3a with less beside it | `.ci/run` |
 
 Layout of each unit of the layout build for release 1.0 (`make
 pnr-unit-<unit>`, then `make equiv-unit-<unit>`), at 2,500 ps at the WC and
@@ -210,14 +211,15 @@ no bank FIFO is written when full, which the backlog proofs show.
 | fstep_bmc10 | step expander: items, steps and records against the step table, one record per job in order, first error wins, aborts retire the steps | `MaxLogN` = 12, free environment | abc bmc3 | 10 cycles | PASS, 70 s, on c8d5cf7, and in the CI run of fa2ff35; the first step goes out at cycle 8, so no large job completes within the bound |
 | fstep_ports_full | step expander: abort of the sequencer's queue only while a large job's steps are there, records held until taken, never more than JobSlots items in the sequencer | `MaxLogN` = 12, free environment | abc pdr | unbounded | PASS, 43 s, on c8d5cf7, and in the CI run of fa2ff35 |
 | fstep_cover12 | reachability of a step, a failed job's record, records in consecutive cycles and the unit's own abort | `MaxLogN` = 12, free environment | smtbmc yices | 12 cycles | PASS, 24 s, on c8d5cf7, and in the CI run of fa2ff35 |
-| agu_n64_full | address generator, as above, with a read bitmap and the backlog bound of 4 | N = 64 | abc pdr | unbounded | undecided: timed out at 3,840 s in `make formal-deep` on 1e056b7 (limit 3,600 s); its checks are proved by agu_n64_ind and backlog_n64, see known issues |
-| agu_n64_bmc40, agu_n64_cover40 | as above, with the backlog bound of 4; reachability of a whole stage and store pass | N = 64 | smtbmc bitwuzla | 40 cycles | PASS on bcb8988 (RTL of aa857c8), 881 s and 443 s (on 1e056b7 663 s and 219 s); both passes reached |
-| jobq_bmc24 | job queues, as above | four queues, rings of up to 4 entries | smtbmc yices | 24 cycles | PASS on bcb8988, 966 s (on 1e056b7 1,364 s) |
-| seq_offers_full, seq_dp1_offers_full | sequencer: a pass offer not taken stays the same, and every offer is a legal pass | `MaxLogN` = 8, two datapaths and one | abc pdr | unbounded | undecided on the connected engine: timed out at their limit of 1,200 s on bfacc8d and on the sequencer of this round, and at 3,000 s on bcb8988 with the limit raised for that run (PASS on 1e056b7, 77 s and 85 s), see known issues |
+| seq_chunk_quiet_full | the sequencer's chunk engine, alone under free inputs: idle, with no request, pulse, or load or store abort, from reset up to its first start | `MaxLogN` = 8 | abc pdr | unbounded | PASS, 2 s, on 3701498 |
+| seq_offers_full, seq_dp1_offers_full | sequencer: a pass offer not taken stays the same, and every offer is a legal pass, for ordinary jobs, with the chunk engine replaced by a free stand-in (dv/formal/seq/chunk_free.sv, read by these two proofs alone) that keeps only the rule of seq_chunk_quiet_full | `MaxLogN` = 8, two datapaths and one | abc pdr | unbounded | PASS on 3701498, 61 s and 44 s in `make formal` (25 s each alone); undecided at 3,000 s on bcb8988 with the whole chunk engine in place |
+| agu_n64_full | address generator, as above, with a read bitmap and the backlog bound of 4 | N = 64 | abc pdr | unbounded | undecided: timed out at its limit of 3,600 s on 3701498, whose address generator is that of main (3,840 s on 1e056b7); its checks are proved by agu_n64_ind and backlog_n64, see known issues |
+| agu_n64_bmc40, agu_n64_cover40 | as above, with the backlog bound of 4; reachability of a whole stage and store pass | N = 64 | smtbmc bitwuzla | 40 cycles | PASS on 3701498, whose address generator is that of main, 99 s and 50 s (on bcb8988 881 s and 443 s under more load); both passes reached |
+| jobq_bmc24 | job queues, as above | four queues, rings of up to 4 entries | smtbmc yices | 24 cycles | PASS on 3701498, whose job queue is that of main, 312 s (on bcb8988 966 s) |
 | seq_bmc17, seq_dp1_bmc17 | sequencer: completions in acceptance order across aborts and load, store and ECC errors, scratchpad owners, the offer checks, offers taken at once and lockstep stages together | `MaxLogN` = 8, two datapaths and one | abc bmc3 | 17 cycles | PASS on 0e270a5 and bcb8988, 107 s and 87 s (on 1e056b7 517 s and 549 s); the first good completion needs 30 cycles, so only failed and aborted jobs complete |
 | seq_cover16 | reachability of an aborted job after its load, completions in consecutive cycles and a job failed by a read error | `MaxLogN` = 8, two datapaths | smtbmc yices | 16 cycles | PASS on 0e270a5, 43 s (on 1e056b7 95 s; reached at cycles 12, 9 and 14 on 0226e67) |
 | seq_cover56 | reachability of good completions in a directed environment: one, two in a row, one after an aborted job | `MaxLogN` = 8, two datapaths | smtbmc bitwuzla | 56 cycles | PASS on bcb8988, 807 s (on 1e056b7 1,408 s; reached at cycles 31, 53 and 32 on 0226e67) |
-| agu_chunk_cover28 | reachability of chunk load tags, write-backs and store reads of every chunk pass | log_n = 12 | smtbmc yices | 28 cycles | PASS on bcb8988, 183 s (48 s on 6d74f0c) |
+| agu_chunk_cover28 | reachability of chunk load tags, write-backs and store reads of every chunk pass | log_n = 12 | smtbmc yices | 28 cycles | PASS on 3701498, 22 s (183 s on bcb8988) |
 | fstep_bmc12, fstep_fair_bmc30, fstep_directed_bmc16, fstep_directed_steps_bmc14 | step expander: as fstep_bmc10 to 12 cycles; no stall and records that do not wait in a fair environment to 30; the record checks and the item, step field and abort checks of whole large jobs in a directed environment to 16 and 14 | `MaxLogN` = 12 | abc bmc3 | 12, 30, 16 and 14 cycles | PASS on 0e270a5, 262 s, 141 s, 295 s and 141 s (on c8d5cf7 302 s, 188 s, 667 s and 203 s) |
 | fstep_cover16 | reachability, in the directed environment, of a large job that completes OK, one with a step error, one aborted after a step, a job passed through after a large one and the last of six steps | `MaxLogN` = 12 | smtbmc bitwuzla | 16 cycles | PASS on 0e270a5, 144 s (on c8d5cf7 287 s, reached at cycles 12 to 15) |
 
@@ -239,38 +241,33 @@ What stands between main and release 1.1, which adds large jobs, is marked
   passed with every cover point hit (Measured results). `make formal-deep`
   ran on this RTL, and two of its proofs had no answer (the item after
   next).
-- (1.1) The four builds do not meet 2,500 ps in one set of `make synth`
-  runs on one commit. Two attempts were made this round, and the miss is
-  listed with its best figures. The first put registers or shorter cones on
-  every path that was among the five worst of a whole-build run (carry
-  resolution's group sum, the job queue's ring room, the unpacker's first
-  stage, the write path's packer and write response) and on many unit
-  borders (the DMA's gather request, release and round request, the
-  sequencer's commands and pair overlaps, the load control's setup, the
-  address generator's abort and twiddle cones). On its final RTL (aa857c8)
-  the default build met by 63.9 ps, the one-datapath build by 58.4 ps and
-  the no-carry build by 21.4 ps, and the layout build missed by 88.5 ps on
-  the route of datapath 0, whose select drove 1,056 loads through one gate.
-  The second kept that route apart in `make synth`, and the layout build
-  then met by 42.7 ps (e3bb47c, same RTL), but the other three builds, run
-  again with new stored port times, gave +11.8 ps, −146.0 ps (one-datapath,
-  inside a scratchpad) and −71.0 ps (no-carry, inside the sequencer). Every
-  path between units met in those runs, and every unit meets by 174 ps or
-  more on its own (`make synth-units`), so the misses come from the port
-  times that a build's first run stores, against which each unit is built
-  (syn/README.rst, section "Builds on the final RTL"). The layout
-  estimates of the runs on e3bb47c are negative in every build (−7.7 to
-  −24.9 ps), on the sequencer's store-read ready or pass abort into an
-  address generator or the route.
-- (1.1) The deep proofs `seq_offers_full` and `seq_dp1_offers_full` (the
-  sequencer's pass offers held until taken and always legal, by PDR,
-  unbounded) have no answer since the chunk engine joined the sequencer.
-  They timed out at their limit of 1,200 s on bfacc8d and on this round's
-  sequencer, and at 3,000 s on bcb8988 (RTL of main) in a run with the
-  limit raised; they passed in 77 s and 85 s on 1e056b7. The same checks
-  hold for 17 cycles from reset (`seq_bmc17`, `seq_dp1_bmc17`) and as
-  assertions in every simulation. An undecided proof is a failed check,
-  so `make formal-deep` fails on these two and on `agu_n64_full`.
+- (1.1) The four builds do not meet 2,500 ps. `make synth` now builds each
+  laid-out unit alone against the port budgets of syn/mk_engine.sdc, as its
+  layout run does, and synthesizes the build on those netlists, so no port
+  time of an earlier run enters a later one; two layout-build runs on
+  3701498, one from empty caches, gave the same netlist and reports byte for
+  byte. On 3701498 the builds missed with ideal clocks: layout −444.2 ps,
+  default −442.9 ps, one-datapath −482.3 ps, no-carry −178.3 ps. The misses
+  lie on paths between units: the sequencer's store source select into
+  carry resolution's credit, the route select of datapath 0 into the
+  multipliers, and in the layout build the pass abort into the unpackers
+  (syn/README.rst, section "Builds from units built alone"). By the layout
+  estimate further borders miss by up to −464 ps (the unpacker's load index
+  into an address generator, the twiddle queue's room, a generator's read
+  location, the sequencer's store command). The store-read ready and the
+  pass abort now leave the sequencer from registers (first attempt); a
+  second attempt, modelling the layouts' port buffers in the whole run, made
+  every build worse on the final RTL (−506 to −704 ps) and was not adopted.
+  The remaining borders need registers, which were not added this round.
+  Every unit meets on its own (`make synth-units`).
+- The offer proofs `seq_offers_full` and `seq_dp1_offers_full` are
+  unbounded for ordinary jobs only, as they were on 1e056b7: their harness
+  gives the sequencer no large job, and the chunk engine stands in as a
+  free model that keeps only the rule proved by `seq_chunk_quiet_full`
+  (quiet from reset up to its first start). The offers of chunk passes are
+  checked by assertions in simulation and for 17 cycles from reset
+  (`seq_bmc17`), not unbounded. `make formal-deep` fails on `agu_n64_full`
+  alone.
 - (1.1) An `INT_MUL` of two 1,179,648-bit operands at 2^18 takes 350,968
   cycles from its first read to its last write response in the default build
   (351,165 with all-ones operands at b = 23, `make perf-large`, RTL of
@@ -343,9 +340,8 @@ What stands between main and release 1.1, which adds large jobs, is marked
   registers' room (syn/README.rst, section Builds). The layout estimates of
   the final RTL are +6 to +20 ps, so the whole engine has little margin
   once wires and clock tree are in. Those were flat runs. With the units
-  kept apart a unit's figures stay put while its stored port times are
-  kept, but new port times moved inside figures by more than 200 ps on the
-  same RTL this round (the (1.1) item on the four builds).
+  kept apart the figures now follow the RTL alone (the (1.1) item on the
+  four builds).
 - `mk_twg` is synthesized for layout with `mk_twg_base`, `mk_twg_shift`,
   `mk_twg_queue` and `mk_twg_load` kept as modules, so that its netlist can
   be proved module by module. Nothing is optimized across their borders, and
