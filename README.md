@@ -241,6 +241,20 @@ What stands between main and release 1.1, which adds large jobs, is marked
   passed with every cover point hit (Measured results). `make formal-deep`
   ran on this RTL, and two of its proofs had no answer (the item after
   next).
+- On commit 544b82a (RTL of main) `make perf-large` passed (`INT_MUL` at
+  2^18 350,977 cycles, all-ones 351,183, `POLY_NEGACYCLIC` 335,024,
+  `NTT_FWD` 212,159, `NTT_INV` 216,732), the deep proofs of the sequencer
+  and the step expander passed (seq_bmc17 187 s, seq_dp1_bmc17 107 s,
+  seq_cover16 53 s, seq_cover56 697 s, fstep_cover16 128 s, fstep_bmc12
+  270 s, fstep_fair_bmc30 189 s, fstep_directed_bmc16 312 s,
+  fstep_directed_steps_bmc14 130 s), `make formal` passed 23 of 23 in 235 s,
+  and in the event simulator `edge_long.txt` passed 19 of 19 on the
+  one-datapath and no-carry builds, `large_long.txt` 2 of 2 on the default,
+  one-datapath and no-carry builds, and `random_long.txt` 140 of 140 on the
+  one-datapath and no-carry builds (the default build passed its 133 older
+  entries on 2b090ec). `int_mul_edges_32768` on the one-datapath build took
+  2,285 s of simulation for a passing run, cause not found. `gate-top` and
+  `gate-reset` were not run on the netlist of the new `make synth`.
 - (1.1) The four builds do not meet 2,500 ps. `make synth` now builds each
   laid-out unit alone against the port budgets of syn/mk_engine.sdc, as its
   layout run does, and synthesizes the build on those netlists, so no port
