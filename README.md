@@ -253,8 +253,7 @@ What stands between main and release 1.1, which adds large jobs, is marked
   one-datapath and no-carry builds, and `random_long.txt` 140 of 140 on the
   one-datapath and no-carry builds (the default build passed its 133 older
   entries on 2b090ec). `int_mul_edges_32768` on the one-datapath build took
-  2,285 s of simulation for a passing run, cause not found. `gate-top` and
-  `gate-reset` were not run on the netlist of the new `make synth`.
+  2,285 s of simulation for a passing run, cause not found.
 - (1.1) The four builds do not meet 2,500 ps. `make synth` now builds each
   laid-out unit alone against the port budgets of syn/mk_engine.sdc, as its
   layout run does, and synthesizes the build on those netlists, so no port
@@ -270,8 +269,12 @@ What stands between main and release 1.1, which adds large jobs, is marked
   into an address generator, the twiddle queue's room, a generator's read
   location, the sequencer's store command). The store-read ready and the
   pass abort now leave the sequencer from registers (first attempt); a
-  second attempt, modelling the layouts' port buffers in the whole run, made
-  every build worse on the final RTL (−506 to −704 ps) and was not adopted.
+  second attempt, modelling the layouts' port buffers in the whole run,
+  cleared the two worst misses and cut the estimate's worst to −194 to
+  −226 ps, but made every build worse with ideal clocks on the final RTL
+  (−506 to −704 ps, the sequencer's load abort into the twiddle
+  generator's load flush), so it was not merged; `gate-top` and
+  `gate-reset` passed on that netlist, not on the netlist of main's flow.
   The remaining borders need registers, which were not added this round.
   Every unit meets on its own (`make synth-units`).
 - The offer proofs `seq_offers_full` and `seq_dp1_offers_full` are
