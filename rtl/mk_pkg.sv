@@ -381,6 +381,9 @@ package mk_pkg;
     RouteFused = 2'd2
   } dp_route_e;
 
+  // Copies of the route register, one per group of its receivers
+  localparam int unsigned DpRouteCopies = 8;
+
   // Butterfly modes
   typedef enum logic [1:0] {
     BuBypass  = 2'd0,
