@@ -64,6 +64,8 @@ module mk_fstep
   count_t committed_q;
   logic done_valid_q;
   job_done_t done_q;
+  logic spare_valid_q;
+  job_done_t spare_q;
 
   logic engine_idle, in_steps;
   logic abort_now;
@@ -161,7 +163,6 @@ module mk_fstep
   );
 
   // A step's error or an abort stops the walk in the cycle it is seen
-  assign step_done_take = step_done_valid_i && step_done_ready_o;
   assign step_bad = in_steps && step_done_valid_i && (step_done_i.status != StOk);
   assign stop_steps = (status_q != StOk) || step_bad || abort_now;
   assign slot_free = committed_q < count_t'(JobSlots);
@@ -214,8 +215,8 @@ module mk_fstep
   logic record_load;
 
   assign barrier_clear = (committed_q == '0) && !done_valid_q;
-  // The record register is empty here, because the barrier left it empty
-  // and records of steps never enter it
+  // The record registers are empty here, because the barrier left them
+  // empty and records of steps never enter them
   assign record_load   = state_q == FsRecord;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -339,7 +340,27 @@ module mk_fstep
     end
   end
 
-  assign seq_abort_o = abort_i | ({NumQueues{retire_q}} & (NumQueues'(1) << large_q.queue));
+  // Abort into the sequencer
+  // The retire part is built from the next value of retire_q, so it reaches
+  // the sequencer in the same cycle as before the register. The queues'
+  // aborts arrive a cycle after we see them, which the sequencer's level
+  // rule allows because the queues hold an abort until the queue is quiet.
+  logic retire_next;
+  logic [NumQueues-1:0] seq_abort_d;
+  logic [NumQueues-1:0] seq_abort_q;
+
+  assign retire_next = step_bad || (retire_q && !((state_q == FsDrain) && (committed_q == '0)));
+  assign seq_abort_d = abort_i | ({NumQueues{retire_next}} & (NumQueues'(1) << large_q.queue));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_abort_q <= '0;
+    end else begin
+      seq_abort_q <= seq_abort_d;
+    end
+  end
+
+  assign seq_abort_o = seq_abort_q;
 
   // ---------------------------------------------------------------------------
   // Records to the queues
@@ -355,29 +376,60 @@ module mk_fstep
   end
 
   // Records of ordinary jobs pass through, those of steps are absorbed
+  // Two record registers sit in front of the queues. The ready into the
+  // sequencer is a register that says a record fits in this cycle, worked
+  // out from the state after the previous cycle's push and pop, so it never
+  // depends on the queues' ready. Only done_q drives the port.
   logic pass_record;
+  logic record_push;
+  logic record_pop;
+  job_done_t record_in;
+  logic done_valid_d;
+  logic spare_valid_d;
+  logic step_done_ready_q;
 
-  assign step_done_ready_o = in_steps || !done_valid_q || done_ready_i;
+  assign step_done_take = step_done_valid_i && step_done_ready_q;
   assign pass_record = step_done_take && !in_steps;
+  assign record_push = pass_record || record_load;
+  assign record_pop = done_valid_q && done_ready_i;
+  assign record_in = record_load ? large_record : step_done_i;
+
+  always_comb begin
+    done_valid_d  = done_valid_q;
+    spare_valid_d = spare_valid_q;
+    if (record_pop) begin
+      done_valid_d  = spare_valid_q || record_push;
+      spare_valid_d = spare_valid_q && record_push;
+    end else if (record_push) begin
+      done_valid_d  = 1'b1;
+      spare_valid_d = done_valid_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_valid_q <= 1'b0;
-    end else if (pass_record || record_load) begin
-      done_valid_q <= 1'b1;
-    end else if (done_ready_i) begin
-      done_valid_q <= 1'b0;
+      spare_valid_q <= 1'b0;
+      step_done_ready_q <= 1'b0;
+    end else begin
+      done_valid_q <= done_valid_d;
+      spare_valid_q <= spare_valid_d;
+      step_done_ready_q <= !spare_valid_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (record_load) begin
-      done_q <= large_record;
-    end else if (pass_record) begin
-      done_q <= step_done_i;
+    if (record_pop && spare_valid_q) begin
+      done_q <= spare_q;
+    end else if (record_push && (record_pop || !done_valid_q)) begin
+      done_q <= record_in;
+    end
+    if (record_push && (spare_valid_q || (done_valid_q && !record_pop))) begin
+      spare_q <= record_in;
     end
   end
 
+  assign step_done_ready_o = step_done_ready_q;
   assign done_valid_o = done_valid_q;
   assign done_o = done_q;
 
@@ -427,7 +479,18 @@ module mk_fstep
       (state_q inside {FsWait, FsIssue, FsDrain, FsRecord, FsHand}) && (status_q != StOk) |-> !issue_step && !step_valid_o,
       clk_i, rst_ni)
   `MK_ASSERT(RetireOnlyWithSteps, retire_q |-> in_steps, clk_i, rst_ni)
-  `MK_ASSERT(AbortPassed, (seq_abort_o & abort_i) == abort_i, clk_i, rst_ni)
+  `MK_ASSERT(RetireAborts, retire_q |-> seq_abort_o[large_q.queue], clk_i, rst_ni)
+  `MK_ASSERT(AbortPassed, (abort_i != '0) |=> ((seq_abort_o & $past(abort_i)) == $past(abort_i)),
+             clk_i, rst_ni)
+  `MK_ASSERT(StepOutsideAbort,
+             step_valid_o && step_o.step.internal |-> !seq_abort_o[step_o.job.queue], clk_i, rst_ni)
+
+  // Record registers
+  `MK_ASSERT(RecordRoom, record_push |-> !spare_valid_q || record_pop, clk_i, rst_ni)
+  `MK_ASSERT(SpareBehindDone, spare_valid_q |-> done_valid_q, clk_i, rst_ni)
+  `MK_ASSERT(StepDoneReadyWithRoom, step_done_ready_o |-> !spare_valid_q, clk_i, rst_ni)
+  `MK_ASSERT(StepDoneReadyNotStale, !spare_valid_d |=> step_done_ready_o, clk_i, rst_ni)
+  `MK_ASSERT(LargeRecordAlone, record_load |-> !done_valid_q && !pass_record, clk_i, rst_ni)
 
   // Abort held by the queues
   // We act on the abort level while a large job waits or runs, so the queues

@@ -607,12 +607,22 @@ module fv_mk_fstep
     end
   end
 
-  // The sequencer sees every abort of the queues, and an abort of its own
-  // only for the oldest job, a large one that was stopped
-  assign abort_covers = (abort & ~seq_abort) == '0;
+  // The sequencer sees every abort of the queues a cycle later, and an
+  // abort of its own only for the oldest job, a large one that was stopped
+  logic [NumQueues-1:0] abort_past_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_past_q <= '0;
+    end else begin
+      abort_past_q <= abort;
+    end
+  end
+
+  assign abort_covers = (abort_past_q & ~seq_abort) == '0;
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_abort
-    assign abort_extra_ok[q] = !seq_abort[q] || abort[q] || ((open_q != '0) &&
+    assign abort_extra_ok[q] = !seq_abort[q] || abort_past_q[q] || ((open_q != '0) &&
         (pick_q[completed_q].queue == queue_idx_t'(q)) &&
         (stopped_q[completed_q] || return_bad[completed_q]) &&
         (steps_issued_q[completed_q] != '0));

@@ -33,6 +33,10 @@ module tb_mk_fstep
   logic step_done_ready;
   job_done_t step_done;
   logic [NumQueues-1:0] seq_abort;
+  // The sequencer's abort leaves a register, so a queue's abort reaches it a cycle late
+  logic [NumQueues-1:0] abort_past = '0;
+
+  always @(posedge clk) abort_past <= abort;
 
   mk_fstep #(
       .NumDatapaths(2),
@@ -601,7 +605,7 @@ module tb_mk_fstep
         check(seq_abort[q], $sformatf("queue %0d not aborted in the sequencer after a step error", q
               ));
       end
-      if (seq_abort[q] && !abort[q]) begin
+      if (seq_abort[q] && !abort_past[q]) begin
         check(failed_here, $sformatf("queue %0d aborted in the sequencer with no step error", q));
       end
     end
