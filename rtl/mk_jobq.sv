@@ -226,6 +226,7 @@ module mk_jobq
   logic        [NumQueues-1:0]                    arrive;
   logic        [NumQueues-1:0]                    queue_done_ready;
   logic        [NumQueues-1:0]                    done_push;
+  job_done_t                                      slot_record;
   logic        [NumQueues-1:0]                    record_request;
   logic        [NumQueues-1:0]                    record_load;
   logic        [NumQueues-1:0][HostAddrWidth-1:0] record_addr;
@@ -255,7 +256,7 @@ module mk_jobq
         .arrive_i             (arrive[q]),
         .done_ready_o         (queue_done_ready[q]),
         .done_push_i          (done_push[q]),
-        .done_i               (done_i),
+        .done_i               (slot_record),
         .record_request_o     (record_request[q]),
         .record_load_i        (record_load[q]),
         .record_addr_o        (record_addr[q]),
@@ -415,14 +416,67 @@ module mk_jobq
     end
   end
 
-  assign job_valid_o  = job_valid_q;
-  assign job_o        = job_q;
+  assign job_valid_o = job_valid_q;
+  assign job_o       = job_q;
 
   // Finished jobs
-  assign done_ready_o = queue_done_ready[done_i.queue];
+  // A record goes straight into its queue's slot when nothing waits and the
+  // slot is free, and otherwise into a two-entry buffer that drains into the
+  // slots in arrival order. done_ready_o is a register that says the buffer
+  // takes a record in this cycle. It is worked out from the buffer's count
+  // after the previous cycle's push and pop, so it never looks at the
+  // queue that the record names.
+  localparam int unsigned WaitDepth = 2;
+  localparam int unsigned WaitCountWidth = $clog2(WaitDepth + 1);
+
+  logic                           done_take;
+  logic                           done_direct;
+  logic                           wait_push;
+  logic                           wait_pop;
+  logic                           wait_full;
+  logic                           wait_empty;
+  job_done_t                      wait_head;
+  logic      [WaitCountWidth-1:0] wait_count;
+  logic      [WaitCountWidth-1:0] wait_count_next;
+  logic                           done_ready_q;
+
+  assign done_take = done_valid_i && done_ready_q;
+  assign done_direct = done_take && wait_empty && queue_done_ready[done_i.queue];
+  assign wait_push = done_take && !done_direct;
+  assign wait_pop = !wait_empty && queue_done_ready[wait_head.queue];
+  assign wait_count_next = wait_count + WaitCountWidth'(wait_push) - WaitCountWidth'(wait_pop);
+  assign slot_record = wait_empty ? done_i : wait_head;
+
+  mk_fifo #(
+      .Width   ($bits(job_done_t)),
+      .Depth   (WaitDepth),
+      .FlopHead(1'b1)
+  ) u_done_wait (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .push_i (wait_push),
+      .data_i (done_i),
+      .full_o (wait_full),
+      .pop_i  (wait_pop),
+      .data_o (wait_head),
+      .empty_o(wait_empty),
+      .count_o(wait_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_ready_q <= 1'b0;
+    end else begin
+      done_ready_q <= 32'(wait_count_next) < WaitDepth;
+    end
+  end
+
+  assign done_ready_o = done_ready_q;
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_done
-    assign done_push[q] = done_valid_i && done_ready_o && (done_i.queue == queue_idx_t'(q));
+    assign done_push[q] = (done_direct && (done_i.queue == queue_idx_t'(q)))
+                        || (wait_pop && (wait_head.queue == queue_idx_t'(q)));
   end
 
   // Record writes
@@ -532,6 +586,12 @@ module mk_jobq
   `MK_ASSERT(FetchWithinInflight, TotalWidth'(fetch_count) <= total_inflight, clk_i, rst_ni)
   `MK_ASSERT(ResponsePerQueue, 32'(response_count) <= NumQueues, clk_i, rst_ni)
   `MK_ASSERT(OneAcceptance, $onehot0(accept), clk_i, rst_ni)
+  `MK_ASSERT(DoneReadyWithRoom, done_ready_o |-> !wait_full, clk_i, rst_ni)
+  `MK_ASSERT(DoneReadyNotStale, 32'(wait_count_next) < WaitDepth |=> done_ready_o, clk_i, rst_ni)
+  `MK_ASSERT(DoneWaitRoom, wait_push |-> !wait_full, clk_i, rst_ni)
+  `MK_ASSERT(DoneDirectInOrder, done_direct |-> wait_empty && !wait_pop, clk_i, rst_ni)
+  `MK_ASSERT(OneSlotLoad, $onehot0(done_push), clk_i, rst_ni)
+  `MK_ASSERT(DoneWaitingInflight, 32'(wait_count) <= 32'(total_inflight), clk_i, rst_ni)
   `MK_ASSERT_KNOWN(DoneValidKnown, done_valid_i, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(DescRspValidKnown, desc_rsp_valid_i, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(CplRspValidKnown, cpl_rsp_valid_i, clk_i, rst_ni)

@@ -378,9 +378,10 @@ module fv_mk_jobq
 `ifndef FV_JOBQ_BOUNDED
   // Strengthening invariants for the induction proof. Every open job sits
   // in exactly one place, and the places in age order are: the record being
-  // sent, the queue's completion slot, the sequencer model, the job register
-  // of the unit, the descriptor reads. Per queue, the jobs met in that order
-  // carry consecutive numbers from the next completion on.
+  // sent, the queue's completion slot, the unit's record wait buffer, the
+  // sequencer model, the job register of the unit, the descriptor reads. Per
+  // queue, the jobs met in that order carry consecutive numbers from the
+  // next completion on.
   logic                        pipeline_ok;
   seq_t        [NumQueues-1:0] next_seq;
   slot_count_t [NumQueues-1:0] held_count;
@@ -388,6 +389,7 @@ module fv_mk_jobq
   slot_count_t [NumQueues-1:0] response_per_queue;
   logic                        fifos_ok;
   fetch_t                      fetch_entry;
+  job_done_t                   wait_entry;
 
   function automatic logic tag_ok(input tag_t tag, input seq_t seq);
     return tag.zero == '0 && tag.seq == seq;
@@ -412,6 +414,17 @@ module fv_mk_jobq
         ) && tag.queue == queue_t'(q) && slot_index[q] == tag.index && slot_queue[q] == queue_t'(q);
         next_seq[q] += 1'b1;
         held_count[q] += 1'b1;
+      end
+    end
+    for (int i = 0; i < u_dut.WaitDepth; i++) begin
+      wait_entry = u_dut.u_done_wait.g_shift.entry_q[i];
+      if (i < int'(u_dut.u_done_wait.count_q)) begin
+        tag = tag_t'(wait_entry.tag);
+        pipeline_ok &= tag_ok(
+            tag, next_seq[tag.queue]
+        ) && wait_entry.queue == tag.queue && wait_entry.sq_index == tag.index;
+        next_seq[tag.queue] += 1'b1;
+        held_count[tag.queue] += 1'b1;
       end
     end
     for (int i = 0; i < Slots; i++) begin
@@ -455,7 +468,9 @@ module fv_mk_jobq
                 == ptr_t'(u_dut.u_response.count_q)
              && u_dut.u_response.count_q == cpl_sent_q + slot_count_t'(cpl_req_valid)
              && 32'(u_dut.u_response.count_q) <= NumQueues
-             && 32'(u_dut.total_inflight) <= Slots;
+             && 32'(u_dut.total_inflight) <= Slots
+             && 32'(u_dut.u_done_wait.count_q) <= u_dut.WaitDepth
+             && (!u_dut.done_ready_q || 32'(u_dut.u_done_wait.count_q) < u_dut.WaitDepth);
     for (int i = 0; i < Slots; i++) begin
       tag = fetch_tag_q[slot_t'(fetch_rd_q+slot_t'(i))];
       fetch_entry = fetch_t'(u_dut.u_fetch.g_ring.mem_q[ptr_t'(u_dut.u_fetch.g_ring.rd_ptr_q+ptr_t'(i))]);
