@@ -268,6 +268,10 @@ module mk_fstep
 
   // Status: the check's, or the first of an abort and a step's error
   status_e status_next;
+  logic retire_next;
+
+  // Steps still in the sequencer after an error are aborted there
+  assign retire_next = step_bad || (retire_q && !((state_q == FsDrain) && (committed_q == '0)));
 
   always_comb begin
     status_next = status_q;
@@ -331,12 +335,7 @@ module mk_fstep
           ecc_q <= ecc_sum[EccCountWidth] ? '1 : ecc_sum[EccCountWidth-1:0];
         end
       end
-      // Steps still in the sequencer after an error are aborted there
-      if (step_bad) begin
-        retire_q <= 1'b1;
-      end else if (state_q == FsDrain && committed_q == '0) begin
-        retire_q <= 1'b0;
-      end
+      retire_q <= retire_next;
     end
   end
 
@@ -345,11 +344,9 @@ module mk_fstep
   // the sequencer in the same cycle as before the register. The queues'
   // aborts arrive a cycle after we see them, which the sequencer's level
   // rule allows because the queues hold an abort until the queue is quiet.
-  logic retire_next;
   logic [NumQueues-1:0] seq_abort_d;
   logic [NumQueues-1:0] seq_abort_q;
 
-  assign retire_next = step_bad || (retire_q && !((state_q == FsDrain) && (committed_q == '0)));
   assign seq_abort_d = abort_i | ({NumQueues{retire_next}} & (NumQueues'(1) << large_q.queue));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -489,7 +486,21 @@ module mk_fstep
   `MK_ASSERT(RecordRoom, record_push |-> !spare_valid_q || record_pop, clk_i, rst_ni)
   `MK_ASSERT(SpareBehindDone, spare_valid_q |-> done_valid_q, clk_i, rst_ni)
   `MK_ASSERT(StepDoneReadyWithRoom, step_done_ready_o |-> !spare_valid_q, clk_i, rst_ni)
-  `MK_ASSERT(StepDoneReadyNotStale, !spare_valid_d |=> step_done_ready_o, clk_i, rst_ni)
+`ifdef MK_ASSERT_ON
+  // The ready register comes out of reset low for one cycle
+  logic ready_armed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_armed_q <= 1'b0;
+    end else begin
+      ready_armed_q <= 1'b1;
+    end
+  end
+
+  `MK_ASSERT(StepDoneReadyNotStale, ready_armed_q && !spare_valid_d |=> step_done_ready_o, clk_i,
+             rst_ni)
+`endif
   `MK_ASSERT(LargeRecordAlone, record_load |-> !done_valid_q && !pass_record, clk_i, rst_ni)
 
   // Abort held by the queues

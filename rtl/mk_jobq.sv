@@ -587,7 +587,6 @@ module mk_jobq
   `MK_ASSERT(ResponsePerQueue, 32'(response_count) <= NumQueues, clk_i, rst_ni)
   `MK_ASSERT(OneAcceptance, $onehot0(accept), clk_i, rst_ni)
   `MK_ASSERT(DoneReadyWithRoom, done_ready_o |-> !wait_full, clk_i, rst_ni)
-  `MK_ASSERT(DoneReadyNotStale, 32'(wait_count_next) < WaitDepth |=> done_ready_o, clk_i, rst_ni)
   `MK_ASSERT(DoneWaitRoom, wait_push |-> !wait_full, clk_i, rst_ni)
   `MK_ASSERT(DoneDirectInOrder, done_direct |-> wait_empty && !wait_pop, clk_i, rst_ni)
   `MK_ASSERT(OneSlotLoad, $onehot0(done_push), clk_i, rst_ni)
@@ -597,6 +596,20 @@ module mk_jobq
   `MK_ASSERT_KNOWN(CplRspValidKnown, cpl_rsp_valid_i, clk_i, rst_ni)
 
 `ifdef MK_ASSERT_ON
+  // The record ready comes out of reset low for one cycle
+  logic ready_armed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_armed_q <= 1'b0;
+    end else begin
+      ready_armed_q <= 1'b1;
+    end
+  end
+
+  `MK_ASSERT(DoneReadyNotStale,
+             ready_armed_q && (32'(wait_count_next) < WaitDepth) |=> done_ready_o, clk_i, rst_ni)
+
   // Finished jobs must come back in acceptance order
   logic order_full;
   logic order_empty;
