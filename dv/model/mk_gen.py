@@ -1352,6 +1352,37 @@ def test_abort_record(s, case):
     s.wait_done(0)
 
 
+# Abort of a queue with four products in the job table while the record of
+# the job before them waits 600 cycles for its B response, with a job of
+# queue 1 behind them. The four ABORTED records queue up behind that write,
+# so every record register between the sequencer and the queue's slot fills.
+def test_abort_table_stall(s, case):
+    s.cfg(rd_latency=20, b_latency=600, lite_delay=0)
+    s.setup_queue(0, sq_log=3, cq_log=3, irq_enable=2)
+    s.setup_queue(1, irq_enable=1)
+    s.submit(0, [s.point_job(m.NTT_FWD, 8, s.points(256), b"", 0xDB00)])
+    s.cmd(WAIT_RECORD, 200_000)
+    jobs = [submit_tracked(s, 0, s.product(12, 26, 0xDB01 + i)) for i in range(4)]
+    s.wr32(qreg(0, SQ_TAIL), s.queues[0].sq_tail)
+    s.submit(1, [s.random_int_mul(8, 16, 0xDB10, flags=1)])
+    s.cmd(WAIT, 150)
+    s.wr32(qreg(0, ABORT), 1)
+    s.poll(qreg(0, STATUS), 2, 0x703)
+    s.rd32(qreg(0, IRQ_STATUS), 2, 2)
+    s.rd32(qreg(0, CQ_TAIL), s.cq_tail_value(0))
+    check_abortable(s, 0, jobs)
+    s.check_queue(0)
+    s.wait_done(1)
+    s.rd32(qreg(1, IRQ_STATUS), 1)
+    s.wr32(qreg(0, CQ_HEAD), s.queues[0].cq_tail)
+    s.wr32(qreg(0, IRQ_STATUS), 7)
+    s.wr32(qreg(1, IRQ_STATUS), 7)
+    s.cfg(b_latency=0)
+    s.wr32(qreg(0, CONTROL), 1)
+    s.submit(0, [s.product(10, 27, 0xDB20)])
+    s.wait_done(0)
+
+
 # A store with slow B responses must reach 16 writes outstanding
 def test_store_depth(s, case):
     s.cfg(rd_latency=20, b_latency=400, lite_delay=0)
@@ -4908,6 +4939,7 @@ TESTS = {
     "twist_read_errors": test_twist_read_errors,
     "cq_head_past_tail": test_cq_head_past_tail,
     "abort_record": test_abort_record,
+    "abort_table_stall": test_abort_table_stall,
     "store_depth": test_store_depth,
     "store_backpressure": store_backpressure_test([8, 9], [(11, (0, 2)), (12, (5,))]),
     "store_backpressure_long": store_backpressure_test([9, 11], [(12, range(9))], STORE_ROUNDS + STORE_ROUNDS_SHORT),
