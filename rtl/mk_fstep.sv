@@ -340,10 +340,11 @@ module mk_fstep
   end
 
   // Abort into the sequencer
-  // The retire part is built from the next value of retire_q, so it reaches
-  // the sequencer in the same cycle as before the register. The queues'
-  // aborts arrive a cycle after we see them, which the sequencer's level
-  // rule allows because the queues hold an abort until the queue is quiet.
+  // The retire part is built from the next value of retire_q, so the
+  // sequencer sees it together with retire_q. The queues' aborts reach the
+  // sequencer a cycle after we see them. That is safe because the sequencer
+  // applies an abort as a level to the queue's jobs in its table, and the
+  // queues hold it until the queue is quiet.
   logic [NumQueues-1:0] seq_abort_d;
   logic [NumQueues-1:0] seq_abort_q;
 
