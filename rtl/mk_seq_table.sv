@@ -303,6 +303,44 @@ module mk_seq_table
     end
   end
 
+  // Next state of the fields that a record carries
+  logic      [JobSlots-1:0]                  valid_d;
+  status_e   [JobSlots-1:0]                  status_d;
+  logic      [JobSlots-1:0]                  store_done_d;
+  logic      [JobSlots-1:0][EccJobWidth-1:0] ecc_d;
+  slot_idx_t                                 head_d;
+
+  always_comb begin
+    valid_d = valid_q;
+    status_d = status_q;
+    store_done_d = store_done_q;
+    ecc_d = ecc_q;
+    head_d = head_q;
+    if (alloc) begin
+      valid_d[tail_q] = 1'b1;
+      status_d[tail_q] = chk_chunk ? StOk : status_i;
+      store_done_d[tail_q] = 1'b0;
+      ecc_d[tail_q] = '0;
+    end
+    for (int e = 0; e < JobSlots; e++) begin
+      if (abort_hit[e]) begin
+        status_d[e] = StAborted;
+      end else if (status_err_set[e] && (status_q[e] == StOk)) begin
+        status_d[e] = status_err_value[e];
+      end
+      if (store_done_set_i[e]) begin
+        store_done_d[e] = 1'b1;
+      end
+      if (valid_q[e]) begin
+        ecc_d[e] = ecc_next[e];
+      end
+    end
+    if (retire) begin
+      valid_d[head_q] = 1'b0;
+      head_d = head_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
@@ -316,23 +354,19 @@ module mk_seq_table
       head_q <= '0;
       tail_q <= '0;
     end else begin
+      valid_q <= valid_d;
+      status_q <= status_d;
+      store_done_q <= store_done_d;
+      ecc_q <= ecc_d;
+      head_q <= head_d;
       if (alloc) begin
-        valid_q[tail_q] <= 1'b1;
-        status_q[tail_q] <= chk_chunk ? StOk : status_i;
         load_a_done_q[tail_q] <= 1'b0;
         load_b_done_q[tail_q] <= 1'b0;
         compute_done_q[tail_q] <= 1'b0;
-        store_done_q[tail_q] <= 1'b0;
-        ecc_q[tail_q] <= '0;
         chunk_done_q[tail_q] <= 1'b0;
         tail_q <= tail_q + 1'b1;
       end
       for (int e = 0; e < JobSlots; e++) begin
-        if (abort_hit[e]) begin
-          status_q[e] <= StAborted;
-        end else if (status_err_set[e] && (status_q[e] == StOk)) begin
-          status_q[e] <= status_err_value[e];
-        end
         if (load_done_set_i[0] && (slot_idx_t'(e) == load_ptr_i[0])) begin
           load_a_done_q[e] <= 1'b1;
         end
@@ -342,19 +376,9 @@ module mk_seq_table
         if (compute_done_set[e]) begin
           compute_done_q[e] <= 1'b1;
         end
-        if (store_done_set_i[e]) begin
-          store_done_q[e] <= 1'b1;
-        end
         if (chunk_done_set[e]) begin
           chunk_done_q[e] <= 1'b1;
         end
-        if (valid_q[e]) begin
-          ecc_q[e] <= ecc_next[e];
-        end
-      end
-      if (retire) begin
-        valid_q[head_q] <= 1'b0;
-        head_q <= head_q + 1'b1;
       end
     end
   end
@@ -491,14 +515,30 @@ module mk_seq_table
   end
 
   // Completion in table order
-  assign done_valid_o = valid_q[head_q] && store_done_q[head_q];
-  assign retire = done_valid_o && done_ready_i;
-  assign done_o.queue = slot_q[head_q].queue;
-  assign done_o.sq_index = slot_q[head_q].sq_index;
-  assign done_o.tag = slot_q[head_q].tag;
-  assign done_o.irq = slot_q[head_q].irq;
-  assign done_o.status = status_q[head_q];
-  assign done_o.ecc_count = ecc_q[head_q];
+  // The record leaves from registers that load the head's next state, so it
+  // follows the head's status and ECC count with no added cycle, and a taken
+  // record is followed by the next one in the next cycle.
+  logic      done_valid_q;
+  job_done_t done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= 1'b0;
+      done_q <= '0;
+    end else begin
+      done_valid_q <= valid_d[head_d] && store_done_d[head_d];
+      done_q.queue <= slot_q[head_d].queue;
+      done_q.sq_index <= slot_q[head_d].sq_index;
+      done_q.tag <= slot_q[head_d].tag;
+      done_q.irq <= slot_q[head_d].irq;
+      done_q.status <= status_d[head_d];
+      done_q.ecc_count <= ecc_d[head_d];
+    end
+  end
+
+  assign done_valid_o = done_valid_q;
+  assign retire = done_valid_q && done_ready_i;
+  assign done_o = done_q;
 
   // Table contents
   assign slot_o = slot_q;
@@ -536,6 +576,12 @@ module mk_seq_table
   `MK_ASSERT(DoneStatusKept, done_valid_o && !done_ready_i |=> $stable(done_o.status)
                              || done_o.status == StAborted, clk_i, rst_ni)
   `MK_ASSERT(RetireInOrder, retire |-> store_done_q[head_q], clk_i, rst_ni)
+  // The record registers match the head of the table in every cycle
+  `MK_ASSERT(RecordAtHead, done_valid_q == (valid_q[head_q] && store_done_q[head_q]), clk_i, rst_ni)
+  `MK_ASSERT(
+      RecordFieldsAtHead,
+      done_valid_q |-> done_q.queue == slot_q[head_q].queue && done_q.sq_index == slot_q[head_q].sq_index && done_q.tag == slot_q[head_q].tag && done_q.irq == slot_q[head_q].irq && done_q.status == status_q[head_q] && done_q.ecc_count == ecc_q[head_q],
+      clk_i, rst_ni)
 
   // The registered overlaps match the slots, except for a slot written at the last edge
 `ifdef MK_ASSERT_ON
