@@ -168,7 +168,10 @@ module mk_engine
   word_t [1:0] spm_wr_data;
 
   // Datapaths
-  dp_route_e dp_route;
+  // The route and datapath 1 read copy 0 of the route register
+  // verilator lint_off UNUSEDSIGNAL
+  dp_route_e [DpRouteCopies-1:0] dp_route;
+  // verilator lint_on UNUSEDSIGNAL
   logic [1:0] dp_rd_valid, dp_ld_valid;
   word_t [1:0] dp_rd_data, dp_ld_data, dp_side;
   bu_mode_t  [1:0] dp_bu_mode;
@@ -553,7 +556,7 @@ module mk_engine
   ) u_route (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .route_i        (dp_route),
+      .route_i        (dp_route[0]),
       .rd_valid_i     (rd_valid),
       .rd_loc_i       (rd_loc),
       .bu_mode_i      (bu_mode),
@@ -635,7 +638,7 @@ module mk_engine
     // then drives chunk load words that datapath 1 must not write.
     logic dp1_on;
 
-    assign dp1_on = (dp_route != RouteSpm1);
+    assign dp1_on = (dp_route[0] != RouteSpm1);
 
     assign dp_rd_valid[1] = spm_rd_valid[1] && dp1_on;
     assign dp_rd_data[1] = spm_rd_data[1];
@@ -659,9 +662,10 @@ module mk_engine
     assign swr1_wr_data = swr_wr_data[1];
 
     `MK_ASSERT(OnlyLeaderRequestsTwiddles,
-               tw_req_valid[1] || tw_claim[1] || tw_pop[1] |-> dp_route == RouteSpm1, clk_i, rst_ni)
-    `MK_ASSERT(SpmOneFromRoute, dp_route == RouteSpm1 |-> !swr_wr_valid[1], clk_i, rst_ni)
-    `MK_ASSERT(DatapathOneEmptyOnSpm1, dp_route == RouteSpm1 |-> !mm_valid[1][0], clk_i, rst_ni)
+               tw_req_valid[1] || tw_claim[1] || tw_pop[1] |-> dp_route[0] == RouteSpm1, clk_i,
+               rst_ni)
+    `MK_ASSERT(SpmOneFromRoute, dp_route[0] == RouteSpm1 |-> !swr_wr_valid[1], clk_i, rst_ni)
+    `MK_ASSERT(DatapathOneEmptyOnSpm1, dp_route[0] == RouteSpm1 |-> !mm_valid[1][0], clk_i, rst_ni)
   end
 
   // ---------------------------------------------------------------------------

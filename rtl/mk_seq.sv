@@ -78,8 +78,8 @@ module mk_seq
     input  logic        [       NumSpms-1:0][EccWordCountWidth-1:0] ecc_corrected_i,
     // Twiddle generator
     output logic                                                    tw_flush_o,
-    // Scratchpad of datapath 0
-    output dp_route_e                                               dp_route_o
+    // Scratchpad of datapath 0, one copy per group of its receivers
+    output dp_route_e   [ DpRouteCopies-1:0]                        dp_route_o
 );
 
   // Copies of the job at each load pointer and at the compute pointer
@@ -98,6 +98,7 @@ module mk_seq
   // Chunk engine
   logic chunk_active, chunk_done, chunk_waiting, chunk_start, chunk_skip;
   logic [NumSpms-1:0] chunk_load_valid, chunk_load_abort;
+  logic [NumSpms-1:0] chunk_load_valid_next, chunk_load_abort_next, chunk_load_issue;
   load_cmd_t  chunk_load_cmd;
   load_plan_t chunk_load_plan;
   logic [NumSpms-1:0] chunk_pass_offer, chunk_pass_grant, chunk_pass_taken, chunk_pass_abort;
@@ -109,7 +110,8 @@ module mk_seq
   digit_bits_t chunk_crr_digit_bits;
   log_n_t chunk_crr_log_n;
   logic [ResultLenWidth-1:0] chunk_crr_out_bytes;
-  logic chunk_st_spm, chunk_st_int, chunk_route_turn, chunk_route_spm, chunk_tw_flush;
+  logic chunk_st_spm, chunk_st_int, chunk_route_turn, chunk_route_spm;
+  logic chunk_tw_flush, chunk_tw_flush_next;
   logic st_reads_idle;
   logic [JobSlots-1:0] slot_ok_next;
 
@@ -177,7 +179,8 @@ module mk_seq
 
   // Load phases, index 0 loads A into scratchpad 0, index 1 loads B into scratchpad 1
   logic [NumSpms-1:0] load_idle, load_run, load_pass_sent, load_step;
-  logic [NumSpms-1:0] load_ord_valid, load_ord_abort, load_job_ok;
+  logic [NumSpms-1:0] load_ord_valid, load_ord_abort, load_job_ok, load_job_ok_next;
+  logic [NumSpms-1:0] load_ord_valid_next, load_ord_abort_next;
   logic [NumSpms-1:0] load_pass_pending, load_pass_taken;
   slot_idx_t [NumSpms-1:0] load_ptr;
   logic [NumSpms-1:0] load_done_set;
@@ -219,67 +222,77 @@ module mk_seq
 
   for (genvar s = 0; s < NumSpms; s++) begin : g_load
     assign load_job_ok[s] = slot_status[load_ptr[s]] == StOk;
+    assign load_job_ok_next[s] = slot_ok_next[load_ptr[s]];
 
     mk_seq_load u_load (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .ptr_o         (load_ptr[s]),
-        .start_i       (load_idle[s] && load_ready_to_start[s]),
-        .skip_i        (load_ptr_advance[s]),
-        .job_ok_i      (load_job_ok[s]),
-        .idle_o        (load_idle[s]),
-        .run_o         (load_run[s]),
-        .done_o        (load_done_set[s]),
-        .step_o        (load_step[s]),
-        .load_valid_o  (load_ord_valid[s]),
-        .load_ready_i  (load_ready_i[s]),
-        .load_abort_o  (load_ord_abort[s]),
-        .load_done_i   (load_done_i[s]),
-        .load_fail_i   (load_fail[s]),
-        .pass_sent_o   (load_pass_sent[s]),
-        .pass_pending_i(load_pass_pending[s]),
-        .pass_taken_i  (load_pass_taken[s]),
-        .pass_done_i   (pass_done_i[s])
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .ptr_o            (load_ptr[s]),
+        .start_i          (load_idle[s] && load_ready_to_start[s]),
+        .skip_i           (load_ptr_advance[s]),
+        .job_ok_i         (load_job_ok[s]),
+        .job_ok_next_i    (load_job_ok_next[s]),
+        .idle_o           (load_idle[s]),
+        .run_o            (load_run[s]),
+        .done_o           (load_done_set[s]),
+        .step_o           (load_step[s]),
+        .load_valid_o     (load_ord_valid[s]),
+        .load_valid_next_o(load_ord_valid_next[s]),
+        .load_ready_i     (load_ready_i[s]),
+        .load_abort_o     (load_ord_abort[s]),
+        .load_abort_next_o(load_ord_abort_next[s]),
+        .load_done_i      (load_done_i[s]),
+        .load_fail_i      (load_fail[s]),
+        .pass_sent_o      (load_pass_sent[s]),
+        .pass_pending_i   (load_pass_pending[s]),
+        .pass_taken_i     (load_pass_taken[s]),
+        .pass_done_i      (pass_done_i[s])
     );
   end
 
-  // Load commands follow the job at the pointer while the load is idle and
-  // hold from its start, a cycle before the load is offered, so no pointer
-  // mux sits in front of the DMA
-  load_cmd_t [NumSpms-1:0] load_cmd_q;
+  // Load ports
+  // Command, valid and abort leave from registers. An ordinary load's command
+  // follows the job at the pointer while the load is idle and holds from its
+  // start, a cycle before it is offered. A chunk load's command is taken as
+  // the chunk engine issues it. Valid and abort load their next values, so
+  // they rise and fall in the same cycles as the load states behind them.
+  logic [NumSpms-1:0] load_valid_q, load_abort_q;
+  load_cmd_t  [NumSpms-1:0] load_cmd_q;
+  load_plan_t [NumSpms-1:0] load_plan_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      load_cmd_q <= '0;
+      load_valid_q <= '0;
+      load_abort_q <= '0;
+      load_cmd_q   <= '0;
+      load_plan_q  <= '0;
     end else begin
+      load_valid_q <= load_ord_valid_next | chunk_load_valid_next;
+      load_abort_q <= load_ord_abort_next | chunk_load_abort_next;
       for (int s = 0; s < NumSpms; s++) begin
         // verilator lint_off UNUSEDSIGNAL
         automatic slot_t job = slots[load_ptr[s]];
         // verilator lint_on UNUSEDSIGNAL
-        if (load_idle[s]) begin
+        if (chunk_load_issue[s]) begin
+          load_cmd_q[s]  <= chunk_load_cmd;
+          load_plan_q[s] <= chunk_load_plan;
+        end else if (load_idle[s] && !chunk_active) begin
           load_cmd_q[s].addr <= (s == 0) ? job.a_addr : job.b_addr;
           load_cmd_q[s].len <= (s == 0) ? job.a_len : job.b_len;
           load_cmd_q[s].is_int <= job.opcode == OpIntMul;
           load_cmd_q[s].digit_bits <= job.digit_bits;
           load_cmd_q[s].log_n <= job.log_n;
           load_cmd_q[s].twist <= job.opcode == OpPolyNegacyclic;
+          load_plan_q[s] <= '0;
         end
       end
     end
   end
 
-  always_comb begin
-    for (int s = 0; s < NumSpms; s++) begin
-      load_cmd_o[s]  = load_cmd_q[s];
-      load_plan_o[s] = '0;
-      if (chunk_active) begin
-        load_cmd_o[s]  = chunk_load_cmd;
-        load_plan_o[s] = chunk_load_plan;
-      end
-      load_valid_o[s] = load_ord_valid[s] || chunk_load_valid[s];
-      load_abort_o[s] = load_ord_abort[s] || chunk_load_abort[s];
-    end
-  end
+  assign load_valid_o = load_valid_q;
+  assign load_abort_o = load_abort_q;
+  assign load_cmd_o   = load_cmd_q;
+  assign load_plan_o  = load_plan_q;
 
   // ---------------------------------------------------------------------------
   // Forward and inverse phases
@@ -288,7 +301,7 @@ module mk_seq
 
   logic comp_has_job, comp_ready, comp_skip, comp_start;
   logic comp_failed;
-  logic comp_active, comp_finish, comp_flush;
+  logic comp_active, comp_finish, comp_flush, comp_flush_next;
   logic comp_issue;
   logic [NumSpms-1:0] comp_room;
   logic [NumSpms-1:0] comp_use;
@@ -298,7 +311,7 @@ module mk_seq
   logic [NumSpms-1:0] comp_abort;
   logic comp_spm1_release;
   dp_route_e comp_route;
-  dp_route_e dp_route_q;
+  dp_route_e dp_route_q, dp_route_d;
 
   assign comp_has_job = slot_valid[compute_ptr_q] && !slot_compute_done[compute_ptr_q] &&
       slot_load_a_done[compute_ptr_q] && slot_load_b_done[compute_ptr_q];
@@ -330,6 +343,7 @@ module mk_seq
       .active_o      (comp_active),
       .finish_o      (comp_finish),
       .flush_o       (comp_flush),
+      .flush_next_o  (comp_flush_next),
       .spm1_release_o(comp_spm1_release)
   );
 
@@ -378,25 +392,60 @@ module mk_seq
   // Datapath 0 follows the last pass that was given to it
   // A chunk step turns it for each chunk load and leaves it on scratchpad 0,
   // where ordinary jobs of the two-datapath build keep it.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dp_route_q <= RouteSpm0;
-    end else if (chunk_route_turn) begin
-      dp_route_q <= chunk_route_spm ? RouteSpm1 : RouteSpm0;
+  always_comb begin
+    dp_route_d = dp_route_q;
+    if (chunk_route_turn) begin
+      dp_route_d = chunk_route_spm ? RouteSpm1 : RouteSpm0;
     end else if (chunk_done) begin
-      dp_route_q <= RouteSpm0;
+      dp_route_d = RouteSpm0;
     end else if (Solo && comp_issue) begin
-      dp_route_q <= comp_route;
+      dp_route_d = comp_route;
     end else if (Solo && twist_issue[0]) begin
-      dp_route_q <= RouteSpm0;
+      dp_route_d = RouteSpm0;
     end else if (Solo && twist_issue[1]) begin
-      dp_route_q <= RouteSpm1;
+      dp_route_d = RouteSpm1;
     end
   end
 
-  assign dp_route_o = dp_route_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dp_route_q <= RouteSpm0;
+    end else begin
+      dp_route_q <= dp_route_d;
+    end
+  end
 
-  assign tw_flush_o = comp_flush || chunk_tw_flush;
+  // Route copies
+  // Each copy drives its own group of receivers, so no single register
+  // carries the route's whole load. They must not be merged.
+  for (genvar c = 0; c < DpRouteCopies; c++) begin : g_route_copy
+    (* keep *) dp_route_e copy_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        copy_q <= RouteSpm0;
+      end else begin
+        copy_q <= dp_route_d;
+      end
+    end
+
+    assign dp_route_o[c] = copy_q;
+  end
+
+  // Twiddle flush
+  // The flush register loads from the phases' next state, so it rises in the
+  // same cycle as their flush states.
+  logic tw_flush_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tw_flush_q <= 1'b0;
+    end else begin
+      tw_flush_q <= comp_flush_next || chunk_tw_flush_next;
+    end
+  end
+
+  assign tw_flush_o = tw_flush_q;
 
   // ---------------------------------------------------------------------------
   // Store
@@ -494,54 +543,58 @@ module mk_seq
   mk_seq_chunk #(
       .MaxLogN(MaxLogN)
   ) u_chunk (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .start_i         (chunk_start),
-      .kind_i          (head_job.kind),
-      .negacyclic_i    (head_job.negacyclic),
-      .big_log_n_i     (head_job.big_log_n),
-      .is_int_i        (head_job.opcode == OpIntMul),
-      .digit_bits_i    (head_job.digit_bits),
-      .src_addr_i      (head_job.a_addr),
-      .src_len_i       (head_job.a_len),
-      .dst_addr_i      (head_job.r_addr),
-      .out_bytes_i     (head_job.r_len),
-      .ok_i            (slot_ok_next[head_ptr]),
-      .failed_i        (slot_status[head_ptr] != StOk),
-      .active_o        (chunk_active),
-      .done_o          (chunk_done),
-      .load_valid_o    (chunk_load_valid),
-      .load_ready_i    (load_ready_i),
-      .load_cmd_o      (chunk_load_cmd),
-      .load_plan_o     (chunk_load_plan),
-      .load_abort_o    (chunk_load_abort),
-      .load_done_i     (load_done_i),
-      .pass_offer_o    (chunk_pass_offer),
-      .pass_cmd_o      (chunk_pass_cmd),
-      .pass_grant_i    (chunk_pass_grant),
-      .pass_taken_i    (chunk_pass_taken),
-      .pass_abort_o    (chunk_pass_abort),
-      .pass_done_i     (pass_done_i),
-      .store_valid_o   (chunk_store_valid),
-      .store_ready_i   (store_ready_i),
-      .store_cmd_o     (chunk_store_cmd),
-      .store_runs_o    (chunk_store_runs),
-      .store_abort_o   (chunk_store_abort),
-      .store_done_i    (store_done_i),
-      .crr_start_o     (chunk_crr_start),
-      .crr_chain_o     (chunk_crr_chain),
-      .crr_more_o      (chunk_crr_more),
-      .crr_last_o      (chunk_crr_last),
-      .crr_digit_bits_o(chunk_crr_digit_bits),
-      .crr_log_n_o     (chunk_crr_log_n),
-      .crr_out_bytes_o (chunk_crr_out_bytes),
-      .crr_done_i      (crr_done_i),
-      .reads_idle_i    (st_reads_idle),
-      .st_spm_o        (chunk_st_spm),
-      .st_int_o        (chunk_st_int),
-      .route_turn_o    (chunk_route_turn),
-      .route_spm_o     (chunk_route_spm),
-      .tw_flush_o      (chunk_tw_flush)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (chunk_start),
+      .kind_i           (head_job.kind),
+      .negacyclic_i     (head_job.negacyclic),
+      .big_log_n_i      (head_job.big_log_n),
+      .is_int_i         (head_job.opcode == OpIntMul),
+      .digit_bits_i     (head_job.digit_bits),
+      .src_addr_i       (head_job.a_addr),
+      .src_len_i        (head_job.a_len),
+      .dst_addr_i       (head_job.r_addr),
+      .out_bytes_i      (head_job.r_len),
+      .ok_i             (slot_ok_next[head_ptr]),
+      .failed_i         (slot_status[head_ptr] != StOk),
+      .active_o         (chunk_active),
+      .done_o           (chunk_done),
+      .load_valid_o     (chunk_load_valid),
+      .load_valid_next_o(chunk_load_valid_next),
+      .load_ready_i     (load_ready_i),
+      .load_issue_o     (chunk_load_issue),
+      .load_cmd_o       (chunk_load_cmd),
+      .load_plan_o      (chunk_load_plan),
+      .load_abort_o     (chunk_load_abort),
+      .load_abort_next_o(chunk_load_abort_next),
+      .load_done_i      (load_done_i),
+      .pass_offer_o     (chunk_pass_offer),
+      .pass_cmd_o       (chunk_pass_cmd),
+      .pass_grant_i     (chunk_pass_grant),
+      .pass_taken_i     (chunk_pass_taken),
+      .pass_abort_o     (chunk_pass_abort),
+      .pass_done_i      (pass_done_i),
+      .store_valid_o    (chunk_store_valid),
+      .store_ready_i    (store_ready_i),
+      .store_cmd_o      (chunk_store_cmd),
+      .store_runs_o     (chunk_store_runs),
+      .store_abort_o    (chunk_store_abort),
+      .store_done_i     (store_done_i),
+      .crr_start_o      (chunk_crr_start),
+      .crr_chain_o      (chunk_crr_chain),
+      .crr_more_o       (chunk_crr_more),
+      .crr_last_o       (chunk_crr_last),
+      .crr_digit_bits_o (chunk_crr_digit_bits),
+      .crr_log_n_o      (chunk_crr_log_n),
+      .crr_out_bytes_o  (chunk_crr_out_bytes),
+      .crr_done_i       (crr_done_i),
+      .reads_idle_i     (st_reads_idle),
+      .st_spm_o         (chunk_st_spm),
+      .st_int_o         (chunk_st_int),
+      .route_turn_o     (chunk_route_turn),
+      .route_spm_o      (chunk_route_spm),
+      .tw_flush_o       (chunk_tw_flush),
+      .tw_flush_next_o  (chunk_tw_flush_next)
   );
 
 
@@ -744,6 +797,22 @@ module mk_seq
   `MK_ASSERT(DatapathFreeForTwist, (dp_load_busy != '0) |-> !comp_active && dp_load_busy != '1,
              clk_i, rst_ni)
   `MK_ASSERT(OneComputeUser, comp_active |-> slot_valid[compute_ptr_q], clk_i, rst_ni)
+  // Load ports against the load states behind them
+  for (genvar s = 0; s < NumSpms; s++) begin : g_load_port_check
+    `MK_ASSERT(LoadPortValid, load_valid_o[s] == (load_ord_valid[s] || chunk_load_valid[s]), clk_i,
+               rst_ni)
+    `MK_ASSERT(LoadSourcesApart, !(load_ord_valid[s] && chunk_load_valid[s]), clk_i, rst_ni)
+    `MK_ASSERT(LoadPortAbortChunk, chunk_active |-> load_abort_o[s] == chunk_load_abort[s], clk_i,
+               rst_ni)
+    `MK_ASSERT(LoadPortAbortStatus, !load_idle[s] && !load_job_ok[s] |-> load_abort_o[s], clk_i,
+               rst_ni)
+    // The load control sees no new command beside an abort, nor while one is
+    // being raised, but for the command that the abort is raised for
+    `MK_ASSERT(LoadValidApartFromAbort, !(load_valid_o[s] && load_abort_o[s]), clk_i, rst_ni)
+    `MK_ASSERT_HANDSHAKE(LoadPort, load_valid_o[s], load_ready_i[s], {load_cmd_o[s], load_plan_o[s]
+                         }, clk_i, rst_ni)
+  end
+  `MK_ASSERT(TwiddleFlushInStep, tw_flush_o == (comp_flush || chunk_tw_flush), clk_i, rst_ni)
   // A pass is offered only while no abort of its generator is raised or on
   // its way, so the registered abort never reaches a pass taken after it
   for (genvar s = 0; s < NumSpms; s++) begin : g_abort_check

@@ -32,12 +32,16 @@ module mk_seq_chunk
     input  logic                              failed_i,
     output logic                              active_o,
     output logic                              done_o,
-    // DMA loads
+    // DMA loads, with the next values for the sequencer's port registers.
+    // A new command is given on load_cmd_o and load_plan_o with load_issue_o.
     output logic        [        NumSpms-1:0] load_valid_o,
+    output logic        [        NumSpms-1:0] load_valid_next_o,
     input  logic        [        NumSpms-1:0] load_ready_i,
+    output logic        [        NumSpms-1:0] load_issue_o,
     output load_cmd_t                         load_cmd_o,
     output load_plan_t                        load_plan_o,
     output logic        [        NumSpms-1:0] load_abort_o,
+    output logic        [        NumSpms-1:0] load_abort_next_o,
     input  logic        [        NumSpms-1:0] load_done_i,
     // Address generator passes
     output logic        [        NumSpms-1:0] pass_offer_o,
@@ -69,7 +73,8 @@ module mk_seq_chunk
     // Datapath 0 and its twiddles
     output logic                              route_turn_o,
     output logic                              route_spm_o,
-    output logic                              tw_flush_o
+    output logic                              tw_flush_o,
+    output logic                              tw_flush_next_o
 );
 
   // Chunks of 16,384 points, or N1 where that is smaller
@@ -124,10 +129,9 @@ module mk_seq_chunk
   logic dp_busy_q;
 
   // Offers
-  logic ld_valid_q;
-  logic ld_slot_q;
-  load_cmd_t ld_cmd_q;
-  load_plan_t ld_plan_q;
+  logic ld_valid_q, ld_valid_d;
+  logic ld_slot_q, ld_slot_d;
+  logic [NumSpms-1:0] dma_busy_d;
   logic [NumSpms-1:0] pass_offer_q;
   pass_cmd_t [NumSpms-1:0] pass_cmd_q;
 
@@ -358,8 +362,6 @@ module mk_seq_chunk
       dp_busy_q <= 1'b0;
       ld_valid_q <= 1'b0;
       ld_slot_q <= 1'b0;
-      ld_cmd_q <= '0;
-      ld_plan_q <= '0;
       pass_offer_q <= '0;
       pass_cmd_q <= '0;
       route_turn_q <= 1'b0;
@@ -382,24 +384,18 @@ module mk_seq_chunk
       end
 
       // DMA loads: the offer holds until taken, and an abort follows
+      ld_valid_q <= ld_valid_d;
+      ld_slot_q  <= ld_slot_d;
+      dma_busy_q <= dma_busy_d;
       if (ld_want) begin
-        ld_valid_q <= 1'b1;
-        ld_slot_q <= ld_s;
-        ld_cmd_q <= next_load;
-        ld_plan_q <= next_plan;
         claimed_q[ld_s] <= 1'b1;
         ld_next_q <= ld_next_q + 1'b1;
         ld_offset_q <= ld_offset_q + chunk_stride_q;
         ld_addr_q <= ld_addr_q + HostAddrWidth'(ChunkBytes);
         ld_left_q <= ld_full ? ld_left_q - ChunkBytes : '0;
-      end else if (ld_take) begin
-        ld_valid_q <= 1'b0;
       end
       for (int s = 0; s < NumSpms; s++) begin
-        if (ld_take && (ld_slot_q == 1'(s))) begin
-          dma_busy_q[s] <= 1'b1;
-        end else if (load_done_i[s] && dma_busy_q[s]) begin
-          dma_busy_q[s] <= 1'b0;
+        if (!(ld_take && (ld_slot_q == 1'(s))) && load_done_i[s] && dma_busy_q[s]) begin
           dma_done_q[s] <= 1'b1;
         end
       end
@@ -569,6 +565,26 @@ module mk_seq_chunk
     end
   end
 
+  // Next load offer and DMA occupancy
+  always_comb begin
+    ld_valid_d = ld_valid_q;
+    ld_slot_d  = ld_slot_q;
+    dma_busy_d = dma_busy_q;
+    if (ld_want) begin
+      ld_valid_d = 1'b1;
+      ld_slot_d  = ld_s;
+    end else if (ld_take) begin
+      ld_valid_d = 1'b0;
+    end
+    for (int s = 0; s < NumSpms; s++) begin
+      if (ld_take && (ld_slot_q == 1'(s))) begin
+        dma_busy_d[s] = 1'b1;
+      end else if (load_done_i[s] && dma_busy_q[s]) begin
+        dma_busy_d[s] = 1'b0;
+      end
+    end
+  end
+
   // A failed step waits for every load, pass, store and store read it issued
   assign drained = !ld_valid_q && (dma_busy_q == '0) && ((agu_busy_q & ~pass_offer_q) == '0) &&
       !st_valid_q && !st_dma_busy_q && !crr_open_q && reads_idle_i;
@@ -577,14 +593,19 @@ module mk_seq_chunk
   assign done_o = (run && !failed_i && all_stored && (!carry_q || st_dma_done_q)) ||
       (state_q == ChunkFlush);
 
+  // The step's status after this edge is ok_i, so the abort's next value
+  // uses it where the abort itself uses failed_i
   for (genvar s = 0; s < NumSpms; s++) begin : g_out
     assign load_valid_o[s] = ld_valid_q && (ld_slot_q == 1'(s));
+    assign load_valid_next_o[s] = ld_valid_d && (ld_slot_d == 1'(s));
+    assign load_issue_o[s] = ld_want && (ld_s == 1'(s));
     assign load_abort_o[s] = failed_i && dma_busy_q[s];
+    assign load_abort_next_o[s] = !ok_i && dma_busy_d[s];
     assign pass_abort_o[s] = failed_i && agu_taken_q[s];
   end
 
-  assign load_cmd_o = ld_cmd_q;
-  assign load_plan_o = ld_plan_q;
+  assign load_cmd_o = next_load;
+  assign load_plan_o = next_plan;
   assign pass_offer_o = pass_offer_q & {NumSpms{ok_i}};
   assign pass_cmd_o = pass_cmd_q;
 
@@ -607,11 +628,16 @@ module mk_seq_chunk
   assign route_turn_o = route_turn_q;
   assign route_spm_o = route_spm_q;
   assign tw_flush_o = state_q == ChunkFlush;
+  assign tw_flush_next_o = (state_q == ChunkDrain) && drained;
 
   // Assertions
-  `MK_ASSERT_HANDSHAKE(ChunkLoad, ld_valid_q, load_ready_i[ld_slot_q], {ld_cmd_q, ld_plan_q},
-                       clk_i, rst_ni)
+  `MK_ASSERT_HANDSHAKE(ChunkLoad, ld_valid_q, load_ready_i[ld_slot_q], ld_slot_q, clk_i, rst_ni)
   `MK_ASSERT_HANDSHAKE(ChunkStore, st_valid_q, store_ready_i, {st_cmd_q, st_runs_q}, clk_i, rst_ni)
+  // An abort raised beside an offer is raised for the command taken in that cycle
+  for (genvar s = 0; s < NumSpms; s++) begin : g_abort_gap_check
+    `MK_ASSERT(AbortGapOwnCommand, load_valid_o[s] && load_abort_next_o[s] |-> ld_take, clk_i,
+               rst_ni)
+  end
   `MK_ASSERT(StartWhenIdle, start_i |-> state_q == ChunkIdle, clk_i, rst_ni)
   `MK_ASSERT(OnePassPerGenerator, !(lp_want && st_pass_want && (lp_s == st_s)), clk_i, rst_ni)
   `MK_ASSERT(GrantOnlyOffered, (pass_grant_i & ~pass_offer_o) == '0, clk_i, rst_ni)

@@ -35,6 +35,7 @@ module mk_seq_xform
     output logic                          active_o,
     output logic                          finish_o,
     output logic                          flush_o,
+    output logic                          flush_next_o,
     output logic                          spm1_release_o
 );
 
@@ -198,6 +199,7 @@ module mk_seq_xform
   assign finish_o = ((state_q == CompRun) && !failed_i && issued_all_q && quiet) ||
       (state_q == CompFlush);
   assign flush_o = state_q == CompFlush;
+  assign flush_next_o = (state_q == CompDrain) && quiet;
 
   for (genvar s = 0; s < 2; s++) begin : g_abort
     assign abort_o[s] = (state_q == CompDrain) && (pending_q[s] != '0);
@@ -205,5 +207,6 @@ module mk_seq_xform
 
   `MK_ASSERT(PendingBounded, pending_q[0] <= 2'd2 && pending_q[1] <= 2'd2, clk_i, rst_ni)
   `MK_ASSERT(StartOnlyIdle, start_i |-> state_q == CompIdle, clk_i, rst_ni)
+  `MK_ASSERT(FlushFollowsNext, flush_next_o |=> flush_o, clk_i, rst_ni)
 
 endmodule

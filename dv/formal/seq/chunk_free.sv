@@ -31,10 +31,13 @@ module mk_seq_chunk
     output logic                              active_o,
     output logic                              done_o,
     output logic        [        NumSpms-1:0] load_valid_o,
+    output logic        [        NumSpms-1:0] load_valid_next_o,
     input  logic        [        NumSpms-1:0] load_ready_i,
+    output logic        [        NumSpms-1:0] load_issue_o,
     output load_cmd_t                         load_cmd_o,
     output load_plan_t                        load_plan_o,
     output logic        [        NumSpms-1:0] load_abort_o,
+    output logic        [        NumSpms-1:0] load_abort_next_o,
     input  logic        [        NumSpms-1:0] load_done_i,
     output logic        [        NumSpms-1:0] pass_offer_o,
     output pass_cmd_t   [        NumSpms-1:0] pass_cmd_o,
@@ -61,13 +64,18 @@ module mk_seq_chunk
     output logic                              st_int_o,
     output logic                              route_turn_o,
     output logic                              route_spm_o,
-    output logic                              tw_flush_o
+    output logic                              tw_flush_o,
+    output logic                              tw_flush_next_o
 );
 
   // Free outputs
   (* anyseq *) logic free_active;
   (* anyseq *) logic free_done;
   (* anyseq *) logic [NumSpms-1:0] free_load_valid;
+  (* anyseq *) logic [NumSpms-1:0] free_load_valid_next;
+  (* anyseq *) logic [NumSpms-1:0] free_load_issue;
+  (* anyseq *) logic [NumSpms-1:0] free_load_abort_next;
+  (* anyseq *) logic free_tw_flush_next;
   (* anyseq *) load_cmd_t free_load_cmd;
   (* anyseq *) load_plan_t free_load_plan;
   (* anyseq *) logic [NumSpms-1:0] free_load_abort;
@@ -94,6 +102,10 @@ module mk_seq_chunk
   assign active_o = free_active;
   assign done_o = free_done;
   assign load_valid_o = free_load_valid;
+  assign load_valid_next_o = free_load_valid_next;
+  assign load_issue_o = free_load_issue;
+  assign load_abort_next_o = free_load_abort_next;
+  assign tw_flush_next_o = free_tw_flush_next;
   assign load_cmd_o = free_load_cmd;
   assign load_plan_o = free_load_plan;
   assign load_abort_o = free_load_abort;
@@ -121,23 +133,27 @@ module mk_seq_chunk
   fv_seq_chunk_rules #(
       .Assume(1'b1)
   ) u_rules (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (start_i),
-      .active_i     (active_o),
-      .done_i       (done_o),
-      .load_valid_i (load_valid_o),
-      .load_abort_i (load_abort_o),
-      .pass_offer_i (pass_offer_o),
-      .store_valid_i(store_valid_o),
-      .store_abort_i(store_abort_o),
-      .crr_start_i  (crr_start_o),
-      .crr_chain_i  (crr_chain_o),
-      .crr_more_i   (crr_more_o),
-      .st_spm_i     (st_spm_o),
-      .st_int_i     (st_int_o),
-      .route_turn_i (route_turn_o),
-      .tw_flush_i   (tw_flush_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (start_i),
+      .active_i         (active_o),
+      .done_i           (done_o),
+      .load_valid_i     (load_valid_o),
+      .load_valid_next_i(load_valid_next_o),
+      .load_issue_i     (load_issue_o),
+      .load_abort_i     (load_abort_o),
+      .load_abort_next_i(load_abort_next_o),
+      .pass_offer_i     (pass_offer_o),
+      .store_valid_i    (store_valid_o),
+      .store_abort_i    (store_abort_o),
+      .crr_start_i      (crr_start_o),
+      .crr_chain_i      (crr_chain_o),
+      .crr_more_i       (crr_more_o),
+      .st_spm_i         (st_spm_o),
+      .st_int_i         (st_int_o),
+      .route_turn_i     (route_turn_o),
+      .tw_flush_i       (tw_flush_o),
+      .tw_flush_next_i  (tw_flush_next_o)
   );
 
   logic unused_inputs;

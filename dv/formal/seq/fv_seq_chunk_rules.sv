@@ -11,7 +11,10 @@ module fv_seq_chunk_rules #(
     input logic               active_i,
     input logic               done_i,
     input logic [NumSpms-1:0] load_valid_i,
+    input logic [NumSpms-1:0] load_valid_next_i,
+    input logic [NumSpms-1:0] load_issue_i,
     input logic [NumSpms-1:0] load_abort_i,
+    input logic [NumSpms-1:0] load_abort_next_i,
     input logic [NumSpms-1:0] pass_offer_i,
     input logic               store_valid_i,
     input logic               store_abort_i,
@@ -21,7 +24,8 @@ module fv_seq_chunk_rules #(
     input logic               st_spm_i,
     input logic               st_int_i,
     input logic               route_turn_i,
-    input logic               tw_flush_i
+    input logic               tw_flush_i,
+    input logic               tw_flush_next_i
 );
 
   // Until its first start the engine is idle and drives none of the outputs
@@ -40,9 +44,10 @@ module fv_seq_chunk_rules #(
     end
   end
 
-  assign quiet = !active_i && !done_i && (load_valid_i == '0) && (load_abort_i == '0) &&
+  assign quiet = !active_i && !done_i && (load_valid_i == '0) && (load_valid_next_i == '0) &&
+      (load_issue_i == '0) && (load_abort_i == '0) && (load_abort_next_i == '0) &&
       (pass_offer_i == '0) && !store_valid_i && !store_abort_i && !crr_start_i && !crr_chain_i &&
-      !crr_more_i && !st_spm_i && !st_int_i && !route_turn_i && !tw_flush_i;
+      !crr_more_i && !st_spm_i && !st_int_i && !route_turn_i && !tw_flush_i && !tw_flush_next_i;
   assign quiet_until_start = started_q || quiet;
 
 `ifdef FORMAL
