@@ -809,8 +809,15 @@ module mk_seq
     // The load control sees no new command beside an abort, nor while one is
     // being raised, but for the command that the abort is raised for
     `MK_ASSERT(LoadValidApartFromAbort, !(load_valid_o[s] && load_abort_o[s]), clk_i, rst_ni)
-    `MK_ASSERT_HANDSHAKE(LoadPort, load_valid_o[s], load_ready_i[s], {load_cmd_o[s], load_plan_o[s]
-                         }, clk_i, rst_ni)
+    // An offer holds until taken, or drops beside the abort of its job
+    `MK_ASSERT(LoadPortHeld,
+               load_valid_o[s] && !load_ready_i[s] |=> load_abort_o[s]
+               || (load_valid_o[s] && $stable(
+                   load_cmd_o[s]
+               ) && $stable(
+                   load_plan_o[s]
+               )),
+               clk_i, rst_ni)
   end
   `MK_ASSERT(TwiddleFlushInStep, tw_flush_o == (comp_flush || chunk_tw_flush), clk_i, rst_ni)
   // A pass is offered only while no abort of its generator is raised or on
