@@ -352,9 +352,10 @@ module fv_mk_seq
 
   // Address generators
   // Each has an issue slot and a completion slot as mk_agu does: a command
-  // is taken while the issue slot is empty and no abort is held, moves on
-  // once the completion slot is empty, and ends there in any later cycle.
-  // An abort ends the issue slot at once. Store reads come from the issue
+  // is taken while the issue slot is empty, moves on once the completion
+  // slot is empty, and ends there in any later cycle. The ready is a register
+  // that leaves the abort out, so it can be high beside an abort. An abort
+  // ends the issue slot at once. Store reads come from the issue
   // slot of generator 0 while its consumer is ready, and the pass ends with
   // its last read.
   logic       [       NumSpms-1:0] a_active_q;
@@ -377,7 +378,7 @@ module fv_mk_seq
       st_ready;
 
   for (genvar s = 0; s < NumSpms; s++) begin : g_agu
-    assign pass_ready[s] = !a_active_q[s] && !pass_abort[s];
+    assign pass_ready[s] = !a_active_q[s];
     assign pass_take[s] = pass_valid[s] && pass_ready[s];
     assign a_go[s] = a_active_q[s] && !b_active_q[s];
     assign a_stop[s] = a_abort_q[s] || pass_abort[s];
@@ -564,6 +565,8 @@ module fv_mk_seq
   logic phases_seen;
   logic [NumSpms-1:0] offer_held;
   logic [NumSpms-1:0] offer_taken;
+  logic [NumSpms-1:0] offer_apart;
+  logic [NumSpms-1:0] offered_q;
   logic lockstep;
   logic [NumSpms-1:0] pass_legal;
   logic [NumSpms-1:0] held_q;
@@ -574,9 +577,11 @@ module fv_mk_seq
     if (!rst_ni) begin
       held_q <= '0;
       held_cmd_q <= '0;
+      offered_q <= '0;
     end else begin
       held_q <= pass_valid & ~pass_ready;
       held_cmd_q <= pass_cmd;
+      offered_q <= pass_valid;
     end
   end
 
@@ -593,6 +598,8 @@ module fv_mk_seq
   for (genvar s = 0; s < NumSpms; s++) begin : g_offer
     assign offer_held[s] = !held_q[s] || (pass_valid[s] && (pass_cmd[s] == held_cmd_q[s]));
     assign offer_taken[s] = !pass_valid[s] || pass_ready[s];
+    // The abort leaves a register, so one raised beside an offer shows a cycle later
+    assign offer_apart[s] = !pass_abort[s] || !(pass_valid[s] || offered_q[s]);
     assign lockstep_pass[s] = (pass_cmd[s].op == AguStage) &&
         (pass_cmd[s].xform == XformMulForward) && ((NumDatapaths == 2) ||
         (pass_cmd[s].operand_b && (pass_cmd[s].stage == num_stages(
@@ -649,6 +656,8 @@ module fv_mk_seq
       if (rst_ni) begin
         OfferTaken0 : assert (offer_taken[0]);
         OfferTaken1 : assert (offer_taken[1]);
+        OfferApart0 : assert (offer_apart[0]);
+        OfferApart1 : assert (offer_apart[1]);
         Lockstep : assert (lockstep);
       end
     end
@@ -743,6 +752,14 @@ module fv_mk_seq
       failures++;
       $error("%m: generator %0d offered op %0d stage %0d", s, pass_cmd[s].op, pass_cmd[s].stage);
     end
+
+    OfferApartSva :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pass_valid[s] |-> !pass_abort[s] ##1 !pass_abort[s])
+    else begin
+      failures++;
+      $error("%m: pass offer of generator %0d beside its abort", s);
+    end
   end
 
   LockstepSva :
@@ -753,7 +770,8 @@ module fv_mk_seq
   end
 
   logic unused_checks;
-  assign unused_checks = ^{completion_order, owner_alone, phases_seen, offer_held, offer_taken};
+  assign unused_checks = ^{completion_order, owner_alone, phases_seen, offer_held, offer_taken,
+                           offer_apart};
 `endif
 
   logic unused_outputs;
