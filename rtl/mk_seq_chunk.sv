@@ -33,15 +33,15 @@ module mk_seq_chunk
     output logic                              active_o,
     output logic                              done_o,
     // DMA loads, with the next values for the sequencer's port registers.
-    // A new command is given on load_cmd_o and load_plan_o with load_issue_o.
+    // A new command is given on load_cmd_o and load_plan_o with ld_issue_o.
     output logic        [        NumSpms-1:0] load_valid_o,
-    output logic        [        NumSpms-1:0] load_valid_next_o,
+    output logic        [        NumSpms-1:0] ld_valid_next_o,
     input  logic        [        NumSpms-1:0] load_ready_i,
-    output logic        [        NumSpms-1:0] load_issue_o,
+    output logic        [        NumSpms-1:0] ld_issue_o,
     output load_cmd_t                         load_cmd_o,
     output load_plan_t                        load_plan_o,
     output logic        [        NumSpms-1:0] load_abort_o,
-    output logic        [        NumSpms-1:0] load_abort_next_o,
+    output logic        [        NumSpms-1:0] ld_abort_next_o,
     input  logic        [        NumSpms-1:0] load_done_i,
     // Address generator passes
     output logic        [        NumSpms-1:0] pass_offer_o,
@@ -597,10 +597,10 @@ module mk_seq_chunk
   // uses it where the abort itself uses failed_i
   for (genvar s = 0; s < NumSpms; s++) begin : g_out
     assign load_valid_o[s] = ld_valid_q && (ld_slot_q == 1'(s));
-    assign load_valid_next_o[s] = ld_valid_d && (ld_slot_d == 1'(s));
-    assign load_issue_o[s] = ld_want && (ld_s == 1'(s));
+    assign ld_valid_next_o[s] = ld_valid_d && (ld_slot_d == 1'(s));
+    assign ld_issue_o[s] = ld_want && (ld_s == 1'(s));
     assign load_abort_o[s] = failed_i && dma_busy_q[s];
-    assign load_abort_next_o[s] = !ok_i && dma_busy_d[s];
+    assign ld_abort_next_o[s] = !ok_i && dma_busy_d[s];
     assign pass_abort_o[s] = failed_i && agu_taken_q[s];
   end
 
@@ -635,8 +635,7 @@ module mk_seq_chunk
   `MK_ASSERT_HANDSHAKE(ChunkStore, st_valid_q, store_ready_i, {st_cmd_q, st_runs_q}, clk_i, rst_ni)
   // An abort raised beside an offer is raised for the command taken in that cycle
   for (genvar s = 0; s < NumSpms; s++) begin : g_abort_gap_check
-    `MK_ASSERT(AbortGapOwnCommand, load_valid_o[s] && load_abort_next_o[s] |-> ld_take, clk_i,
-               rst_ni)
+    `MK_ASSERT(AbortGapOwnCommand, load_valid_o[s] && ld_abort_next_o[s] |-> ld_take, clk_i, rst_ni)
   end
   `MK_ASSERT(StartWhenIdle, start_i |-> state_q == ChunkIdle, clk_i, rst_ni)
   `MK_ASSERT(OnePassPerGenerator, !(lp_want && st_pass_want && (lp_s == st_s)), clk_i, rst_ni)

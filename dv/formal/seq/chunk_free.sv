@@ -31,13 +31,13 @@ module mk_seq_chunk
     output logic                              active_o,
     output logic                              done_o,
     output logic        [        NumSpms-1:0] load_valid_o,
-    output logic        [        NumSpms-1:0] load_valid_next_o,
+    output logic        [        NumSpms-1:0] ld_valid_next_o,
     input  logic        [        NumSpms-1:0] load_ready_i,
-    output logic        [        NumSpms-1:0] load_issue_o,
+    output logic        [        NumSpms-1:0] ld_issue_o,
     output load_cmd_t                         load_cmd_o,
     output load_plan_t                        load_plan_o,
     output logic        [        NumSpms-1:0] load_abort_o,
-    output logic        [        NumSpms-1:0] load_abort_next_o,
+    output logic        [        NumSpms-1:0] ld_abort_next_o,
     input  logic        [        NumSpms-1:0] load_done_i,
     output logic        [        NumSpms-1:0] pass_offer_o,
     output pass_cmd_t   [        NumSpms-1:0] pass_cmd_o,
@@ -102,9 +102,9 @@ module mk_seq_chunk
   assign active_o = free_active;
   assign done_o = free_done;
   assign load_valid_o = free_load_valid;
-  assign load_valid_next_o = free_load_valid_next;
-  assign load_issue_o = free_load_issue;
-  assign load_abort_next_o = free_load_abort_next;
+  assign ld_valid_next_o = free_load_valid_next;
+  assign ld_issue_o = free_load_issue;
+  assign ld_abort_next_o = free_load_abort_next;
   assign tw_flush_next_o = free_tw_flush_next;
   assign load_cmd_o = free_load_cmd;
   assign load_plan_o = free_load_plan;
@@ -139,10 +139,10 @@ module mk_seq_chunk
       .active_i         (active_o),
       .done_i           (done_o),
       .load_valid_i     (load_valid_o),
-      .load_valid_next_i(load_valid_next_o),
-      .load_issue_i     (load_issue_o),
+      .load_valid_next_i(ld_valid_next_o),
+      .load_issue_i     (ld_issue_o),
       .load_abort_i     (load_abort_o),
-      .load_abort_next_i(load_abort_next_o),
+      .load_abort_next_i(ld_abort_next_o),
       .pass_offer_i     (pass_offer_o),
       .store_valid_i    (store_valid_o),
       .store_abort_i    (store_abort_o),
