@@ -58,7 +58,7 @@ module mk_crr
   localparam int unsigned ChunkSlots = AxiDataWidth / SlotWidth;
   localparam int unsigned SlotIdxWidth = 5;
   localparam int unsigned UnitsWidth = 16;
-  localparam int unsigned OutDepth = 16;
+  localparam int unsigned OutDepth = 32;
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 3);
   localparam int unsigned OutBytesWidth = BeatBytesWidth;
   localparam int unsigned SplitBase = Lanes * MinDigitBits;
@@ -158,6 +158,15 @@ module mk_crr
   sum_t split_mask;
   assign split_mask = group_mask(digit_bits_q);
 
+  // Store data
+  // The sequencer sends the strobe from a register, so the word is taken here
+  // a cycle after the scratchpad gives it and meets its strobe.
+  word_t in_word_q;
+
+  always_ff @(posedge clk_i) begin
+    in_word_q <= in_data_i;
+  end
+
   // Coefficient quads
   logic [Quads-1:0] quad_valid;
   logic [Quads-1:0][QuadWidth-1:0] quad_sum;
@@ -172,7 +181,7 @@ module mk_crr
         .rst_ni        (rst_ni),
         .valid_i       (in_valid_i),
         .shift_select_i(shift_select_q),
-        .operand_i     (in_data_i[QuadSize*j+:QuadSize]),
+        .operand_i     (in_word_q[QuadSize*j+:QuadSize]),
         .valid_o       (quad_valid[j]),
         .sum_o         (quad_sum[j])
     );
@@ -638,24 +647,29 @@ module mk_crr
 
   // Input credit in 16-bit slots
   // A word is charged 16*b bits from its read until the gearbox takes it, so
-  // any read latency works. Our ready reaches the address generator through a
-  // register in the sequencer, and the read it grants shows on in_issue_i two
-  // cycles after the ready. The read shown now, the one our last ready may
-  // have granted and the one this ready may grant are charged up front.
-  // Reads still in flight at an abort are counted out as they land. The extra
+  // any read latency works. Our ready leaves a register and reaches the
+  // address generator through another in the sequencer, and the sequencer
+  // registers the issue again, so a read granted on the ready shows on
+  // in_issue_i three cycles after it. The next ready therefore charges the
+  // read shown now, the three readies still on their way and itself. Reads
+  // still in flight at an abort are counted out as they land. The extra
   // chunk covers the partial last chunk. The sum of both counts is kept in
   // its own register to keep the ready path short.
-  units_t flight_units_q;
-  units_t flight_units_d;
-  units_t pipe_units_q;
-  units_t pipe_units_d;
-  units_t held_units_q;
-  units_t committed;
-  logic   room_one;
-  logic   room_two;
-  logic   room_three;
-  logic   room;
-  logic   ready_q;
+  localparam int unsigned GrantLag = 3;
+  localparam int unsigned ChargeChoices = GrantLag + 2;
+  localparam int unsigned ChargeWidth = $clog2(ChargeChoices);
+
+  units_t                     flight_units_q;
+  units_t                     flight_units_d;
+  units_t                     pipe_units_q;
+  units_t                     pipe_units_d;
+  units_t                     held_units_q;
+  units_t                     committed;
+  logic   [ChargeChoices-1:0] room;
+  logic   [  ChargeWidth-1:0] charges;
+  logic   [     GrantLag-2:0] granted_q;
+  logic                       ready_d;
+  logic                       ready_q;
 
   always_comb begin
     unique case ({
@@ -678,44 +692,47 @@ module mk_crr
     end
   end
 
+  // The charges are compared from registers and the issue only adds one to
+  // the count of readies, so that in_issue_i reaches the ready through a
+  // short select.
+  assign committed = (units_t'(out_count) << SlotIdxWidth) + held_units_q + units_t'(fill_q)
+                   + units_t'(ChunkSlots - 1) + units_t'(digit_bits_q);
+
+  always_comb begin
+    for (int k = 0; k < int'(ChargeChoices); k++) begin
+      room[k] = committed + units_t'(k) * units_t'(digit_bits_q) <= units_t'(OutDepth * ChunkSlots);
+    end
+    charges = ChargeWidth'(in_issue_i) + ChargeWidth'(ready_q);
+    for (int g = 0; g < int'(GrantLag) - 1; g++) begin
+      charges = charges + ChargeWidth'(granted_q[g]);
+    end
+  end
+
+  assign ready_d = active_q && !abort_i && !job_done && words_left_q && room[charges];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flight_units_q <= '0;
       pipe_units_q   <= '0;
       held_units_q   <= '0;
       ready_q        <= 1'b0;
+      granted_q      <= '0;
     end else begin
       flight_units_q <= flight_units_d;
       pipe_units_q   <= pipe_units_d;
       held_units_q   <= flight_units_d + pipe_units_d;
-      ready_q        <= in_ready_o;
+      ready_q        <= ready_d;
+      granted_q      <= {granted_q[GrantLag-3:0], ready_q};
     end
   end
 
-  // The charges are compared from registers and the issue only picks one, so
-  // that in_issue_i reaches in_ready_o through a single select.
-  assign committed = (units_t'(out_count) << SlotIdxWidth) + held_units_q + units_t'(fill_q)
-                   + units_t'(ChunkSlots - 1) + units_t'(digit_bits_q);
-  assign room_one = committed <= units_t'(OutDepth * ChunkSlots);
-  assign room_two = committed + units_t'(digit_bits_q) <= units_t'(OutDepth * ChunkSlots);
-  assign room_three = committed + (units_t'(digit_bits_q) << 1) <= units_t'(OutDepth * ChunkSlots);
-
-  always_comb begin
-    unique case ({
-      in_issue_i, ready_q
-    })
-      2'b00:   room = room_one;
-      2'b11:   room = room_three;
-      default: room = room_two;
-    endcase
-  end
-
-  assign in_ready_o = active_q && words_left_q && room;
+  assign in_ready_o = ready_q;
 
   // Job end
   // A chunk with more to come ends once its last group is in the gearbox, and
   // its chunks may still be in the queue when the next one starts.
   assign job_done = active_q && groups_done_q && !flush_q && (more_q || out_empty);
+
   assign done_o = job_done;
   assign overflow_o = overflow_q;
 
@@ -755,14 +772,16 @@ module mk_crr
       CreditWithinRoom,
       (units_t'(out_count) << SlotIdxWidth) + held_units_q <= units_t'(OutDepth * ChunkSlots),
       clk_i, rst_ni)
-  // A read shows two cycles after the ready it was granted on, through the
-  // address generator's register and the sequencer's
-  `MK_ASSERT(IssueOnReady, in_issue_i |-> $past(in_ready_o, 2), clk_i, rst_ni)
-  // The room also holds the reads shown now and granted by the last ready
+  // A read shows three cycles after the ready it was granted on, through the
+  // sequencer's ready register, the address generator's and the sequencer's
+  // issue register
+  `MK_ASSERT(IssueOnReady, in_issue_i |-> $past(in_ready_o, GrantLag), clk_i, rst_ni)
+  // The room also holds the read shown now and every read the readies on
+  // their way may still grant
   `MK_ASSERT(
       CreditCoversGranted,
-      (units_t'(out_count) << SlotIdxWidth) + held_units_q + (units_t'(in_issue_i) + units_t'(ready_q)) * units_t'(digit_bits_q) <= units_t'(OutDepth * ChunkSlots),
-      clk_i, rst_ni)
+      (units_t'(out_count) << SlotIdxWidth) + held_units_q + (units_t'(in_issue_i) + units_t'(ready_q) + units_t'($countones
+      (granted_q))) * units_t'(digit_bits_q) <= units_t'(OutDepth * ChunkSlots), clk_i, rst_ni)
   `MK_ASSERT(OutputRoom, out_push |-> !out_full, clk_i, rst_ni)
   `MK_ASSERT(QuadsInStep, quad_valid == {Quads{quad_valid[0]}}, clk_i, rst_ni)
   `MK_ASSERT(GroupLatency, in_valid_i |-> ##TreeLatency group_valid, clk_i, rst_ni)

@@ -49,10 +49,12 @@ module mk_dma_pack
     output logic [BurstBeatWidth-1:0] beat_burst_len_o
 );
 
-  // The point FIFO is sized for the usual read latency (the address generator's read register
-  // and the scratchpad), which keeps the store at full rate. The credit does not rely on it.
-  localparam int unsigned StoreReadLatency = SpmReadLatency + 1;
-  localparam int unsigned PointFifoDepth = StoreReadLatency + 3;
+  // The point FIFO is sized for the usual read latency (the address generator's read register,
+  // the scratchpad and the sequencer's strobe register) and the ready's own registers, which
+  // keeps the store at full rate. The credit does not rely on it.
+  localparam int unsigned StoreReadLatency = SpmReadLatency + 2;
+  localparam int unsigned PointGrantLag = 3;
+  localparam int unsigned PointFifoDepth = StoreReadLatency + PointGrantLag + 2;
   localparam int unsigned PointFifoCountWidth = $clog2(PointFifoDepth + 1);
 
   logic run_q;
@@ -118,6 +120,14 @@ module mk_dma_pack
   logic point_pop;
   logic [PointFifoCountWidth-1:0] point_count;
 
+  // The sequencer sends the strobe from a register, so the word is taken here a cycle after the
+  // scratchpad gives it and meets its strobe
+  word_t pts_word_q;
+
+  always_ff @(posedge clk_i) begin
+    pts_word_q <= pts_data_i;
+  end
+
   // verilator lint_off PINCONNECTEMPTY  // the room is taken from the count
   mk_fifo_ram #(
       .Width         ($bits(word_t)),
@@ -129,7 +139,7 @@ module mk_dma_pack
       .rst_ni (rst_ni),
       .flush_i(start_i || discard_i),
       .push_i (pts_valid_i && run_q && !discard_i),
-      .data_i (pts_data_i),
+      .data_i (pts_word_q),
       .tag_i  (1'b0),
       .full_o (),
       .pop_i  (point_pop),
@@ -142,47 +152,51 @@ module mk_dma_pack
   // verilator lint_on PINCONNECTEMPTY
 
   // Point credit
-  // A read is charged from its ready until its word arrives. The ready reaches the address
-  // generator through a register in the sequencer, and the read shows on pts_issue_i two cycles
-  // after the ready. The read shown now, the one the last ready may have granted and the one
-  // this ready may grant are charged in advance, so the FIFO takes every word whatever the
-  // scratchpad latency. A discarding store keeps its FIFO empty, so its remaining reads still go
-  // at full rate, and the words of a discarded or finished store are counted out as they arrive.
-  logic [PointFifoCountWidth-1:0] point_flight_q;
-  logic point_ready_q;
+  // A read is charged from its ready until its word arrives. The ready leaves a register and
+  // reaches the address generator through another in the sequencer, which registers the issue
+  // again, so the read shows on pts_issue_i three cycles after the ready. The read shown now,
+  // the readies still on their way and the next ready are charged in advance, so the FIFO takes
+  // every word whatever the scratchpad latency. A discarding store keeps its FIFO empty, so its
+  // remaining reads still go at full rate, and the words of a discarded or finished store are
+  // counted out as they arrive.
+  localparam int unsigned PointCharges = PointGrantLag + 2;
+  localparam int unsigned PointChargeWidth = $clog2(PointCharges);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      point_flight_q <= '0;
-      point_ready_q  <= 1'b0;
-    end else begin
-      point_flight_q <= point_flight_q + PointFifoCountWidth'(pts_issue_i)
-                      - PointFifoCountWidth'(pts_valid_i);
-      point_ready_q <= pts_ready_o;
+  logic [PointFifoCountWidth-1:0] point_flight_q;
+  logic [PointGrantLag-2:0] point_granted_q;
+  logic point_ready_d;
+  logic point_ready_q;
+  logic [PointCharges-1:0] point_room;
+  logic [PointChargeWidth-1:0] point_charges;
+
+  // The charges are compared from registers, so pts_issue_i only adds one to the count
+  always_comb begin
+    for (int k = 0; k < int'(PointCharges); k++) begin
+      point_room[k] = (32'(point_count) + 32'(point_flight_q) + 32'(k) + 1 <= PointFifoDepth);
+    end
+    point_charges = PointChargeWidth'(pts_issue_i) + PointChargeWidth'(point_ready_q);
+    for (int g = 0; g < int'(PointGrantLag) - 1; g++) begin
+      point_charges = point_charges + PointChargeWidth'(point_granted_q[g]);
     end
   end
 
-  // The charges are compared from registers, so pts_issue_i only selects one
-  logic point_room_one;
-  logic point_room_two;
-  logic point_room_three;
-  logic point_room;
+  // The ready stops with the store's end or its discard, whose words only drain
+  assign point_ready_d = run_q && !finish_i && point_room[point_charges];
 
-  assign point_room_one   = (32'(point_count) + 32'(point_flight_q) + 1 <= PointFifoDepth);
-  assign point_room_two   = (32'(point_count) + 32'(point_flight_q) + 2 <= PointFifoDepth);
-  assign point_room_three = (32'(point_count) + 32'(point_flight_q) + 3 <= PointFifoDepth);
-
-  always_comb begin
-    unique case ({
-      pts_issue_i, point_ready_q
-    })
-      2'b00:   point_room = point_room_one;
-      2'b11:   point_room = point_room_three;
-      default: point_room = point_room_two;
-    endcase
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      point_flight_q  <= '0;
+      point_ready_q   <= 1'b0;
+      point_granted_q <= '0;
+    end else begin
+      point_flight_q <= point_flight_q + PointFifoCountWidth'(pts_issue_i)
+                      - PointFifoCountWidth'(pts_valid_i);
+      point_ready_q <= point_ready_d;
+      point_granted_q <= {point_granted_q[PointGrantLag-3:0], point_ready_q};
+    end
   end
 
-  assign pts_ready_o = run_q && point_room;
+  assign pts_ready_o = point_ready_q;
 
   // Chunk selection
   logic chunk_valid;
@@ -392,14 +406,14 @@ module mk_dma_pack
   end
 
   // Assertions
-  // A read shows two cycles after its ready, through the address generator's register and the
-  // sequencer's
-  `MK_ASSERT(PointIssuedOnReady, pts_issue_i |-> $past(pts_ready_o, 2), clk_i, rst_ni)
+  // A read shows three cycles after its ready, through the sequencer's ready register, the
+  // address generator's and the sequencer's issue register
+  `MK_ASSERT(PointIssuedOnReady, pts_issue_i |-> $past(pts_ready_o, PointGrantLag), clk_i, rst_ni)
   `MK_ASSERT(PointArrivalIssued, pts_valid_i |-> point_flight_q != '0, clk_i, rst_ni)
   `MK_ASSERT(
       PointCommittedBound,
-      32'(point_count) + 32'(point_flight_q) + 32'(pts_issue_i) + 32'(point_ready_q) <= PointFifoDepth,
-      clk_i, rst_ni)
+      32'(point_count) + 32'(point_flight_q) + 32'(pts_issue_i) + 32'(point_ready_q) + 32'($countones
+      (point_granted_q)) <= PointFifoDepth, clk_i, rst_ni)
   `MK_ASSERT(PointNoOverflow,
              pts_valid_i && run_q && !discard_i |-> 32'(point_count) < PointFifoDepth || point_pop,
              clk_i, rst_ni)

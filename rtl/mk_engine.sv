@@ -137,8 +137,11 @@ module mk_engine
   word_t [1:0] tl_data;
   logic [1:0] st_valid, st_ready;
   spm_loc_t [1:0] st_loc;
-  logic st_ready_route;
-  logic st_spm;
+  // Store source copies: one for the strobes and one per four lanes of data
+  localparam int unsigned StoreDataGroups = 4;
+  localparam int unsigned StoreGroupLanes = Lanes / StoreDataGroups;
+  localparam int unsigned StSpmCopies = StoreDataGroups + 1;
+  logic [StSpmCopies-1:0] st_spm;
   word_t st_data;
 
   logic [1:0] wr_done;
@@ -270,7 +273,8 @@ module mk_engine
       .NumDatapaths(NumDatapaths),
       .CarrySupport(CarrySupport),
       .MaxLogN     (MaxLogN),
-      .AxiAddrWidth(AxiAddrWidth)
+      .AxiAddrWidth(AxiAddrWidth),
+      .StSpmCopies (StSpmCopies)
   ) u_seq (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -307,15 +311,15 @@ module mk_engine
       .crr_out_bytes_o (crr_out_bytes),
       .crr_done_i      (crr_done),
       .crr_overflow_i  (crr_overflow),
-      .spm_st_issue_i  (st_valid[st_spm]),
-      .spm_st_valid_i  (spm_st_valid[st_spm]),
+      .spm_st_issue_i  (st_valid[st_spm[0]]),
+      .spm_st_valid_i  (spm_st_valid[st_spm[0]]),
       .crr_in_ready_i  (crr_in_ready),
       .dma_pts_ready_i (pts_ready),
       .crr_in_issue_o  (crr_in_issue),
       .crr_in_valid_o  (crr_in_valid),
       .dma_pts_issue_o (pts_issue),
       .dma_pts_valid_o (pts_valid),
-      .st_ready_o      (st_ready_route),
+      .st_ready_o      (st_ready),
       .st_spm_o        (st_spm),
       .ecc_fatal_i     (ecc_fatal),
       .ecc_corrected_i (ecc_corrected),
@@ -475,9 +479,12 @@ module mk_engine
   end
 
   // Store reads of the scratchpad the sequencer names
-  assign st_ready[0] = st_ready_route && !st_spm;
-  assign st_ready[1] = st_ready_route && st_spm;
-  assign st_data = spm_st_data[st_spm];
+  // Copy 0 of the source selects the strobes, and each further copy a group
+  // of lanes of the data
+  for (genvar g = 0; g < StoreDataGroups; g++) begin : g_st_data
+    assign st_data[g*StoreGroupLanes+:StoreGroupLanes] =
+        spm_st_data[st_spm[g+1]][g*StoreGroupLanes+:StoreGroupLanes];
+  end
 
   // ---------------------------------------------------------------------------
   // Datapaths
@@ -740,8 +747,8 @@ module mk_engine
       end
     end
 
-    `MK_ASSERT(StoreReadOfSource, st_valid[s] |-> st_spm == 1'(s), clk_i, rst_ni)
-    `MK_ASSERT(StoreSourceHeld, reads_q != '0 |-> st_spm == 1'(s), clk_i, rst_ni)
+    `MK_ASSERT(StoreReadOfSource, st_valid[s] |-> st_spm == {StSpmCopies{1'(s)}}, clk_i, rst_ni)
+    `MK_ASSERT(StoreSourceHeld, reads_q != '0 |-> st_spm == {StSpmCopies{1'(s)}}, clk_i, rst_ni)
     `MK_ASSERT(StoreDataCounted, spm_st_valid[s] |-> reads_q != '0, clk_i, rst_ni)
   end
 `endif

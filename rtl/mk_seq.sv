@@ -20,6 +20,7 @@ module mk_seq
     parameter bit CarrySupport = 1'b1,
     parameter int unsigned MaxLogN = 16,
     parameter int unsigned AxiAddrWidth = 48,
+    parameter int unsigned StSpmCopies = 5,
     localparam int unsigned NumSpms = 2
 ) (
     input  logic                                                    clk_i,
@@ -63,7 +64,7 @@ module mk_seq
     input  logic                                                    crr_done_i,
     input  logic                                                    crr_overflow_i,
     // Store reads of scratchpad st_spm_o to carry resolution or straight to the DMA
-    output logic                                                    st_spm_o,
+    output logic        [   StSpmCopies-1:0]                        st_spm_o,
     input  logic                                                    spm_st_issue_i,
     input  logic                                                    spm_st_valid_i,
     input  logic                                                    crr_in_ready_i,
@@ -72,7 +73,7 @@ module mk_seq
     output logic                                                    crr_in_valid_o,
     output logic                                                    dma_pts_issue_o,
     output logic                                                    dma_pts_valid_o,
-    output logic                                                    st_ready_o,
+    output logic        [       NumSpms-1:0]                        st_ready_o,
     // Scratchpad errors, aligned with read data
     input  logic        [       NumSpms-1:0]                        ecc_fatal_i,
     input  logic        [       NumSpms-1:0][EccWordCountWidth-1:0] ecc_corrected_i,
@@ -415,7 +416,10 @@ module mk_seq
 
   assign store_job = slots[store_ptr];
 
-  mk_seq_store u_store (
+  mk_seq_store #(
+      .NumSpms    (NumSpms),
+      .StSpmCopies(StSpmCopies)
+  ) u_store (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .ptr_o           (store_ptr),
@@ -458,8 +462,10 @@ module mk_seq
       .dma_pts_issue_o (dma_pts_issue_o),
       .dma_pts_valid_o (dma_pts_valid_o),
       .st_ready_o      (st_ready_o),
+      .st_spm_o        (st_spm_o),
       .chunk_active_i  (chunk_active),
       .chunk_int_i     (chunk_st_int),
+      .chunk_spm_i     (chunk_st_spm),
       .reads_idle_o    (st_reads_idle)
   );
 
@@ -475,7 +481,6 @@ module mk_seq
   assign crr_digit_bits_o = chunk_active ? chunk_crr_digit_bits : ord_crr_digit_bits;
   assign crr_log_n_o = chunk_active ? chunk_crr_log_n : ord_crr_log_n;
   assign crr_out_bytes_o = chunk_active ? chunk_crr_out_bytes : ord_crr_out_bytes;
-  assign st_spm_o = chunk_st_spm;
 
   // ---------------------------------------------------------------------------
   // Chunk steps, each run alone once it is the oldest item

@@ -10,7 +10,10 @@
 
 module mk_seq_store
   import mk_pkg::*;
-(
+#(
+    parameter int unsigned NumSpms = 2,
+    parameter int unsigned StSpmCopies = 5
+) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
     // Job at the store pointer
@@ -58,10 +61,12 @@ module mk_seq_store
     output logic                             crr_in_valid_o,
     output logic                             dma_pts_issue_o,
     output logic                             dma_pts_valid_o,
-    output logic                             st_ready_o,
+    output logic        [       NumSpms-1:0] st_ready_o,
+    output logic        [   StSpmCopies-1:0] st_spm_o,
     // Chunk engine
     input  logic                             chunk_active_i,
     input  logic                             chunk_int_i,
+    input  logic                             chunk_spm_i,
     output logic                             reads_idle_o
 );
 
@@ -95,6 +100,8 @@ module mk_seq_store
   // routed and counted for the next job's store.
   logic [StoreReadCountWidth-1:0] store_reads_q;
   logic store_reads_idle;
+  logic route_int;
+  logic crr_in_issue_q, crr_in_valid_q, dma_pts_issue_q, dma_pts_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -105,7 +112,8 @@ module mk_seq_store
     end
   end
 
-  assign store_reads_idle = (store_reads_q == '0) && !spm_st_issue_i;
+  assign store_reads_idle = (store_reads_q == '0) && !spm_st_issue_i && !crr_in_valid_q &&
+      !dma_pts_valid_q;
   assign reads_idle_o = store_reads_idle;
 
   // Store state machine
@@ -242,28 +250,65 @@ module mk_seq_store
   // The route comes from a copy taken at the store's start, because the
   // table read at the store pointer is too slow for carry resolution's
   // credit. Store reads happen only between that start and the pointer's
-  // next step.
-  logic route_int;
-  logic st_ready_q;
-
+  // next step. The issue and strobe leave from registers, and each consumer
+  // registers the store data a cycle after the scratchpad gives it, so the
+  // word meets its strobe there.
   assign route_int = chunk_active_i ? chunk_int_i : store_int_q;
-  assign crr_in_issue_o = spm_st_issue_i && route_int;
-  assign crr_in_valid_o = spm_st_valid_i && route_int;
-  assign dma_pts_issue_o = spm_st_issue_i && !route_int;
-  assign dma_pts_valid_o = spm_st_valid_i && !route_int;
 
-  // The consumer's ready reaches the address generators a cycle late, from
-  // this register, so each consumer charges the read that the ready before
-  // may still grant as well.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      st_ready_q <= 1'b0;
+      crr_in_issue_q  <= 1'b0;
+      crr_in_valid_q  <= 1'b0;
+      dma_pts_issue_q <= 1'b0;
+      dma_pts_valid_q <= 1'b0;
     end else begin
-      st_ready_q <= route_int ? crr_in_ready_i : dma_pts_ready_i;
+      crr_in_issue_q  <= spm_st_issue_i && route_int;
+      crr_in_valid_q  <= spm_st_valid_i && route_int;
+      dma_pts_issue_q <= spm_st_issue_i && !route_int;
+      dma_pts_valid_q <= spm_st_valid_i && !route_int;
+    end
+  end
+
+  assign crr_in_issue_o  = crr_in_issue_q;
+  assign crr_in_valid_o  = crr_in_valid_q;
+  assign dma_pts_issue_o = dma_pts_issue_q;
+  assign dma_pts_valid_o = dma_pts_valid_q;
+
+  // Store read ready, one register per scratchpad
+  // The consumers' ready flops reach the address generators through these,
+  // so each consumer charges every read that its last readies may still
+  // grant. The scratchpad changes only while no store read is in flight and
+  // before its store pass is offered, so the ready may follow it a cycle
+  // late.
+  logic [NumSpms-1:0] st_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_ready_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSpms; s++) begin
+        st_ready_q[s] <= (route_int ? crr_in_ready_i : dma_pts_ready_i) && (chunk_spm_i == 1'(s));
+      end
     end
   end
 
   assign st_ready_o = st_ready_q;
+
+  // Store source, one copy per group of its receivers
+  // The copies follow the chunk engine's register a cycle late. It changes
+  // only while no store read is in flight, and the next store pass is
+  // offered, taken and issued after that, so the lag never meets a word.
+  (* keep *) logic [StSpmCopies-1:0] st_spm_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_spm_q <= '0;
+    end else begin
+      st_spm_q <= {StSpmCopies{chunk_spm_i}};
+    end
+  end
+
+  assign st_spm_o = st_spm_q;
 
   // Store pass
   assign pass_open_o = (store_state_q == StoreIssue) && store_cmd_sent_q &&
@@ -304,6 +349,12 @@ module mk_seq_store
   // The consumer that gave a read's ready is the one that takes it
   `MK_ASSERT(StoreRouteHeldForReady, spm_st_issue_i |-> route_int == $past(route_int, 2), clk_i,
              rst_ni)
+  // The source copies change only between store reads, and never split
+  `MK_ASSERT(StSpmCopiesAgree, st_spm_q == {StSpmCopies{st_spm_q[0]}}, clk_i, rst_ni)
+  `MK_ASSERT(StoreSourceChangesIdle, st_spm_q[0] != chunk_spm_i |-> store_reads_idle, clk_i, rst_ni)
+  `MK_ASSERT(StoreSourceSettled, spm_st_issue_i |-> st_spm_q[0] == chunk_spm_i, clk_i, rst_ni)
+  // A registered strobe leaves for the consumer of the read's own route
+  `MK_ASSERT(StoreStrobeRouted, crr_in_valid_q |-> !dma_pts_valid_q, clk_i, rst_ni)
   `MK_ASSERT(ChunkSkippedIdle, job_chunk_i && store_has_job |-> store_state_q == StoreIdle, clk_i,
              rst_ni)
   // The store read count above is sized for this latency. The check waits

@@ -258,7 +258,7 @@ module fv_mk_seq
   logic                     crr_ready;
   logic                     spm_st_issue;
   logic                     spm_st_valid;
-  logic                     st_ready;
+  logic       [NumSpms-1:0] st_ready;
 
   /* verilator lint_off PINCONNECTEMPTY */
   mk_seq #(
@@ -374,7 +374,7 @@ module fv_mk_seq
   logic       [SpmReadLatency-1:0] st_pipe_q;
 
   assign st_issue = a_go[0] && !a_stop[0] && (a_kind_q[0] == KindStore) && store_read_pick &&
-      st_ready;
+      st_ready[0];
 
   for (genvar s = 0; s < NumSpms; s++) begin : g_agu
     assign pass_ready[s] = !a_active_q[s] && !pass_abort[s];

@@ -225,9 +225,11 @@ module tb_mk_crr
 
   // Producer
   // The ready reaches the reader through the sequencer's register, a read
-  // granted on that registered ready shows on in_issue in the next cycle, as
-  // the address generator registers it, and its word arrives SpmReadLatency
-  // cycles after that. +read_extra=N adds N cycles to every read and
+  // granted on that registered ready is registered by the address generator
+  // and again by the sequencer before it shows on in_issue, and its word
+  // leaves the scratchpad SpmReadLatency cycles after the address generator's
+  // register. The sequencer registers the strobe, so in_valid comes a cycle
+  // after the word on in_data. +read_extra=N adds N cycles to every read and
   // +read_jitter=N up to N more at random, with the words kept in order.
   typedef struct {
     longint unsigned due;
@@ -239,7 +241,12 @@ module tb_mk_crr
   longint unsigned cycle;
   int unsigned     issued;
   logic            ready_q;
+  logic            issue_q;
+  logic            spm_valid;
+  word_t           spm_data;
   read_t           reads           [$];
+
+  assign in_data = spm_data;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -248,6 +255,8 @@ module tb_mk_crr
       in_issue <= 1'b0;
       in_valid <= 1'b0;
       ready_q  <= 1'b0;
+      issue_q  <= 1'b0;
+      spm_valid <= 1'b0;
       reads.delete();
     end else begin
       logic  grant;
@@ -268,13 +277,15 @@ module tb_mk_crr
       if (start && !chain) begin
         issued <= 0;
       end
-      in_issue <= grant;
+      issue_q  <= grant;
+      in_issue <= issue_q;
+      in_valid <= spm_valid;
       if (reads.size() != 0 && reads[0].due == cycle + 1) begin
-        in_valid <= 1'b1;
-        in_data  <= reads[0].word;
+        spm_valid <= 1'b1;
+        spm_data  <= reads[0].word;
         void'(reads.pop_front());
       end else begin
-        in_valid <= 1'b0;
+        spm_valid <= 1'b0;
       end
       cycle <= cycle + 1;
     end
@@ -411,7 +422,7 @@ module tb_mk_crr
     abort      <= 1'b1;
     // The sequencer holds the abort until the reads in flight have landed
     @(posedge clk);
-    while (in_issue || reads.size() != 0) begin
+    while (issue_q || in_issue || reads.size() != 0 || spm_valid || in_valid) begin
       @(posedge clk);
     end
     repeat (1 + $urandom_range(4)) @(posedge clk);
@@ -520,7 +531,7 @@ module tb_mk_crr
     discarding <= 1'b1;
     abort      <= 1'b1;
     @(posedge clk);
-    while (in_issue || reads.size() != 0) begin
+    while (issue_q || in_issue || reads.size() != 0 || spm_valid || in_valid) begin
       @(posedge clk);
     end
     repeat (1 + $urandom_range(4)) @(posedge clk);

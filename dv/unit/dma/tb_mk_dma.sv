@@ -578,9 +578,10 @@ module tb_mk_dma #(
   endtask
 
   // Store drivers. The ready reaches the reader through the sequencer's register, a point word
-  // read on that registered ready shows on pts_issue_i in the next cycle, as the address
-  // generator registers the read, and arrives SpmReadLatency + 1 cycles after the read, or
-  // pts_extra cycles later still.
+  // read on that registered ready is registered by the address generator and again by the
+  // sequencer before it shows on pts_issue_i, and leaves the scratchpad SpmReadLatency + 1
+  // cycles after the read, or pts_extra cycles later still. The sequencer registers the strobe,
+  // so pts_valid_i comes a cycle after the word on pts_data_i.
   byte unsigned store_bytes[];
   int unsigned pts_sent;
   word_t pts_pipe[$];
@@ -589,16 +590,20 @@ module tb_mk_dma #(
   int unsigned pts_extra = 0;
   bit pts_on = 0;
   logic pts_ready_q = 1'b0;
+  logic pts_read_q = 1'b0;
+  logic pts_word_q = 1'b0;
 
   always @(posedge clk) begin
-    pts_valid   <= 1'b0;
-    pts_issue   <= 1'b0;
+    pts_valid   <= pts_word_q;
+    pts_issue   <= pts_read_q;
+    pts_word_q  <= 1'b0;
+    pts_read_q  <= 1'b0;
     pts_ready_q <= pts_ready;
     if (pts_on) begin
       if (pts_due.size() > 0 && pts_due[0] == 0) begin
         void'(pts_due.pop_front());
-        pts_valid <= 1'b1;
-        pts_data  <= pts_pipe.pop_front();
+        pts_word_q <= 1'b1;
+        pts_data   <= pts_pipe.pop_front();
       end
       foreach (pts_due[i]) pts_due[i]--;
       if (pts_ready_q && pts_sent < store_bytes.size() / 128 && $urandom_range(99) < pts_rate) begin
@@ -606,7 +611,7 @@ module tb_mk_dma #(
         for (int k = 0; k < 128; k++) w[k/8][8*(k%8)+:8] = store_bytes[128*pts_sent+k];
         pts_pipe.push_back(w);
         pts_due.push_back(SpmReadLatency - 1 + pts_extra);
-        pts_issue <= 1'b1;
+        pts_read_q <= 1'b1;
         pts_sent++;
       end
     end
