@@ -731,9 +731,19 @@ module mk_crr
   // Job end
   // A chunk with more to come ends once its last group is in the gearbox, and
   // its chunks may still be in the queue when the next one starts.
-  assign job_done = active_q && groups_done_q && !flush_q && (more_q || out_empty);
+  assign job_done   = active_q && groups_done_q && !flush_q && (more_q || out_empty);
 
-  assign done_o = job_done;
+  logic done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= 1'b0;
+    end else begin
+      done_q <= job_done;
+    end
+  end
+
+  assign done_o = done_q;
   assign overflow_o = overflow_q;
 
   // Assertions
@@ -743,6 +753,8 @@ module mk_crr
   assign start_whole = start_i && !chain_i && !more_i;
 
   `MK_ASSERT(StartIdle, start_i |-> !active_q, clk_i, rst_ni)
+  // The done leaves a register, so the next start comes after it
+  `MK_ASSERT(StartAfterDone, start_i |-> !done_q, clk_i, rst_ni)
   `MK_ASSERT(
       StartDigits,
       start_i |-> digit_bits_i >= digit_bits_t'(MinDigitBits) && digit_bits_i <= digit_bits_t'(MaxDigitBits),

@@ -114,7 +114,7 @@ module mk_engine
   logic [BeatBytesWidth-1:0] res_bytes;
 
   // Carry resolution
-  logic crr_start, crr_chain, crr_more, crr_done, crr_overflow;
+  logic crr_start, crr_chain, crr_more, crr_abort, crr_done, crr_overflow;
   digit_bits_t crr_digit_bits;
   log_n_t crr_log_n;
   logic [ResultLenWidth-1:0] crr_out_bytes;
@@ -309,6 +309,7 @@ module mk_engine
       .crr_digit_bits_o(crr_digit_bits),
       .crr_log_n_o     (crr_log_n),
       .crr_out_bytes_o (crr_out_bytes),
+      .crr_abort_o     (crr_abort),
       .crr_done_i      (crr_done),
       .crr_overflow_i  (crr_overflow),
       .spm_st_issue_i  (st_valid[st_spm[0]]),
@@ -702,7 +703,7 @@ module mk_engine
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .start_i     (crr_start),
-        .abort_i     (store_abort),
+        .abort_i     (crr_abort),
         .digit_bits_i(crr_digit_bits),
         .log_n_i     (crr_log_n),
         .out_bytes_i (crr_out_bytes),

@@ -61,6 +61,7 @@ module mk_seq
     output logic        [ResultLenWidth-1:0]                        crr_out_bytes_o,
     output logic                                                    crr_chain_o,
     output logic                                                    crr_more_o,
+    output logic                                                    crr_abort_o,
     input  logic                                                    crr_done_i,
     input  logic                                                    crr_overflow_i,
     // Store reads of scratchpad st_spm_o to carry resolution or straight to the DMA
@@ -472,15 +473,78 @@ module mk_seq
   // Store and carry resolution of the chunk engine, whose outputs are flops
   // and which runs alone, so a registered select is all they add
   assign store_valid_o = ord_store_valid || chunk_store_valid;
-  assign store_cmd_o = chunk_active ? chunk_store_cmd : ord_store_cmd;
-  assign store_runs_o = chunk_active ? chunk_store_runs : '0;
-  assign store_abort_o = ord_store_abort || chunk_store_abort;
-  assign crr_start_o = ord_crr_start || chunk_crr_start;
-  assign crr_chain_o = chunk_crr_chain;
-  assign crr_more_o = chunk_crr_more;
-  assign crr_digit_bits_o = chunk_active ? chunk_crr_digit_bits : ord_crr_digit_bits;
-  assign crr_log_n_o = chunk_active ? chunk_crr_log_n : ord_crr_log_n;
-  assign crr_out_bytes_o = chunk_active ? chunk_crr_out_bytes : ord_crr_out_bytes;
+  assign store_cmd_o   = chunk_active ? chunk_store_cmd : ord_store_cmd;
+  assign store_runs_o  = chunk_active ? chunk_store_runs : '0;
+
+  // Carry resolution's start and job
+  // They leave from one register stage, so the start and its job stay
+  // together a cycle later than the store handshake.
+  logic crr_start_d, crr_start_q, crr_chain_q, crr_more_q;
+  digit_bits_t crr_digit_bits_q;
+  log_n_t crr_log_n_q;
+  logic [ResultLenWidth-1:0] crr_out_bytes_q;
+
+  assign crr_start_d = ord_crr_start || chunk_crr_start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crr_start_q <= 1'b0;
+      crr_chain_q <= 1'b0;
+      crr_more_q <= 1'b0;
+      crr_digit_bits_q <= digit_bits_t'(MinDigitBits);
+      crr_log_n_q <= log_n_t'(MinLogN);
+      crr_out_bytes_q <= '0;
+    end else begin
+      crr_start_q <= crr_start_d;
+      if (crr_start_d) begin
+        crr_chain_q <= chunk_crr_chain;
+        crr_more_q <= chunk_crr_more;
+        crr_digit_bits_q <= chunk_active ? chunk_crr_digit_bits : ord_crr_digit_bits;
+        crr_log_n_q <= chunk_active ? chunk_crr_log_n : ord_crr_log_n;
+        crr_out_bytes_q <= chunk_active ? chunk_crr_out_bytes : ord_crr_out_bytes;
+      end
+    end
+  end
+
+  assign crr_start_o = crr_start_q;
+  assign crr_chain_o = crr_chain_q;
+  assign crr_more_o = crr_more_q;
+  assign crr_digit_bits_o = crr_digit_bits_q;
+  assign crr_log_n_o = crr_log_n_q;
+  assign crr_out_bytes_o = crr_out_bytes_q;
+
+  // Store abort, one register for the DMA and one for carry resolution
+  // The abort waits a cycle while a start is at carry resolution's port, so
+  // a start is never offered while its abort is raised. The store and the
+  // chunk engine hold their aborts until they have drained, so the wait
+  // loses none.
+  logic store_abort_d;
+  (* keep *)logic store_abort_q;
+  (* keep *)logic crr_abort_q;
+
+  assign store_abort_d = (ord_store_abort || chunk_store_abort) && !crr_start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_abort_q <= 1'b0;
+      crr_abort_q   <= 1'b0;
+    end else begin
+      store_abort_q <= store_abort_d;
+      crr_abort_q   <= store_abort_d;
+    end
+  end
+
+  assign store_abort_o = store_abort_q;
+  assign crr_abort_o   = crr_abort_q;
+
+  `MK_ASSERT(CrrStartChainOnlyInChunk,
+             crr_start_d && !chunk_active |-> !chunk_crr_chain && !chunk_crr_more, clk_i, rst_ni)
+  `MK_ASSERT(CrrStartNotInAbort, crr_start_o |-> !crr_abort_o && !store_abort_d, clk_i, rst_ni)
+  `MK_ASSERT(
+      StoreAbortHeldOverStart,
+      (ord_store_abort || chunk_store_abort) && crr_start_q |=> ord_store_abort || chunk_store_abort,
+      clk_i, rst_ni)
+  `MK_ASSERT(StoreAbortCopiesAgree, store_abort_q == crr_abort_q, clk_i, rst_ni)
 
   // ---------------------------------------------------------------------------
   // Chunk steps, each run alone once it is the oldest item
