@@ -514,15 +514,16 @@ module mk_seq
   assign crr_out_bytes_o = crr_out_bytes_q;
 
   // Store abort, one register for the DMA and one for carry resolution
-  // The abort waits a cycle while a start is at carry resolution's port, so
-  // a start is never offered while its abort is raised. The store and the
-  // chunk engine hold their aborts until they have drained, so the wait
+  // The abort waits while a start is at carry resolution's port or a store
+  // command at the DMA's, so no work is offered while its abort is raised.
+  // The DMA takes a command in the cycle it is offered, and the store and
+  // the chunk engine hold their aborts until they have drained, so the wait
   // loses none.
   logic store_abort_d;
   (* keep *)logic store_abort_q;
   (* keep *)logic crr_abort_q;
 
-  assign store_abort_d = (ord_store_abort || chunk_store_abort) && !crr_start_q;
+  assign store_abort_d = (ord_store_abort || chunk_store_abort) && !crr_start_q && !store_valid_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -540,9 +541,12 @@ module mk_seq
   `MK_ASSERT(CrrStartChainOnlyInChunk,
              crr_start_d && !chunk_active |-> !chunk_crr_chain && !chunk_crr_more, clk_i, rst_ni)
   `MK_ASSERT(CrrStartNotInAbort, crr_start_o |-> !crr_abort_o && !store_abort_d, clk_i, rst_ni)
+  `MK_ASSERT(StoreValidNotInAbort, store_valid_o |-> !store_abort_o && !store_abort_d, clk_i,
+             rst_ni)
+  `MK_ASSERT(StoreValidTakenAtOnce, store_valid_o |-> store_ready_i, clk_i, rst_ni)
   `MK_ASSERT(
       StoreAbortHeldOverStart,
-      (ord_store_abort || chunk_store_abort) && crr_start_q |=> ord_store_abort || chunk_store_abort,
+      (ord_store_abort || chunk_store_abort) && (crr_start_q || store_valid_o) |=> ord_store_abort || chunk_store_abort,
       clk_i, rst_ni)
   `MK_ASSERT(StoreAbortCopiesAgree, store_abort_q == crr_abort_q, clk_i, rst_ni)
 

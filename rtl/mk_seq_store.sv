@@ -237,8 +237,26 @@ module mk_seq_store
   end
 
   assign store_cmd_o = store_cmd_q;
-  assign store_valid_o = (store_state_q == StoreIssue) && !store_cmd_sent_q &&
-      (job_status_i == StOk);
+  // The command's valid leaves a register. It is offered in the first
+  // cycle of the store and drops once taken or a cycle after the job fails,
+  // and the abort waits while it is up, so a command taken in that cycle is
+  // aborted like the rest of the store.
+  logic store_valid_q;
+  logic store_valid_d;
+
+  assign store_valid_d = ((store_state_q == StoreIdle) && store_has_job && !store_skip) ||
+      ((store_state_q == StoreIssue) && !store_cmd_sent_q && !(store_valid_q && store_ready_i) &&
+       (job_status_i == StOk));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_valid_q <= 1'b0;
+    end else begin
+      store_valid_q <= store_valid_d;
+    end
+  end
+
+  assign store_valid_o = store_valid_q;
   assign store_abort_o = (store_state_q != StoreIdle) && (job_status_i != StOk);
 
   assign crr_start_o = store_valid_o && store_ready_i && store_int_q;
@@ -355,6 +373,8 @@ module mk_seq_store
   `MK_ASSERT(StoreSourceSettled, spm_st_issue_i |-> st_spm_q[0] == chunk_spm_i, clk_i, rst_ni)
   // A registered strobe leaves for the consumer of the read's own route
   `MK_ASSERT(StoreStrobeRouted, crr_in_valid_q |-> !dma_pts_valid_q, clk_i, rst_ni)
+  `MK_ASSERT(StoreValidInIssue, store_valid_q |-> store_state_q == StoreIssue && !store_cmd_sent_q,
+             clk_i, rst_ni)
   `MK_ASSERT(ChunkSkippedIdle, job_chunk_i && store_has_job |-> store_state_q == StoreIdle, clk_i,
              rst_ni)
   // The store read count above is sized for this latency. The check waits
