@@ -328,7 +328,19 @@ module mk_agu
       .tw_req_o      (tw_req_o)
   );
 
-  assign tw_claim_o = (rd_issue && stage_factor) || chunk_claim;
+  // The claim leaves a register, and the generator's avail_o counts it as on
+  // its way for that cycle
+  logic tw_claim_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tw_claim_q <= 1'b0;
+    end else begin
+      tw_claim_q <= (rd_issue && stage_factor) || chunk_claim;
+    end
+  end
+
+  assign tw_claim_o = tw_claim_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -453,7 +465,7 @@ module mk_agu
   `MK_ASSERT(LoadsApartFromReads, |ld_wr_valid_o |-> !rd_valid_o && !st_valid_o, clk_i, rst_ni)
   `MK_ASSERT(LoadsApartFromStages, tl_valid_o |-> !(|line_busy_q[LoadTap-1:0]), clk_i, rst_ni)
   `MK_ASSERT(StoreAfterReady, st_valid_o |-> $past(st_ready_i), clk_i, rst_ni)
-  `MK_ASSERT(ClaimOnlyAvailable, tw_claim_o |-> tw_avail_i, clk_i, rst_ni)
+  `MK_ASSERT(ClaimOnlyAvailable, tw_claim_o |-> $past(tw_avail_i), clk_i, rst_ni)
   `MK_ASSERT(ChunkPopApart, chunk_claim |-> !pop_q[LoadTap-1], clk_i, rst_ni)
   `MK_ASSERT(ReadOnlyWithRoom, rd_valid_o |-> $past(wb_room_i), clk_i, rst_ni)
   `MK_ASSERT(WritesWithinPass, wr_count_q <= b_expect_q || !b_active_q || b_abort_q, clk_i, rst_ni)

@@ -139,9 +139,24 @@ module mk_agu_load
   end
 
   assign tl_valid_o = send;
-  assign tl_data_o = entry_data_q[head];
-  assign tl_loc_o = chunk_i ? order_loc : entry_loc_q[head];
-  assign tw_ld_claim_o = send && !chunk_i;
+  assign tl_data_o  = entry_data_q[head];
+  assign tl_loc_o   = chunk_i ? order_loc : entry_loc_q[head];
+
+  // Twist claims
+  logic ld_claim;
+  logic ld_claim_q;
+
+  assign ld_claim = send && !chunk_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ld_claim_q <= 1'b0;
+    end else begin
+      ld_claim_q <= ld_claim;
+    end
+  end
+
+  assign tw_ld_claim_o = ld_claim_q;
 
   // Word count of the pass
   // Both sums and their compares come from registers, and the words taken
@@ -220,7 +235,7 @@ module mk_agu_load
     if (!rst_ni) begin
       pop_q <= '0;
     end else begin
-      pop_q <= {pop_q[BuStages-2:0], tw_ld_claim_o};
+      pop_q <= {pop_q[BuStages-2:0], ld_claim};
     end
   end
 
@@ -268,7 +283,7 @@ module mk_agu_load
   `MK_ASSERT(TwistInOrder, send |-> tl_loc_o == order_loc, clk_i, rst_ni)
   `MK_ASSERT(ChunkOneSlot, run && chunk_i |-> !ld_valid_i[1], clk_i, rst_ni)
   `MK_ASSERT(ChunkNotTwisted, !(chunk_i && twist_i), clk_i, rst_ni)
-  `MK_ASSERT(ClaimOnlyAvailable, tw_ld_claim_o |-> tw_ld_avail_i, clk_i, rst_ni)
+  `MK_ASSERT(ClaimOnlyAvailable, tw_ld_claim_o |-> $past(tw_ld_avail_i), clk_i, rst_ni)
   `MK_ASSERT(NoLoadWhileStopped, !run |-> accept == '0 && !send, clk_i, rst_ni)
 
 endmodule

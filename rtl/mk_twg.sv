@@ -13,6 +13,10 @@ module mk_twg
   import mk_pkg::*;
 #(
     parameter int unsigned FifoDepth = 64,
+    // Cycles from an address generator's claim decision to claim_i and
+    // ld_claim_i, which is one for the generator's claim register
+    parameter int unsigned ClaimLatency = 1,
+    parameter int unsigned LoadClaimLatency = 1,
     localparam int unsigned LoadChannels = 2
 ) (
     input  logic    clk_i,
@@ -290,8 +294,9 @@ module mk_twg
 
   // Stage FIFO
   mk_twg_queue #(
-      .Depth  (FifoDepth),
-      .Latency(Latency)
+      .Depth       (FifoDepth),
+      .Latency     (Latency),
+      .ClaimLatency(ClaimLatency)
   ) u_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -310,7 +315,8 @@ module mk_twg
   // Load channels
   for (genvar channel = 0; channel < LoadChannels; channel++) begin : g_load
     mk_twg_load #(
-        .FifoDepth(LoadFifoDepth)
+        .FifoDepth   (LoadFifoDepth),
+        .ClaimLatency(LoadClaimLatency)
     ) u_load (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),

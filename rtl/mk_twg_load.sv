@@ -8,7 +8,8 @@
 module mk_twg_load
   import mk_pkg::*;
 #(
-    parameter int unsigned FifoDepth = 8
+    parameter int unsigned FifoDepth    = 8,
+    parameter int unsigned ClaimLatency = 1
 ) (
     input  logic    clk_i,
     input  logic    rst_ni,
@@ -121,8 +122,9 @@ module mk_twg_load
 
   // Queue
   mk_twg_queue #(
-      .Depth  (FifoDepth),
-      .Latency(Latency)
+      .Depth       (FifoDepth),
+      .Latency     (Latency),
+      .ClaimLatency(ClaimLatency)
   ) u_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

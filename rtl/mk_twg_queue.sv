@@ -6,13 +6,15 @@
 // stay below Depth, so the storage never overflows. A shift register of valid
 // bits follows every accepted request through the generator and pushes its
 // word when the bit falls out, and a flush clears it together with the
-// storage. The consumer claims a queued word before it pops it, and avail_o
-// counts the queued words that are not claimed yet.
+// storage. The consumer claims a queued word before it pops it. avail_o is a
+// register that says a claim in this cycle finds an unclaimed word, so it
+// counts every earlier avail_o whose claim may still be on its way here.
 module mk_twg_queue
   import mk_pkg::*;
 #(
-    parameter int unsigned Depth   = 64,
-    parameter int unsigned Latency = 15
+    parameter int unsigned Depth        = 64,
+    parameter int unsigned Latency      = 15,
+    parameter int unsigned ClaimLatency = 1
 ) (
     input  logic  clk_i,
     input  logic  rst_ni,
@@ -66,7 +68,63 @@ module mk_twg_queue
     end
   end
 
-  assign avail_o = 32'(fifo_count) > 32'(claimed_q);
+  // Unclaimed words and the registered avail
+  // A claim arrives ClaimLatency cycles after the avail_o that allowed it, so
+  // each avail_o of those cycles is taken as a claim that is still coming.
+  // The late claim_i only picks between two compares of registers.
+  logic [CreditWidth-1:0] unclaimed_q;
+  logic [CreditWidth:0] unclaimed_push;
+  logic [CreditWidth:0] in_transit;
+  logic avail_q;
+  logic avail_if_claim, avail_if_none;
+
+  if (ClaimLatency == 0) begin : g_claim_now
+    assign in_transit = '0;
+  end else begin : g_claim_late
+    logic [ClaimLatency-1:0] offered;
+
+    if (ClaimLatency == 1) begin : g_one
+      assign offered = avail_q;
+    end else begin : g_more
+      logic [ClaimLatency-2:0] offered_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          offered_q <= '0;
+        end else begin
+          offered_q <= offered[ClaimLatency-2:0];
+        end
+      end
+
+      assign offered = {offered_q, avail_q};
+    end
+
+    always_comb begin
+      in_transit = '0;
+      for (int unsigned cycle = 0; cycle < ClaimLatency; cycle++) begin
+        in_transit += (CreditWidth + 1)'(offered[cycle]);
+      end
+    end
+  end
+
+  assign unclaimed_push = (CreditWidth + 1)'(unclaimed_q) + (CreditWidth + 1)'(push);
+  assign avail_if_none  = unclaimed_push > in_transit;
+  assign avail_if_claim = unclaimed_push > in_transit + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unclaimed_q <= '0;
+      avail_q     <= 1'b0;
+    end else if (flush_i) begin
+      unclaimed_q <= '0;
+      avail_q     <= 1'b0;
+    end else begin
+      unclaimed_q <= CreditWidth'(unclaimed_push - (CreditWidth + 1)'(claim_i));
+      avail_q     <= claim_i ? avail_if_claim : avail_if_none;
+    end
+  end
+
+  assign avail_o = avail_q;
 
   // Storage
   // verilator lint_off PINCONNECTEMPTY
@@ -97,7 +155,8 @@ module mk_twg_queue
   `MK_ASSERT_KNOWN(PopKnown, pop_i, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(FlushKnown, flush_i, clk_i, rst_ni)
   `MK_ASSERT(GeneratorInStep, push |-> gen_valid_i, clk_i, rst_ni)
-  `MK_ASSERT(ClaimAvailable, claim_i && !flush_i |-> avail_o, clk_i, rst_ni)
+  `MK_ASSERT(ClaimBacked, claim_i && !flush_i |-> unclaimed_q != '0, clk_i, rst_ni)
+  `MK_ASSERT(UnclaimedCount, 32'(unclaimed_q) + 32'(claimed_q) == 32'(fifo_count), clk_i, rst_ni)
   `MK_ASSERT(PopClaimed, pop |-> claimed_q != '0, clk_i, rst_ni)
   `MK_ASSERT(PopNotEmpty, pop |-> !fifo_empty, clk_i, rst_ni)
   `MK_ASSERT(NoOverflow, push |-> !fifo_full, clk_i, rst_ni)

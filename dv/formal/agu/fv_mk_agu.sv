@@ -215,7 +215,8 @@ module fv_mk_agu
     end
   end
 
-  // Twiddle factors, available only once requested
+  // Twiddle factors, available only once requested. The generator registers
+  // its claims, so the claim on its way is taken off the tokens.
   logic   tw_req_valid;
   logic   tw_claim;
   logic   tw_ld_req_valid;
@@ -274,7 +275,7 @@ module fv_mk_agu
       .tw_req_valid_o   (tw_req_valid),
       .tw_req_ready_i   (tw_req_ready_i),
       .tw_req_o         (),
-      .tw_avail_i       (tw_avail && tw_tokens_q != '0),
+      .tw_avail_i       (tw_avail && tw_tokens_q > count_t'(tw_claim)),
       .tw_claim_o       (tw_claim),
       .tw_pop_o         (),
       .ld_valid_i       (ld_valid),
@@ -289,7 +290,7 @@ module fv_mk_agu
       .tw_ld_req_valid_o(tw_ld_req_valid),
       .tw_ld_req_ready_i(tw_ld_req_ready_i),
       .tw_ld_req_o      (),
-      .tw_ld_avail_i    (tw_ld_avail && tw_ld_tokens_q != '0),
+      .tw_ld_avail_i    (tw_ld_avail && tw_ld_tokens_q > count_t'(tw_ld_claim)),
       .tw_ld_claim_o    (tw_ld_claim),
       .tw_ld_pop_o      (),
       .st_ready_i       (st_ready),

@@ -179,7 +179,8 @@ module fv_mk_agu_chunk
     end
   end
 
-  // Twiddle factors, available only once requested
+  // Twiddle factors, available only once requested. The generator registers
+  // its claims, so the claim on its way is taken off the tokens.
   logic   tw_req_valid;
   logic   tw_claim;
   count_t tw_tokens_q;
@@ -230,7 +231,7 @@ module fv_mk_agu_chunk
       .tw_req_valid_o   (tw_req_valid),
       .tw_req_ready_i   (tw_req_ready_i),
       .tw_req_o         (),
-      .tw_avail_i       (tw_avail_i && tw_tokens_q != '0),
+      .tw_avail_i       (tw_avail_i && tw_tokens_q > count_t'(tw_claim)),
       .tw_claim_o       (tw_claim),
       .tw_pop_o         (),
       .ld_valid_i       (ld_valid),

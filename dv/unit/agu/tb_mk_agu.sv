@@ -512,13 +512,14 @@ module tb_mk_agu;
       else if ($urandom % 128 == 0) tw_hold = $urandom_range(1, 80);
       if (room_hold > 0) room_hold--;
       else if ($urandom % 128 == 0) room_hold = $urandom_range(1, 60);
-      tw_avail = (ready > 0) && (tw_hold == 0);
+      // As in the generator, the claim allowed by the last avail may still be on its way
+      tw_avail = (ready - int'(tw_avail) > 0) && (tw_hold == 0);
       wb_room  = (room_hold == 0) && (reorder[0].size() <= 29) && (reorder[1].size() <= 29);
       if (!wb_room) room_low++;
       tw_req_ready = (tw_q.size() < TwDepth) && ($urandom % 8 != 0) && !req_stall;
       for (int d = 0; d < Agus; d++) begin
         int read_bank;
-        tw_ld_avail[d] = available(twl_q[d], twl_claimed[d], cycle) > 0;
+        tw_ld_avail[d] = available(twl_q[d], twl_claimed[d], cycle) - int'(tw_ld_avail[d]) > 0;
         tw_ld_req_ready[d] = (twl_q[d].size() < TwDepth) && ($urandom % 8 != 0);
         st_ready[d] = ($urandom % 4 != 0);
 

@@ -242,7 +242,9 @@ module tb_mk_agu_chunk;
   int claim_at[Agus][$];
   int requests_checked;
   int read_next;
-  logic claimed[Agus];
+  // Claims leave a register, so each is checked against the cycle before it
+  logic avail_last[Agus];
+  logic tl_last[Agus];
 
   function automatic req_fields_t fields_of(input tw_req_t req);
     return {
@@ -293,7 +295,9 @@ module tb_mk_agu_chunk;
           end
         end
         st_ready[d] = ($urandom % 4 != 0);
-        tw_avail[d] = tokens[d] > 0 && ($urandom % 4 != 0);
+        // The generator's avail counts the claim of the last avail as on its way
+        avail_last[d] = tw_avail[d];
+        tw_avail[d] = tokens[d] - int'(tw_avail[d]) > 0 && ($urandom % 4 != 0);
 
         // An abort flushes the switcher and stops the DMA
         abort[d] = abort_left[d] > 0;
@@ -392,11 +396,12 @@ module tb_mk_agu_chunk;
           end
         end
         if (tw_claim[d]) begin
-          check(tw_avail[d] && tokens[d] > 0, "claim without a factor");
-          check(final_mode || tl_valid[d], "claim apart from its load word");
-          tokens[d]--;
-          claim_at[d].push_back(cycle);
+          check(avail_last[d] && (tokens[d] > 0 || abort[d]), "claim without a factor");
+          check(final_mode || tl_last[d], "claim apart from its load word");
+          if (tokens[d] > 0) tokens[d]--;
+          claim_at[d].push_back(cycle - 1);
         end
+        tl_last[d] = tl_valid[d];
         if (tw_pop[d]) begin
           check(
               claim_at[d].size() != 0 && claim_at[d][0] + int'(final_mode ? 12 : BuStages) == cycle,
@@ -404,9 +409,8 @@ module tb_mk_agu_chunk;
           if (claim_at[d].size() != 0) void'(claim_at[d].pop_front());
         end
         // Words claimed before an abort still pop their factors as they drain
-        // A stage read follows its claim by one cycle
-        if (final_mode) check(rd_valid[d] == claimed[d], "stage read without its claim");
-        claimed[d] = tw_claim[d];
+        // A stage read leaves with its registered claim
+        if (final_mode) check(rd_valid[d] == tw_claim[d], "stage read without its claim");
 
         if (final_mode) begin
           if (wr_done[d]) begin
@@ -701,7 +705,8 @@ module tb_mk_agu_chunk;
       req_chunk[d] = -1;
       req_next[d] = 0;
       tokens[d] = 0;
-      claimed[d] = 1'b0;
+      avail_last[d] = 1'b0;
+      tl_last[d] = 1'b0;
     end
     final_mode = 1'b0;
     requests_checked = 0;
