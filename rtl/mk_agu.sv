@@ -104,11 +104,23 @@ module mk_agu
   count_t    b_expect_q;
   logic      b_finish;
 
-  assign cmd_ready_o = !a_active_q && !abort_i;
-  assign accept = cmd_valid_i && cmd_ready_o;
+  // The ready is the issue slot's next empty flag. The sequencer never offers a
+  // pass while its abort is raised, so the abort stays out of it.
+  logic      cmd_ready_q;
+
+  assign cmd_ready_o = cmd_ready_q;
+  assign accept = cmd_valid_i && cmd_ready_q;
   assign a_go = a_active_q && !b_active_q;
   assign a_run = a_go && !a_abort_q;
   assign a_stop = a_abort_q || abort_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_ready_q <= 1'b1;
+    end else begin
+      cmd_ready_q <= !accept && (!a_active_q || a_finish);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -168,36 +180,48 @@ module mk_agu
     end
   end
 
+  // Each bank, the parity of its location, has a register of its own
   logic rd_valid_q;
   logic rd_last_q;
+  loc_t rd_loc;
   loc_t rd_loc_q;
+  logic rd_bank_q;
   logic st_valid_q;
+  loc_t st_loc;
   loc_t st_loc_q;
+  logic st_bank_q;
+
+  assign rd_loc = apply_map(gray(count_q), a_cfg_q.bit_map, a_cfg_q.last_word);
+  assign st_loc = apply_map(count_q, a_cfg_q.bit_map, a_cfg_q.last_word);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_valid_q <= 1'b0;
       rd_last_q  <= 1'b0;
       rd_loc_q   <= '0;
+      rd_bank_q  <= 1'b0;
       st_valid_q <= 1'b0;
       st_loc_q   <= '0;
+      st_bank_q  <= 1'b0;
     end else begin
       rd_valid_q <= rd_issue;
       st_valid_q <= st_issue;
       if (rd_issue) begin
         rd_last_q <= count_last;
-        rd_loc_q  <= apply_map(gray(count_q), a_cfg_q.bit_map, a_cfg_q.last_word);
+        rd_loc_q  <= rd_loc;
+        rd_bank_q <= ^rd_loc;
       end
       if (st_issue) begin
-        st_loc_q <= apply_map(count_q, a_cfg_q.bit_map, a_cfg_q.last_word);
+        st_loc_q  <= st_loc;
+        st_bank_q <= ^st_loc;
       end
     end
   end
 
   assign rd_valid_o = rd_valid_q;
-  assign rd_loc_o   = '{bank: ^rd_loc_q, addr: spm_addr_t'(rd_loc_q >> 1)};
+  assign rd_loc_o   = '{bank: rd_bank_q, addr: spm_addr_t'(rd_loc_q >> 1)};
   assign st_valid_o = st_valid_q;
-  assign st_loc_o   = '{bank: ^st_loc_q, addr: spm_addr_t'(st_loc_q >> 1)};
+  assign st_loc_o   = '{bank: st_bank_q, addr: spm_addr_t'(st_loc_q >> 1)};
 
   // Datapath controls, loaded when a pass starts
   logic ctrl_writes_q;
@@ -437,6 +461,10 @@ module mk_agu
   `MK_ASSERT_INIT(DatapathCount, NumDatapaths == 1 || NumDatapaths == 2)
 
   `MK_ASSERT_HANDSHAKE(Cmd, cmd_valid_i, cmd_ready_o, cmd_i, clk_i, rst_ni)
+  `MK_ASSERT(CmdApartFromAbort, cmd_valid_i |-> !abort_i, clk_i, rst_ni)
+  `MK_ASSERT(CmdReadyWhenEmpty, cmd_ready_o == !a_active_q, clk_i, rst_ni)
+  `MK_ASSERT(ReadBankParity, rd_bank_q == ^rd_loc_q, clk_i, rst_ni)
+  `MK_ASSERT(StoreBankParity, st_bank_q == ^st_loc_q, clk_i, rst_ni)
   `MK_ASSERT(
       CmdSizeInRange,
       accept |-> 32'(cmd_i.log_n) >= MinLogN && 32'(cmd_i.log_n) <= MaxLogN && (cmd_i.log_n >= 5'd8 || cmd_i.log_n == 5'd4 || cmd_i.log_n == 5'd6),

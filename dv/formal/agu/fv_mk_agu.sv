@@ -171,8 +171,9 @@ module fv_mk_agu
     cmd.twist      = cmd_twist_i;
   end
 
+  // As the sequencer does, no pass is offered while the abort is high
   assign cmd_ready_o = !pend_q;
-  assign accept = pend_q && dut_ready;
+  assign accept = pend_q && !abort && dut_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -181,7 +182,7 @@ module fv_mk_agu
     end else if (!pend_q) begin
       pend_q     <= cmd_valid_i;
       pend_cmd_q <= cmd;
-    end else if (dut_ready) begin
+    end else if (accept) begin
       pend_q <= 1'b0;
     end
   end
@@ -258,7 +259,7 @@ module fv_mk_agu
   ) u_agu (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .cmd_valid_i      (pend_q),
+      .cmd_valid_i      (pend_q && !abort),
       .cmd_ready_o      (dut_ready),
       .cmd_i            (pend_cmd_q),
       .done_o           (dut_done),
@@ -603,6 +604,10 @@ module fv_mk_agu
       queue_forward_q[1] == (queue_cmd_q[1].xform inside {XformNttForward, XformNttInverse})));
   InvCountB :
   assert property (@(posedge clk_i) !rst_ni || (slot_a ? head_in_a || issued == 0 : issued <= words));
+  InvRegistered :
+  assert property (@(posedge clk_i) !rst_ni || (u_agu.cmd_ready_q == !slot_a
+      && u_agu.rd_bank_q == ^u_agu.rd_loc_q && u_agu.st_bank_q == ^u_agu.st_loc_q
+      && (!tw_claim || tw_tokens_q != '0) && (!tw_ld_claim || tw_ld_tokens_q != '0)));
   InvAbortA :
   assert property (@(posedge clk_i) !rst_ni || !(slot_a && !a_marked && u_agu.a_abort_q));
   InvAbortB :

@@ -127,8 +127,9 @@ module fv_mk_agu_chunk
     cmd.large_job.negacyclic = cmd_negacyclic_i;
   end
 
+  // As the sequencer does, no pass is offered while the abort is high
   assign cmd_ready_o = !pend_q;
-  assign accept = pend_q && dut_ready;
+  assign accept = pend_q && !abort_i && dut_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -137,7 +138,7 @@ module fv_mk_agu_chunk
     end else if (!pend_q) begin
       pend_q     <= cmd_valid_i;
       pend_cmd_q <= cmd;
-    end else if (dut_ready) begin
+    end else if (accept) begin
       pend_q <= 1'b0;
     end
   end
@@ -214,7 +215,7 @@ module fv_mk_agu_chunk
   ) u_agu (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .cmd_valid_i      (pend_q),
+      .cmd_valid_i      (pend_q && !abort_i),
       .cmd_ready_o      (dut_ready),
       .cmd_i            (pend_cmd_q),
       .done_o           (dut_done),
@@ -592,6 +593,9 @@ module fv_mk_agu_chunk
       && u_agu.a_lead_q == (Index == 0) && (!u_agu.a_start_q || issued == 0) && issued < words));
   InvCountB :
   assert property (@(posedge clk_i) !rst_ni || (slot_a ? head_in_a || issued == 0 : issued <= words));
+  InvRegistered :
+  assert property (@(posedge clk_i) !rst_ni || (u_agu.cmd_ready_q == !slot_a
+      && u_agu.st_bank_q == ^u_agu.st_loc_q && (!tw_claim || tw_tokens_q != '0)));
   InvAbort :
   assert property (@(posedge clk_i) !rst_ni || ((!slot_a || u_agu.a_abort_q == a_marked)
       && (!slot_b || u_agu.b_abort_q == queue_abort_q[0])));
