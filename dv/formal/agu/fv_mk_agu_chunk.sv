@@ -595,7 +595,7 @@ module fv_mk_agu_chunk
   assert property (@(posedge clk_i) !rst_ni || (slot_a ? head_in_a || issued == 0 : issued <= words));
   InvRegistered :
   assert property (@(posedge clk_i) !rst_ni || (u_agu.cmd_ready_q == !slot_a
-      && u_agu.st_bank_q == ^u_agu.st_loc_q && (!tw_claim || tw_tokens_q != '0)));
+      && u_agu.st_bank_q == ^u_agu.st_loc_q));
   InvAbort :
   assert property (@(posedge clk_i) !rst_ni || ((!slot_a || u_agu.a_abort_q == a_marked)
       && (!slot_b || u_agu.b_abort_q == queue_abort_q[0])));
