@@ -114,6 +114,19 @@ module mk_agu
   assign a_run = a_go && !a_abort_q;
   assign a_stop = a_abort_q || abort_i;
 
+  // Next state of the slots, for the load ready register
+  agu_pass_t a_cfg_d;
+  logic      a_active_d;
+  logic      a_abort_d;
+  logic      b_active_d;
+  logic      ld_go_d;
+
+  assign a_cfg_d    = accept ? decode_command(cmd_i, Leader) : a_cfg_q;
+  assign a_active_d = accept || (a_active_q && !a_finish);
+  assign a_abort_d  = a_active_q ? a_abort_q || (abort_i && b_active_q) : !accept && a_abort_q;
+  assign b_active_d = b_active_q ? !b_finish : a_finish;
+  assign ld_go_d    = a_active_d && !b_active_d && !a_abort_d && (a_cfg_d.op == AguLoad);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmd_ready_q <= 1'b1;
@@ -134,7 +147,7 @@ module mk_agu
       if (accept) begin
         a_active_q <= 1'b1;
         a_lead_q   <= Leader || cmd_i.solo;
-        a_cfg_q    <= decode_command(cmd_i, Leader);
+        a_cfg_q    <= a_cfg_d;
       end else if (a_finish) begin
         a_active_q <= 1'b0;
       end
@@ -264,6 +277,9 @@ module mk_agu
       .last_word_i      (a_cfg_q.load_last),
       .start_i          (a_start_q && (a_cfg_q.op == AguLoad)),
       .go_i             (a_run && (a_cfg_q.op == AguLoad)),
+      .go_next_i        (ld_go_d),
+      .twist_next_i     (a_cfg_d.twist),
+      .chunk_next_i     (a_cfg_d.chunk_load),
       .kill_i           (a_stop),
       .last_o           (ld_last),
       .busy_o           (ld_busy),

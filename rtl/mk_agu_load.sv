@@ -21,6 +21,10 @@ module mk_agu_load
     input  loc_t                      last_word_i,
     input  logic                      start_i,
     input  logic                      go_i,
+    // The pass and its kind in the next cycle, for the registered ready
+    input  logic                      go_next_i,
+    input  logic                      twist_next_i,
+    input  logic                      chunk_next_i,
     input  logic                      kill_i,
     output logic                      last_o,
     output logic                      busy_o,
@@ -48,7 +52,6 @@ module mk_agu_load
 
   localparam int unsigned Slots = LoadSlots;
   localparam int unsigned CountWidth = LocWidth + 1;
-  localparam int unsigned StagedWidth = $clog2(Slots + 1);
   localparam int unsigned TwistAmountWidth = $clog2(MaxLogNLimit);
 
   typedef logic [CountWidth-1:0] count_t;
@@ -65,40 +68,58 @@ module mk_agu_load
   assign run   = go_i && !kill_i;
   assign avail = chunk_i ? chunk_avail_i : tw_ld_avail_i;
 
-  // Staging registers, one per bank for plain loads and one per slot for twisted loads
-  logic  [      Slots-1:0] accept;
-  logic  [      Slots-1:0] slot_bank;
-  logic  [      Slots-1:0] entry_load;
-  logic  [      Slots-1:0] entry_from_one;
-  logic  [      Slots-1:0] staged_q;
-  logic  [      Slots-1:0] wr_valid_q;
-  loc_t  [      Slots-1:0] entry_loc_q;
-  word_t [      Slots-1:0] entry_data_q;
-  logic                    head;
-  logic                    send;
-  logic  [StagedWidth-1:0] staged_count;
+  // Staging registers, one per bank for plain loads and one per slot for twisted loads.
+  // A chunk word goes to the free entry and carries its arrival count as its
+  // location, so the oldest word is always the lowest.
+  logic              ready_q;
+  logic  [Slots-1:0] taken;
+  logic  [Slots-1:0] accept;
+  logic  [Slots-1:0] staged_d;
+  loc_t              arrived_q;
+  loc_t              arrived;
+  logic  [Slots-1:0] slot_bank;
+  logic  [Slots-1:0] entry_load;
+  logic  [Slots-1:0] entry_from_one;
+  logic  [Slots-1:0] staged_q;
+  logic  [Slots-1:0] wr_valid_q;
+  loc_t  [Slots-1:0] entry_loc_q;
+  word_t [Slots-1:0] entry_data_q;
+  logic              head;
+  logic              send;
 
   for (genvar s = 0; s < Slots; s++) begin : g_slot
     assign slot_bank[s] = ^ld_index_i[s];
   end
 
-  assign accept = ld_valid_i & {Slots{ld_ready_o}} & (chunk_i ? Slots'(1) : '1);
+  // Words taken while the abort arrives are dropped with the pass
+  assign taken  = ld_valid_i & {Slots{ready_q}} & (chunk_i ? Slots'(1) : '1);
+  assign accept = taken & {Slots{run}};
 
   for (genvar e = 0; e < Slots; e++) begin : g_entry
+    logic plain_load;
+
+    assign plain_load = (accept[0] && (slot_bank[0] == 1'(e)))
+                     || (accept[1] && (slot_bank[1] == 1'(e)));
+
     if (e == 0) begin : g_plain_zero
       assign entry_from_one[e] = plain ? accept[1] && (slot_bank[1] == 1'b0) : 1'b0;
+      assign entry_load[e] = plain ? plain_load : chunk_i ? accept[0] && !staged_q[0] : accept[e];
     end else begin : g_plain_one
-      assign entry_from_one[e] = plain ? !(accept[0] && slot_bank[0]) : 1'b1;
+      assign entry_from_one[e] = plain ? !(accept[0] && slot_bank[0]) : !chunk_i;
+      assign entry_load[e] = plain ? plain_load : chunk_i ? accept[0] && staged_q[0] : accept[e];
     end
-    assign entry_load[e] = plain ? (accept[0] && (slot_bank[0] == 1'(e)))
-                                 || (accept[1] && (slot_bank[1] == 1'(e))) : accept[e];
 
     always_ff @(posedge clk_i) begin
       if (entry_load[e]) begin
-        entry_loc_q[e]  <= entry_from_one[e] ? ld_index_i[1] : ld_index_i[0];
+        entry_loc_q[e]  <= chunk_i ? arrived : entry_from_one[e] ? ld_index_i[1] : ld_index_i[0];
         entry_data_q[e] <= entry_from_one[e] ? ld_data_i[1] : ld_data_i[0];
       end
     end
+
+    assign staged_d[e] = !kill_i && ((staged_q[e] && !(send && head == 1'(e)))
+                       || (!plain && entry_load[e]));
+
+    `MK_ASSERT(EntryFree, !plain && entry_load[e] |-> !staged_q[e], clk_i, rst_ni)
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -106,11 +127,7 @@ module mk_agu_load
         staged_q[e]   <= 1'b0;
       end else begin
         wr_valid_q[e] <= plain && entry_load[e];
-        if (kill_i) begin
-          staged_q[e] <= 1'b0;
-        end else begin
-          staged_q[e] <= (staged_q[e] && !(send && head == 1'(e))) || (!plain && accept[e]);
-        end
+        staged_q[e]   <= staged_d[e];
       end
     end
 
@@ -119,10 +136,27 @@ module mk_agu_load
     assign ld_wr_data_o[e]  = entry_data_q[e];
   end
 
-  assign staged_count = StagedWidth'(staged_q[0]) + StagedWidth'(staged_q[1]);
   assign head = !(staged_q[0] && (!staged_q[1] || entry_loc_q[0] < entry_loc_q[1]));
   assign send = run && (|staged_q) && avail;
-  assign ld_ready_o = run && (plain || staged_count == '0 || (staged_count == StagedWidth'(1) && avail));
+
+  // Load ready
+  // The ready is a register, so it cannot know whether a staged word goes
+  // out next cycle. A twisted load therefore takes a pair only into empty
+  // staging, and a chunk load takes its one word while an entry is free.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q   <= 1'b0;
+      arrived_q <= '0;
+    end else begin
+      ready_q <= go_next_i && ((!twist_next_i && !chunk_next_i)
+               || (twist_next_i ? staged_d == '0 : !(&staged_d)));
+      arrived_q <= arrived + loc_t'(accept[0] && chunk_i);
+    end
+  end
+
+  assign arrived = start_i ? '0 : arrived_q;
+
+  assign ld_ready_o = ready_q;
 
   // Rows sent, the tag of a chunk load word
   loc_t order_q;
@@ -173,8 +207,8 @@ module mk_agu_load
   assign done_base = start_i ? '0 : done_q;
   assign done_one  = done_base + count_t'(1);
   assign done_two  = done_base + count_t'(2);
-  assign take_one  = plain ? ^ld_valid_i : (|staged_q) && avail;
-  assign take_two  = plain && (&ld_valid_i);
+  assign take_one  = plain ? ^taken : (|staged_q) && avail;
+  assign take_two  = plain && (&taken);
   assign done_next = !run ? done_base : take_two ? done_two : take_one ? done_one : done_base;
   assign last_o    = go_i && (take_two ? done_two == words : take_one && done_one == words);
 
@@ -285,5 +319,9 @@ module mk_agu_load
   `MK_ASSERT(ChunkNotTwisted, !(chunk_i && twist_i), clk_i, rst_ni)
   `MK_ASSERT(ClaimOnlyAvailable, tw_ld_claim_o |-> $past(tw_ld_avail_i), clk_i, rst_ni)
   `MK_ASSERT(NoLoadWhileStopped, !run |-> accept == '0 && !send, clk_i, rst_ni)
+  `MK_ASSERT(ReadyOnlyRunning, ld_ready_o |-> go_i, clk_i, rst_ni)
+  `MK_ASSERT(ReadyFollowsState,
+             ld_ready_o == (go_i && (plain || (twist_i ? staged_q == '0 : !(&staged_q)))), clk_i,
+             rst_ni)
 
 endmodule

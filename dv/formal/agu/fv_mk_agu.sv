@@ -606,7 +606,10 @@ module fv_mk_agu
   assert property (@(posedge clk_i) !rst_ni || (slot_a ? head_in_a || issued == 0 : issued <= words));
   InvRegistered :
   assert property (@(posedge clk_i) !rst_ni || (u_agu.cmd_ready_q == !slot_a
-      && u_agu.rd_bank_q == ^u_agu.rd_loc_q && u_agu.st_bank_q == ^u_agu.st_loc_q));
+      && u_agu.rd_bank_q == ^u_agu.rd_loc_q && u_agu.st_bank_q == ^u_agu.st_loc_q
+      && u_agu.u_load.ready_q == (u_agu.u_load.go_i && (!u_agu.u_load.twist_i
+      && !u_agu.u_load.chunk_i || (u_agu.u_load.twist_i ? u_agu.u_load.staged_q == '0
+      : !(&u_agu.u_load.staged_q))))));
   InvAbortA :
   assert property (@(posedge clk_i) !rst_ni || !(slot_a && !a_marked && u_agu.a_abort_q));
   InvAbortB :

@@ -577,6 +577,23 @@ module fv_mk_agu_chunk
     end
   end
 
+  // A chunk word's entry holds its arrival count, the oldest one first
+  logic chunk_order_ok;
+
+  always_comb begin
+    int first;
+    first = (u_agu.u_load.staged_q == 2'b10 || u_agu.u_load.staged_q == 2'b11
+        && u_agu.u_load.entry_loc_q[1] < u_agu.u_load.entry_loc_q[0]) ? 1 : 0;
+    chunk_order_ok = 32'(u_agu.u_load.arrived_q) ==
+        load_done + 32'($countones(u_agu.u_load.staged_q));
+    for (int e = 0; e < 2; e++) begin
+      if (u_agu.u_load.staged_q[e]
+          && 32'(u_agu.u_load.entry_loc_q[e]) != load_done + ((e == first) ? 0 : 1)) begin
+        chunk_order_ok = 1'b0;
+      end
+    end
+  end
+
   InvPasses :
   assert property (@(posedge clk_i) !rst_ni || (32'(queue_count_q) == 32'(slot_a) + 32'(slot_b)
       + 32'(slot_done) && !(slot_b && slot_done)));
@@ -595,7 +612,10 @@ module fv_mk_agu_chunk
   assert property (@(posedge clk_i) !rst_ni || (slot_a ? head_in_a || issued == 0 : issued <= words));
   InvRegistered :
   assert property (@(posedge clk_i) !rst_ni || (u_agu.cmd_ready_q == !slot_a
-      && u_agu.st_bank_q == ^u_agu.st_loc_q));
+      && u_agu.st_bank_q == ^u_agu.st_loc_q
+      && u_agu.u_load.ready_q == (u_agu.u_load.go_i && (!u_agu.u_load.twist_i
+      && !u_agu.u_load.chunk_i || (u_agu.u_load.twist_i ? u_agu.u_load.staged_q == '0
+      : !(&u_agu.u_load.staged_q))))));
   InvAbort :
   assert property (@(posedge clk_i) !rst_ni || ((!slot_a || u_agu.a_abort_q == a_marked)
       && (!slot_b || u_agu.b_abort_q == queue_abort_q[0])));
@@ -627,13 +647,18 @@ module fv_mk_agu_chunk
       && (head_chunk_load && !slot_done || u_agu.line_busy_q == '0)));
   InvStaged :
   assert property (@(posedge clk_i) !rst_ni || u_agu.u_load.staged_q == '0 || (slot_a && head_in_a
-      && !a_marked && head_chunk_load && !u_agu.a_start_q && !u_agu.u_load.staged_q[1]));
+      && !a_marked && head_chunk_load && !u_agu.a_start_q));
+  InvChunkArrivals :
+  assert property (@(posedge clk_i) !rst_ni || !(slot_a && !u_agu.a_start_q
+      && u_agu.a_cfg_q.op == AguLoad && u_agu.u_load.chunk_i) || chunk_order_ok);
   InvLoadSource :
   assert property (@(posedge clk_i) !rst_ni || (ld_next_q <= ld_words_q && (!(slot_a
       && a_cmd.op == AguLoad) || ld_words_q == load_words(
       a_cmd
-  ) && ld_single_q == (a_cmd.chunk.pass != ChunkCarry) && 32'(ld_next_q) == load_done +
-      32'(u_agu.u_load.staged_q[0]) && (head_in_a || load_done == 0) && load_done < 32'(load_words(
+  ) && ld_single_q == (a_cmd.chunk.pass != ChunkCarry) &&
+      32'(ld_next_q) == load_done + 32'($countones(
+      u_agu.u_load.staged_q
+  )) && (head_in_a || load_done == 0) && load_done < 32'(load_words(
       a_cmd
   )) && (a_cmd.chunk.pass == ChunkCarry || u_agu.a_start_q ||
          load_done == 32'(u_agu.u_load.order_q)))));
