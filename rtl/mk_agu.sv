@@ -104,11 +104,36 @@ module mk_agu
   count_t    b_expect_q;
   logic      b_finish;
 
-  assign cmd_ready_o = !a_active_q && !abort_i;
-  assign accept = cmd_valid_i && cmd_ready_o;
+  // The ready is the issue slot's next empty flag. The sequencer never offers a
+  // pass while its abort is raised, so the abort stays out of it.
+  logic      cmd_ready_q;
+
+  assign cmd_ready_o = cmd_ready_q;
+  assign accept = cmd_valid_i && cmd_ready_q;
   assign a_go = a_active_q && !b_active_q;
   assign a_run = a_go && !a_abort_q;
   assign a_stop = a_abort_q || abort_i;
+
+  // Next state of the slots, for the load ready register
+  agu_pass_t a_cfg_d;
+  logic      a_active_d;
+  logic      a_abort_d;
+  logic      b_active_d;
+  logic      ld_go_d;
+
+  assign a_cfg_d    = accept ? decode_command(cmd_i, Leader) : a_cfg_q;
+  assign a_active_d = accept || (a_active_q && !a_finish);
+  assign a_abort_d  = a_active_q ? a_abort_q || (abort_i && b_active_q) : !accept && a_abort_q;
+  assign b_active_d = b_active_q ? !b_finish : a_finish;
+  assign ld_go_d    = a_active_d && !b_active_d && !a_abort_d && (a_cfg_d.op == AguLoad);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_ready_q <= 1'b1;
+    end else begin
+      cmd_ready_q <= !accept && (!a_active_q || a_finish);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -122,7 +147,7 @@ module mk_agu
       if (accept) begin
         a_active_q <= 1'b1;
         a_lead_q   <= Leader || cmd_i.solo;
-        a_cfg_q    <= decode_command(cmd_i, Leader);
+        a_cfg_q    <= a_cfg_d;
       end else if (a_finish) begin
         a_active_q <= 1'b0;
       end
@@ -168,36 +193,48 @@ module mk_agu
     end
   end
 
+  // Each bank, the parity of its location, has a register of its own
   logic rd_valid_q;
   logic rd_last_q;
+  loc_t rd_loc;
   loc_t rd_loc_q;
+  logic rd_bank_q;
   logic st_valid_q;
+  loc_t st_loc;
   loc_t st_loc_q;
+  logic st_bank_q;
+
+  assign rd_loc = apply_map(gray(count_q), a_cfg_q.bit_map, a_cfg_q.last_word);
+  assign st_loc = apply_map(count_q, a_cfg_q.bit_map, a_cfg_q.last_word);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_valid_q <= 1'b0;
       rd_last_q  <= 1'b0;
       rd_loc_q   <= '0;
+      rd_bank_q  <= 1'b0;
       st_valid_q <= 1'b0;
       st_loc_q   <= '0;
+      st_bank_q  <= 1'b0;
     end else begin
       rd_valid_q <= rd_issue;
       st_valid_q <= st_issue;
       if (rd_issue) begin
         rd_last_q <= count_last;
-        rd_loc_q  <= apply_map(gray(count_q), a_cfg_q.bit_map, a_cfg_q.last_word);
+        rd_loc_q  <= rd_loc;
+        rd_bank_q <= ^rd_loc;
       end
       if (st_issue) begin
-        st_loc_q <= apply_map(count_q, a_cfg_q.bit_map, a_cfg_q.last_word);
+        st_loc_q  <= st_loc;
+        st_bank_q <= ^st_loc;
       end
     end
   end
 
   assign rd_valid_o = rd_valid_q;
-  assign rd_loc_o   = '{bank: ^rd_loc_q, addr: spm_addr_t'(rd_loc_q >> 1)};
+  assign rd_loc_o   = '{bank: rd_bank_q, addr: spm_addr_t'(rd_loc_q >> 1)};
   assign st_valid_o = st_valid_q;
-  assign st_loc_o   = '{bank: ^st_loc_q, addr: spm_addr_t'(st_loc_q >> 1)};
+  assign st_loc_o   = '{bank: st_bank_q, addr: spm_addr_t'(st_loc_q >> 1)};
 
   // Datapath controls, loaded when a pass starts
   logic ctrl_writes_q;
@@ -240,6 +277,9 @@ module mk_agu
       .last_word_i      (a_cfg_q.load_last),
       .start_i          (a_start_q && (a_cfg_q.op == AguLoad)),
       .go_i             (a_run && (a_cfg_q.op == AguLoad)),
+      .go_next_i        (ld_go_d),
+      .twist_next_i     (a_cfg_d.twist),
+      .chunk_next_i     (a_cfg_d.chunk_load),
       .kill_i           (a_stop),
       .last_o           (ld_last),
       .busy_o           (ld_busy),
@@ -328,7 +368,19 @@ module mk_agu
       .tw_req_o      (tw_req_o)
   );
 
-  assign tw_claim_o = (rd_issue && stage_factor) || chunk_claim;
+  // The claim leaves a register, and the generator's avail_o counts it as on
+  // its way for that cycle
+  logic tw_claim_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tw_claim_q <= 1'b0;
+    end else begin
+      tw_claim_q <= (rd_issue && stage_factor) || chunk_claim;
+    end
+  end
+
+  assign tw_claim_o = tw_claim_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -425,6 +477,10 @@ module mk_agu
   `MK_ASSERT_INIT(DatapathCount, NumDatapaths == 1 || NumDatapaths == 2)
 
   `MK_ASSERT_HANDSHAKE(Cmd, cmd_valid_i, cmd_ready_o, cmd_i, clk_i, rst_ni)
+  `MK_ASSERT(CmdApartFromAbort, cmd_valid_i |-> !abort_i, clk_i, rst_ni)
+  `MK_ASSERT(CmdReadyWhenEmpty, cmd_ready_o == !a_active_q, clk_i, rst_ni)
+  `MK_ASSERT(ReadBankParity, rd_bank_q == ^rd_loc_q, clk_i, rst_ni)
+  `MK_ASSERT(StoreBankParity, st_bank_q == ^st_loc_q, clk_i, rst_ni)
   `MK_ASSERT(
       CmdSizeInRange,
       accept |-> 32'(cmd_i.log_n) >= MinLogN && 32'(cmd_i.log_n) <= MaxLogN && (cmd_i.log_n >= 5'd8 || cmd_i.log_n == 5'd4 || cmd_i.log_n == 5'd6),
@@ -453,7 +509,7 @@ module mk_agu
   `MK_ASSERT(LoadsApartFromReads, |ld_wr_valid_o |-> !rd_valid_o && !st_valid_o, clk_i, rst_ni)
   `MK_ASSERT(LoadsApartFromStages, tl_valid_o |-> !(|line_busy_q[LoadTap-1:0]), clk_i, rst_ni)
   `MK_ASSERT(StoreAfterReady, st_valid_o |-> $past(st_ready_i), clk_i, rst_ni)
-  `MK_ASSERT(ClaimOnlyAvailable, tw_claim_o |-> tw_avail_i, clk_i, rst_ni)
+  `MK_ASSERT(ClaimOnlyAvailable, tw_claim_o |-> $past(tw_avail_i), clk_i, rst_ni)
   `MK_ASSERT(ChunkPopApart, chunk_claim |-> !pop_q[LoadTap-1], clk_i, rst_ni)
   `MK_ASSERT(ReadOnlyWithRoom, rd_valid_o |-> $past(wb_room_i), clk_i, rst_ni)
   `MK_ASSERT(WritesWithinPass, wr_count_q <= b_expect_q || !b_active_q || b_abort_q, clk_i, rst_ni)

@@ -171,8 +171,9 @@ module fv_mk_agu
     cmd.twist      = cmd_twist_i;
   end
 
+  // As the sequencer does, no pass is offered while the abort is high
   assign cmd_ready_o = !pend_q;
-  assign accept = pend_q && dut_ready;
+  assign accept = pend_q && !abort && dut_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -181,7 +182,7 @@ module fv_mk_agu
     end else if (!pend_q) begin
       pend_q     <= cmd_valid_i;
       pend_cmd_q <= cmd;
-    end else if (dut_ready) begin
+    end else if (accept) begin
       pend_q <= 1'b0;
     end
   end
@@ -215,7 +216,8 @@ module fv_mk_agu
     end
   end
 
-  // Twiddle factors, available only once requested
+  // Twiddle factors, available only once requested. The generator registers
+  // its claims, so the claim on its way is taken off the tokens.
   logic   tw_req_valid;
   logic   tw_claim;
   logic   tw_ld_req_valid;
@@ -257,7 +259,7 @@ module fv_mk_agu
   ) u_agu (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .cmd_valid_i      (pend_q),
+      .cmd_valid_i      (pend_q && !abort),
       .cmd_ready_o      (dut_ready),
       .cmd_i            (pend_cmd_q),
       .done_o           (dut_done),
@@ -274,7 +276,7 @@ module fv_mk_agu
       .tw_req_valid_o   (tw_req_valid),
       .tw_req_ready_i   (tw_req_ready_i),
       .tw_req_o         (),
-      .tw_avail_i       (tw_avail && tw_tokens_q != '0),
+      .tw_avail_i       (tw_avail && tw_tokens_q > count_t'(tw_claim)),
       .tw_claim_o       (tw_claim),
       .tw_pop_o         (),
       .ld_valid_i       (ld_valid),
@@ -289,7 +291,7 @@ module fv_mk_agu
       .tw_ld_req_valid_o(tw_ld_req_valid),
       .tw_ld_req_ready_i(tw_ld_req_ready_i),
       .tw_ld_req_o      (),
-      .tw_ld_avail_i    (tw_ld_avail && tw_ld_tokens_q != '0),
+      .tw_ld_avail_i    (tw_ld_avail && tw_ld_tokens_q > count_t'(tw_ld_claim)),
       .tw_ld_claim_o    (tw_ld_claim),
       .tw_ld_pop_o      (),
       .st_ready_i       (st_ready),
@@ -602,6 +604,12 @@ module fv_mk_agu
       queue_forward_q[1] == (queue_cmd_q[1].xform inside {XformNttForward, XformNttInverse})));
   InvCountB :
   assert property (@(posedge clk_i) !rst_ni || (slot_a ? head_in_a || issued == 0 : issued <= words));
+  InvRegistered :
+  assert property (@(posedge clk_i) !rst_ni || (u_agu.cmd_ready_q == !slot_a
+      && u_agu.rd_bank_q == ^u_agu.rd_loc_q && u_agu.st_bank_q == ^u_agu.st_loc_q
+      && u_agu.u_load.ready_q == (u_agu.u_load.go_i && (!u_agu.u_load.twist_i
+      && !u_agu.u_load.chunk_i || (u_agu.u_load.twist_i ? u_agu.u_load.staged_q == '0
+      : !(&u_agu.u_load.staged_q))))));
   InvAbortA :
   assert property (@(posedge clk_i) !rst_ni || !(slot_a && !a_marked && u_agu.a_abort_q));
   InvAbortB :

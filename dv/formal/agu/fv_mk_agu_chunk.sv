@@ -127,8 +127,9 @@ module fv_mk_agu_chunk
     cmd.large_job.negacyclic = cmd_negacyclic_i;
   end
 
+  // As the sequencer does, no pass is offered while the abort is high
   assign cmd_ready_o = !pend_q;
-  assign accept = pend_q && dut_ready;
+  assign accept = pend_q && !abort_i && dut_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -137,7 +138,7 @@ module fv_mk_agu_chunk
     end else if (!pend_q) begin
       pend_q     <= cmd_valid_i;
       pend_cmd_q <= cmd;
-    end else if (dut_ready) begin
+    end else if (accept) begin
       pend_q <= 1'b0;
     end
   end
@@ -179,7 +180,8 @@ module fv_mk_agu_chunk
     end
   end
 
-  // Twiddle factors, available only once requested
+  // Twiddle factors, available only once requested. The generator registers
+  // its claims, so the claim on its way is taken off the tokens.
   logic   tw_req_valid;
   logic   tw_claim;
   count_t tw_tokens_q;
@@ -213,7 +215,7 @@ module fv_mk_agu_chunk
   ) u_agu (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .cmd_valid_i      (pend_q),
+      .cmd_valid_i      (pend_q && !abort_i),
       .cmd_ready_o      (dut_ready),
       .cmd_i            (pend_cmd_q),
       .done_o           (dut_done),
@@ -230,7 +232,7 @@ module fv_mk_agu_chunk
       .tw_req_valid_o   (tw_req_valid),
       .tw_req_ready_i   (tw_req_ready_i),
       .tw_req_o         (),
-      .tw_avail_i       (tw_avail_i && tw_tokens_q != '0),
+      .tw_avail_i       (tw_avail_i && tw_tokens_q > count_t'(tw_claim)),
       .tw_claim_o       (tw_claim),
       .tw_pop_o         (),
       .ld_valid_i       (ld_valid),
@@ -575,6 +577,23 @@ module fv_mk_agu_chunk
     end
   end
 
+  // A chunk word's entry holds its arrival count, the oldest one first
+  logic chunk_order_ok;
+
+  always_comb begin
+    int first;
+    first = (u_agu.u_load.staged_q == 2'b10 || u_agu.u_load.staged_q == 2'b11
+        && u_agu.u_load.entry_loc_q[1] < u_agu.u_load.entry_loc_q[0]) ? 1 : 0;
+    chunk_order_ok = 32'(u_agu.u_load.arrived_q) ==
+        load_done + 32'($countones(u_agu.u_load.staged_q));
+    for (int e = 0; e < 2; e++) begin
+      if (u_agu.u_load.staged_q[e]
+          && 32'(u_agu.u_load.entry_loc_q[e]) != load_done + ((e == first) ? 0 : 1)) begin
+        chunk_order_ok = 1'b0;
+      end
+    end
+  end
+
   InvPasses :
   assert property (@(posedge clk_i) !rst_ni || (32'(queue_count_q) == 32'(slot_a) + 32'(slot_b)
       + 32'(slot_done) && !(slot_b && slot_done)));
@@ -591,6 +610,12 @@ module fv_mk_agu_chunk
       && u_agu.a_lead_q == (Index == 0) && (!u_agu.a_start_q || issued == 0) && issued < words));
   InvCountB :
   assert property (@(posedge clk_i) !rst_ni || (slot_a ? head_in_a || issued == 0 : issued <= words));
+  InvRegistered :
+  assert property (@(posedge clk_i) !rst_ni || (u_agu.cmd_ready_q == !slot_a
+      && u_agu.st_bank_q == ^u_agu.st_loc_q
+      && u_agu.u_load.ready_q == (u_agu.u_load.go_i && (!u_agu.u_load.twist_i
+      && !u_agu.u_load.chunk_i || (u_agu.u_load.twist_i ? u_agu.u_load.staged_q == '0
+      : !(&u_agu.u_load.staged_q))))));
   InvAbort :
   assert property (@(posedge clk_i) !rst_ni || ((!slot_a || u_agu.a_abort_q == a_marked)
       && (!slot_b || u_agu.b_abort_q == queue_abort_q[0])));
@@ -622,13 +647,18 @@ module fv_mk_agu_chunk
       && (head_chunk_load && !slot_done || u_agu.line_busy_q == '0)));
   InvStaged :
   assert property (@(posedge clk_i) !rst_ni || u_agu.u_load.staged_q == '0 || (slot_a && head_in_a
-      && !a_marked && head_chunk_load && !u_agu.a_start_q && !u_agu.u_load.staged_q[1]));
+      && !a_marked && head_chunk_load && !u_agu.a_start_q));
+  InvChunkArrivals :
+  assert property (@(posedge clk_i) !rst_ni || !(slot_a && !u_agu.a_start_q
+      && u_agu.a_cfg_q.op == AguLoad && u_agu.u_load.chunk_i) || chunk_order_ok);
   InvLoadSource :
   assert property (@(posedge clk_i) !rst_ni || (ld_next_q <= ld_words_q && (!(slot_a
       && a_cmd.op == AguLoad) || ld_words_q == load_words(
       a_cmd
-  ) && ld_single_q == (a_cmd.chunk.pass != ChunkCarry) && 32'(ld_next_q) == load_done +
-      32'(u_agu.u_load.staged_q[0]) && (head_in_a || load_done == 0) && load_done < 32'(load_words(
+  ) && ld_single_q == (a_cmd.chunk.pass != ChunkCarry) &&
+      32'(ld_next_q) == load_done + 32'($countones(
+      u_agu.u_load.staged_q
+  )) && (head_in_a || load_done == 0) && load_done < 32'(load_words(
       a_cmd
   )) && (a_cmd.chunk.pass == ChunkCarry || u_agu.a_start_q ||
          load_done == 32'(u_agu.u_load.order_q)))));

@@ -67,8 +67,9 @@ module fv_backlog
     cmd.twist      = cmd_twist_i;
   end
 
+  // As the sequencer does, no pass is offered while the abort is high
   assign cmd_ready_o = !pend_q;
-  assign accept = pend_q && dut_ready;
+  assign accept = pend_q && !abort_i && dut_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -77,7 +78,7 @@ module fv_backlog
     end else if (!pend_q) begin
       pend_q     <= cmd_valid_i;
       pend_cmd_q <= cmd;
-    end else if (dut_ready) begin
+    end else if (accept) begin
       pend_q <= 1'b0;
     end
   end
@@ -111,7 +112,8 @@ module fv_backlog
     end
   end
 
-  // Twiddle factors, available only once requested
+  // Twiddle factors, available only once requested. The generator registers
+  // its claims, so the claim on its way is taken off the tokens.
   logic   tw_req_valid;
   logic   tw_claim;
   logic   tw_ld_req_valid;
@@ -151,7 +153,7 @@ module fv_backlog
   ) u_agu (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .cmd_valid_i      (pend_q),
+      .cmd_valid_i      (pend_q && !abort_i),
       .cmd_ready_o      (dut_ready),
       .cmd_i            (pend_cmd_q),
       .done_o           (done_o),
@@ -168,7 +170,7 @@ module fv_backlog
       .tw_req_valid_o   (tw_req_valid),
       .tw_req_ready_i   (tw_req_ready_i),
       .tw_req_o         (),
-      .tw_avail_i       (tw_avail_i && tw_tokens_q != '0),
+      .tw_avail_i       (tw_avail_i && tw_tokens_q > count_t'(tw_claim)),
       .tw_claim_o       (tw_claim),
       .tw_pop_o         (),
       .ld_valid_i       (ld_valid),
@@ -183,7 +185,7 @@ module fv_backlog
       .tw_ld_req_valid_o(tw_ld_req_valid),
       .tw_ld_req_ready_i(tw_ld_req_ready_i),
       .tw_ld_req_o      (),
-      .tw_ld_avail_i    (tw_ld_avail_i && tw_ld_tokens_q != '0),
+      .tw_ld_avail_i    (tw_ld_avail_i && tw_ld_tokens_q > count_t'(tw_ld_claim)),
       .tw_ld_claim_o    (tw_ld_claim),
       .tw_ld_pop_o      (),
       .st_ready_i       (st_ready_i),
