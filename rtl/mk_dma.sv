@@ -109,7 +109,7 @@ module mk_dma
   // Load control to read engine and unpackers
   logic [MaxDatapaths-1:0] round_req, round_active, round_gnt;
   logic [MaxDatapaths-1:0] chunk_open, chunk_behind_q;
-  logic [MaxDatapaths-1:0] burst_valid, burst_ready;
+  logic [MaxDatapaths-1:0] burst_valid, burst_ready, burst_last;
   logic [MaxDatapaths-1:0][BeatAddrWidth-1:0] burst_beat;
   logic [MaxDatapaths-1:0][BurstLenWidth-1:0] burst_len;
   logic [MaxDatapaths-1:0][ LaneIdxWidth-1:0] burst_lane;
@@ -170,6 +170,7 @@ module mk_dma
       .burst_len_i     (burst_len),
       .burst_lane_i    (burst_lane),
       .burst_addr_i    (burst_addr),
+      .burst_last_i    (burst_last),
       .load_end_i      (load_done_o),
       .read_error_o    (read_error),
       .drained_o       (drained),
@@ -249,6 +250,7 @@ module mk_dma
         .burst_len_o          (burst_len[s]),
         .burst_lane_o         (burst_lane[s]),
         .burst_addr_o         (burst_addr[s]),
+        .burst_last_o         (burst_last[s]),
         .read_error_i         (read_error[s]),
         .drained_i            (drained[s]),
         .unpack_finished_i    (unpack_finished[s]),

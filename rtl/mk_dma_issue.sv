@@ -69,6 +69,7 @@ module mk_dma_issue
     output logic [BurstLenWidth-1:0] burst_len_o,
     output logic [ LaneIdxWidth-1:0] burst_lane_o,
     output logic [SlotAddrWidth-1:0] burst_addr_o,
+    output logic                     burst_last_o,
 
     // Events
     input logic read_error_i,
@@ -138,6 +139,7 @@ module mk_dma_issue
   logic [TotalWidth-1:0] remaining_q;
 
   logic plan_done;
+  logic plan_clear_q, plan_start_q;
   logic stop;
   logic accept;
   logic chunk_load;
@@ -401,27 +403,35 @@ module mk_dma_issue
       (select && last_lane && !lane_has_beats) || (walk_done_q && !out_valid_q));
   assign round_reset = (state_q == LoadPlan) || round_end;
 
+  logic out_valid_d;
+
+  always_comb begin
+    out_valid_d = out_valid_q;
+    if (round_reset || stop) begin
+      out_valid_d = 1'b0;
+    end else if (select && lane_has_beats) begin
+      out_valid_d = 1'b1;
+    end else if (burst_fire) begin
+      out_valid_d = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_lane_q <= '0;
       walk_done_q  <= 1'b0;
       out_valid_q  <= 1'b0;
-    end else if (round_reset || stop) begin
-      issue_lane_q <= '0;
-      walk_done_q  <= 1'b0;
-      out_valid_q  <= 1'b0;
     end else begin
-      if (select && lane_end) begin
+      out_valid_q <= out_valid_d;
+      if (round_reset || stop) begin
+        issue_lane_q <= '0;
+        walk_done_q  <= 1'b0;
+      end else if (select && lane_end) begin
         if (last_lane) begin
           walk_done_q <= 1'b1;
         end else begin
           issue_lane_q <= issue_lane_q + 1'b1;
         end
-      end
-      if (select && lane_has_beats) begin
-        out_valid_q <= 1'b1;
-      end else if (burst_fire) begin
-        out_valid_q <= 1'b0;
       end
     end
   end
@@ -440,8 +450,20 @@ module mk_dma_issue
     end
   end
 
-  // Output stage
-  assign burst_valid_o = (state_q == LoadIssue) && out_valid_q && !stop;
+  // Output stage. The burst valid is a copy of the state, output and stop flags taken from their
+  // next values, so it leaves a register on the same cycle as the decode it replaces.
+  logic burst_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_valid_q <= 1'b0;
+    end else begin
+      burst_valid_q <= (state_d == LoadIssue) && out_valid_d && (status_d == StOk);
+    end
+  end
+
+  assign burst_valid_o = burst_valid_q;
+  assign burst_last_o = out_round_end_q;
   assign burst_beat_o = out_beat_q;
   assign burst_len_o = out_len_q;
   assign burst_lane_o = out_lane_q;
@@ -543,11 +565,12 @@ module mk_dma_issue
       default: state_d = LoadIdle;
     endcase
 
-    // The first failure wins and sends the load to drain
+    // The first failure wins and sends the load to drain. The unpacker's flag still shows the
+    // last load in the cycle that its clear arrives, so it is not taken then.
     if (state_q != LoadIdle && status_q == StOk) begin
       if (read_error_i) begin
         status_d = StReadError;
-      end else if (unpack_noncanonical_i) begin
+      end else if (unpack_noncanonical_i && !plan_clear_q) begin
         status_d = StNoncanonical;
       end else if (load_abort_i) begin
         status_d = StAborted;
@@ -568,11 +591,33 @@ module mk_dma_issue
     end
   end
 
-  assign load_ready_o = (state_q == LoadIdle);
-  assign load_done_o = (state_q == LoadDrain) && drained_i;
+  // Border flags
+  // Ready, halt and round active are the next-state decodes, so they keep their cycles. The done
+  // flag follows the drained load into the idle state, a cycle after the drain ends, and the
+  // status it reports holds until the next command is taken. A halt is held one cycle past the
+  // accept of the next command, until the unpacker's clear arrives, so that the words a halted
+  // load left in its output stage are never offered.
+  logic ready_q, done_q, halt_q, round_active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b1;
+      done_q <= 1'b0;
+      halt_q <= 1'b0;
+      round_active_q <= 1'b0;
+    end else begin
+      ready_q <= (state_d == LoadIdle);
+      done_q <= (state_q == LoadDrain) && drained_i;
+      halt_q <= (status_d != StOk) || (accept && stop);
+      round_active_q <= (state_d == LoadIssue);
+    end
+  end
+
+  assign load_ready_o = ready_q;
+  assign load_done_o = done_q;
   assign load_status_o = status_q;
-  assign round_active_o = (state_q == LoadIssue);
-  assign halt_o = stop;
+  assign round_active_o = round_active_q;
+  assign halt_o = halt_q;
 
   // The round request leaves from a register, loaded from the next state so that the arbiter
   // sees it in the same cycle as the state it stands for. The burst that sends the load's last
@@ -613,9 +658,24 @@ module mk_dma_issue
   assign chunk_open_o = chunk_q && !stop && ((state_q == LoadPlan) ||
       ((state_q == LoadRound || state_q == LoadIssue) && granted_q != plan_rounds_o));
 
+  // Plan start and clear
+  // The start is set in the cycle of the last lane's second stage, which is the cycle before the
+  // plan is done. The clear reaches the unpacker a cycle after the command is taken, well before
+  // the plan starts.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plan_clear_q <= 1'b0;
+      plan_start_q <= 1'b0;
+    end else begin
+      plan_clear_q <= accept;
+      plan_start_q <= (state_q == LoadPlan) && (state_d == LoadPlan) && plan_b_valid_q &&
+          plan_lane_q[LaneIdxWidth];
+    end
+  end
+
   // Plan outputs
-  assign plan_clear_o = accept;
-  assign plan_start_o = (state_q == LoadPlan) && plan_done;
+  assign plan_clear_o = plan_clear_q;
+  assign plan_start_o = plan_start_q;
   assign plan_is_int_o = cmd_q.is_int;
   assign plan_narrow_o = narrow;
   assign plan_linear_o = layout_q.linear;
@@ -649,7 +709,9 @@ module mk_dma_issue
              rst_ni)
   `MK_ASSERT(SelectAfterUpdate, select |-> !(out_valid_q && out_lane_q == issue_lane_q), clk_i,
              rst_ni)
-  `MK_ASSERT(GrantOnlyOnRequest, round_gnt_i |-> round_req_o, clk_i, rst_ni)
+  // The registered grant answers the request of the cycle before, which a stop may have dropped
+  `MK_ASSERT(GrantOnlyOnRequest, round_gnt_i |-> round_req_o || stop, clk_i, rst_ni)
+  `MK_ASSERT(GrantAfterRequest, round_gnt_i |-> $past(round_req_o), clk_i, rst_ni)
   `MK_ASSERT(RoundRequestHold, round_req_o && !round_gnt_i |=> round_req_o || stop, clk_i, rst_ni)
   `MK_ASSERT(RoundRequestState,
              round_req_o |-> state_q == LoadRound && !stop && remaining_q != '0 && !round_hold_i,
@@ -683,6 +745,20 @@ module mk_dma_issue
       BurstInOperand,
       burst_valid_o |-> burst_beat_o >= cmd_q.addr[AxiAddrWidth-1:AxiBeatBytesLog2] && (AxiAddrWidth + 1)'(burst_beat_o) + (AxiAddrWidth + 1)'(burst_len_o) <= ((AxiAddrWidth + 1)'(cmd_q.addr[AxiAddrWidth-1:0]) + (AxiAddrWidth + 1)'(cmd_q.len) + (AxiAddrWidth + 1)'(2 ** AxiBeatBytesLog2 - 1)) >> AxiBeatBytesLog2,
       clk_i, rst_ni)
+  // Registered border flags against the decodes they stand for
+  `MK_ASSERT(ReadyIsIdle, load_ready_o == (state_q == LoadIdle), clk_i, rst_ni)
+  `MK_ASSERT(HaltWithStop, stop |-> halt_o, clk_i, rst_ni)
+  `MK_ASSERT(HaltUntilClear, halt_o && !stop |-> plan_clear_o, clk_i, rst_ni)
+  `MK_ASSERT(RoundActiveIsIssue, round_active_o == (state_q == LoadIssue), clk_i, rst_ni)
+  `MK_ASSERT(BurstValidDecode, burst_valid_o == ((state_q == LoadIssue) && out_valid_q && !stop),
+             clk_i, rst_ni)
+  `MK_ASSERT(PlanStartAtDone, plan_start_o == ((state_q == LoadPlan) && plan_done), clk_i, rst_ni)
+  `MK_ASSERT(DoneAfterDrain, load_done_o |-> load_ready_o && $past(state_q == LoadDrain), clk_i,
+             rst_ni)
+  `MK_ASSERT(ClearAfterAccept, plan_clear_o |-> state_q == LoadPlan && prepare_q, clk_i, rst_ni)
+  // The sequencer never offers a command in the cycle of an abort, and an abort that finds
+  // the load idle belongs to a load that has already ended
+  `MK_ASSERT(NoValidWithAbort, !(load_valid_i && load_abort_i), clk_i, rst_ni)
   `MK_ASSERT_KNOWN(LoadValidKnown, load_valid_i, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(AbortKnown, load_abort_i, clk_i, rst_ni)
 

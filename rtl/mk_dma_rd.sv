@@ -56,6 +56,7 @@ module mk_dma_rd
     input  logic [MaxDatapaths-1:0][BurstLenWidth-1:0] burst_len_i,
     input  logic [MaxDatapaths-1:0][ LaneIdxWidth-1:0] burst_lane_i,
     input  logic [MaxDatapaths-1:0][SlotAddrWidth-1:0] burst_addr_i,
+    input  logic [MaxDatapaths-1:0]                    burst_last_i,
     input  logic [MaxDatapaths-1:0]                    load_end_i,
     output logic [MaxDatapaths-1:0]                    read_error_o,
     output logic [MaxDatapaths-1:0]                    drained_o,
@@ -92,21 +93,80 @@ module mk_dma_rd
   logic ar_take_burst;
   logic burst_sel;
   logic [ReadCountWidth-1:0] reads_q;
-  logic [MaxDatapaths-1:0][ReadCountWidth-1:0] load_reads_q;
+  logic [MaxDatapaths-1:0][ReadCountWidth-1:0] load_reads_q, load_reads_d;
   logic [AxiIdWidth-1:0] ar_id_q;
   logic [AxiAddrWidth-1:0] ar_addr_q;
   logic [AxiLenWidth-1:0] ar_len_q;
   logic ar_valid_q;
+  logic [SlotIdxWidth-1:0] cur_slot_q;
 
   assign burst_sel = round_active_i[1];
-  assign ar_load = (!ar_valid_q || m_axi_arready_i) && (32'(reads_q) < MaxReads);
-  assign ar_take_desc = ar_load && desc_req_valid_i;
-  assign ar_take_burst = ar_load && !desc_req_valid_i && burst_valid_i[burst_sel];
-  assign desc_req_ready_o = ar_load;
-  always_comb begin
-    burst_ready_o = '0;
-    burst_ready_o[burst_sel] = ar_load && !desc_req_valid_i;
+  assign ar_load   = (!ar_valid_q || m_axi_arready_i) && (32'(reads_q) < MaxReads);
+
+  // Request skids
+  // Both requests are taken into a one-entry skid whenever it is empty, so the ready flops only
+  // look at the skid. A request that finds the address slot free passes the skid by. The burst
+  // takes its slot and lane with it, because a round granted while it waits moves the slot.
+  typedef struct packed {
+    logic [BeatAddrWidth-1:0] beat;
+    logic [BurstLenWidth-1:0] len;
+    track_t                   track;
+  } burst_t;
+
+  logic desc_ready_q, desc_take, desc_avail, desc_pend_q, desc_pend_d;
+  logic [BeatAddrWidth-1:0] desc_beat, desc_pend_beat_q;
+  logic [MaxDatapaths-1:0] burst_ready_q;
+  logic burst_take, burst_avail, burst_pend_q, burst_pend_d;
+  burst_t burst_in, burst_pend_data_q, burst_next;
+
+  assign desc_take = desc_req_valid_i && desc_ready_q;
+  assign desc_avail = desc_pend_q || desc_take;
+  assign desc_beat = desc_pend_q ? desc_pend_beat_q
+                                 : desc_req_addr_i[AxiAddrWidth-1:AxiBeatBytesLog2];
+  assign burst_take = burst_valid_i[burst_sel] && burst_ready_q[burst_sel];
+  assign burst_avail = burst_pend_q || burst_take;
+  assign burst_in = '{
+          beat: burst_beat_i[burst_sel],
+          len: burst_len_i[burst_sel],
+          track: '{
+              load: burst_sel,
+              lane: burst_lane_i[burst_sel],
+              slot: cur_slot_q,
+              addr: burst_addr_i[burst_sel]
+          }
+      };
+  assign burst_next = burst_pend_q ? burst_pend_data_q : burst_in;
+
+  assign ar_take_desc = ar_load && desc_avail;
+  assign ar_take_burst = ar_load && !desc_avail && burst_avail;
+  assign desc_pend_d = desc_avail && !ar_take_desc;
+  assign burst_pend_d = burst_avail && !ar_take_burst;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_pend_q   <= 1'b0;
+      desc_ready_q  <= 1'b1;
+      burst_pend_q  <= 1'b0;
+      burst_ready_q <= '1;
+    end else begin
+      desc_pend_q   <= desc_pend_d;
+      desc_ready_q  <= !desc_pend_d;
+      burst_pend_q  <= burst_pend_d;
+      burst_ready_q <= {MaxDatapaths{!burst_pend_d}};
+    end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (desc_take && !ar_take_desc) begin
+      desc_pend_beat_q <= desc_req_addr_i[AxiAddrWidth-1:AxiBeatBytesLog2];
+    end
+    if (burst_take && !ar_take_burst) begin
+      burst_pend_data_q <= burst_in;
+    end
+  end
+
+  assign desc_req_ready_o = desc_ready_q;
+  assign burst_ready_o = burst_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -121,12 +181,12 @@ module mk_dma_rd
   always_ff @(posedge clk_i) begin
     if (ar_take_desc) begin
       ar_id_q   <= AxiIdWidth'(RdIdRing);
-      ar_addr_q <= {desc_req_addr_i[AxiAddrWidth-1:AxiBeatBytesLog2], AxiBeatBytesLog2'(0)};
+      ar_addr_q <= {desc_beat, AxiBeatBytesLog2'(0)};
       ar_len_q  <= '0;
     end else if (ar_take_burst) begin
       ar_id_q   <= AxiIdWidth'(RdIdOperand);
-      ar_addr_q <= {burst_beat_i[burst_sel], AxiBeatBytesLog2'(0)};
-      ar_len_q  <= AxiLenWidth'(burst_len_i[burst_sel] - BurstLenWidth'(1));
+      ar_addr_q <= {burst_next.beat, AxiBeatBytesLog2'(0)};
+      ar_len_q  <= AxiLenWidth'(burst_next.len - BurstLenWidth'(1));
     end
   end
 
@@ -164,27 +224,31 @@ module mk_dma_rd
     end
   end
 
+  // Descriptor beats get a valid of their own, set from the same R handshake
+  logic desc_rsp_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_rsp_valid_q <= 1'b0;
+    end else begin
+      desc_rsp_valid_q <= m_axi_rvalid_i && r_ready_q && (m_axi_rid_i != AxiIdWidth'(RdIdOperand));
+    end
+  end
+
   assign m_axi_rready_o   = r_ready_q;
-  assign desc_rsp_valid_o = r_valid_q && !r_operand_q;
+  assign desc_rsp_valid_o = desc_rsp_valid_q;
   assign desc_rsp_data_o  = desc_t'(r_data_q);
   assign desc_rsp_error_o = r_error_q;
 
   // Outstanding operand bursts in issue order
-  track_t track_in, track_head;
+  track_t track_head;
   logic track_full, track_empty;
   logic track_pop;
   logic [BurstBeatWidth-1:0] beat_q;
-  logic [SlotIdxWidth-1:0] cur_slot_q;
   logic r_operand_beat;
 
   assign r_operand_beat = r_valid_q && r_operand_q;
   assign track_pop = r_operand_beat && r_last_q;
-  assign track_in = '{
-          load: burst_sel,
-          lane: burst_lane_i[burst_sel],
-          slot: cur_slot_q,
-          addr: burst_addr_i[burst_sel]
-      };
 
   // verilator lint_off PINCONNECTEMPTY  // the fill count is not needed
   mk_fifo #(
@@ -195,7 +259,7 @@ module mk_dma_rd
       .rst_ni (rst_ni),
       .flush_i(1'b0),
       .push_i (ar_take_burst),
-      .data_i (track_in),
+      .data_i (burst_next.track),
       .full_o (track_full),
       .pop_i  (track_pop),
       .data_o (track_head),
@@ -212,9 +276,17 @@ module mk_dma_rd
     end
   end
 
-  // Outstanding read counts
+  // Outstanding read counts. A load's count takes its bursts as they leave the load control,
+  // so a burst still in the skid keeps the load from draining.
   logic r_done;
   assign r_done = r_valid_q && r_last_q;
+
+  always_comb begin
+    for (int unsigned s = 0; s < 2; s++) begin
+      load_reads_d[s] = load_reads_q[s] + ReadCountWidth'(burst_take && burst_sel == 1'(s)) -
+          ReadCountWidth'(track_pop && track_head.load == 1'(s));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -222,20 +294,38 @@ module mk_dma_rd
       load_reads_q <= '0;
     end else begin
       reads_q <= reads_q + ReadCountWidth'(ar_take_desc || ar_take_burst) - ReadCountWidth'(r_done);
+      load_reads_q <= load_reads_d;
+    end
+  end
+
+  // Load events
+  // Arrivals and errors leave a register a cycle after the beat is written into its slot, and
+  // the drained flag is the compare of the next count.
+  logic [MaxDatapaths-1:0] drained_q, read_error_q, arrive_valid_q;
+  logic [LaneIdxWidth-1:0] arrive_lane_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drained_q <= '1;
+      read_error_q <= '0;
+      arrive_valid_q <= '0;
+      arrive_lane_q <= '0;
+    end else begin
       for (int unsigned s = 0; s < 2; s++) begin
-        load_reads_q[s] <= load_reads_q[s] +
-            ReadCountWidth'(ar_take_burst && burst_sel == 1'(s)) -
-            ReadCountWidth'(track_pop && track_head.load == 1'(s));
+        drained_q[s] <= (load_reads_d[s] == '0);
+        read_error_q[s] <= r_operand_beat && track_head.load == 1'(s) && r_error_q;
+        arrive_valid_q[s] <= r_operand_beat && track_head.load == 1'(s);
+      end
+      if (r_operand_beat) begin
+        arrive_lane_q <= track_head.lane;
       end
     end
   end
 
-  for (genvar s = 0; s < 2; s++) begin : g_load_status
-    assign drained_o[s] = (load_reads_q[s] == '0);
-    assign read_error_o[s] = r_operand_beat && track_head.load == 1'(s) && r_error_q;
-    assign arrive_valid_o[s] = r_operand_beat && track_head.load == 1'(s);
-  end
-  assign arrive_lane_o = track_head.lane;
+  assign drained_o = drained_q;
+  assign read_error_o = read_error_q;
+  assign arrive_valid_o = arrive_valid_q;
+  assign arrive_lane_o = arrive_lane_q;
 
   // Round slots
   logic [Slots-1:0] busy_q, busy_d;
@@ -259,17 +349,36 @@ module mk_dma_rd
     end
   end
 
-  // Rounds alternate between two active loads
+  // Rounds alternate between two active loads. The grant leaves a register, so the round is
+  // decided a cycle early: in the cycle that the active round's last burst is taken, or once no
+  // round is active. Nothing is granted while a grant is on its way, because the load that got
+  // it still shows its request and no round as active.
+  logic [MaxDatapaths-1:0] round_gnt_q, round_gnt_d;
+  logic round_closing;
+
+  assign round_closing = burst_take && burst_last_i[burst_sel];
+
   always_comb begin
-    gnt_any = have_free && (round_active_i == '0) && (round_req_i != '0);
+    gnt_any = have_free && ((round_active_i == '0) || round_closing) && (round_req_i != '0) &&
+        (round_gnt_q == '0);
     if (round_req_i == 2'b11) begin
       gnt_load = !last_gnt_q;
     end else begin
       gnt_load = round_req_i[1];
     end
-    round_gnt_o = '0;
-    round_gnt_o[gnt_load] = gnt_any;
+    round_gnt_d = '0;
+    round_gnt_d[gnt_load] = gnt_any;
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_gnt_q <= '0;
+    end else begin
+      round_gnt_q <= round_gnt_d;
+    end
+  end
+
+  assign round_gnt_o = round_gnt_q;
 
   always_comb begin
     busy_d = busy_q;
@@ -440,7 +549,17 @@ module mk_dma_rd
   `MK_ASSERT(RIdKnown, m_axi_rvalid_i && m_axi_rready_o |-> 32'(m_axi_rid_i) < 2, clk_i, rst_ni)
   `MK_ASSERT(ROperandTracked, r_operand_beat |-> !track_empty, clk_i, rst_ni)
   `MK_ASSERT(TrackNoOverflow, ar_take_burst |-> !track_full, clk_i, rst_ni)
-  `MK_ASSERT(ReadsPerLoad, load_reads_q[0] + load_reads_q[1] <= reads_q, clk_i, rst_ni)
+  `MK_ASSERT(ReadsPerLoad,
+             load_reads_q[0] + load_reads_q[1] <= reads_q + ReadCountWidth'(burst_pend_q), clk_i,
+             rst_ni)
+  // Skids: one entry each, taken only while empty, and the ready flops say so
+  `MK_ASSERT(DescSkidReady, desc_req_ready_o == !desc_pend_q, clk_i, rst_ni)
+  `MK_ASSERT(BurstSkidReady, burst_ready_o == {MaxDatapaths{!burst_pend_q}}, clk_i, rst_ni)
+  `MK_ASSERT(DescSkidNoOverflow, desc_take |-> !desc_pend_q, clk_i, rst_ni)
+  `MK_ASSERT(BurstSkidNoOverflow, burst_take |-> !burst_pend_q, clk_i, rst_ni)
+  `MK_ASSERT(BurstSkidOwnLoad, burst_pend_q |-> load_reads_q[burst_pend_data_q.track.load] != '0,
+             clk_i, rst_ni)
+  `MK_ASSERT(DescSkidFirst, desc_pend_q && ar_load |-> ar_take_desc, clk_i, rst_ni)
   `MK_ASSERT(RoundSlotFree, gnt_any |-> !busy_q[free_slot], clk_i, rst_ni)
   for (genvar s = 0; s < 2; s++) begin : g_release_checks
     `MK_ASSERT(
@@ -458,7 +577,10 @@ module mk_dma_rd
   // Round and gather grants: one at a time and only on a request. The load control registers
   // its round request from its next state, so a granted load asks no more in the next cycle.
   `MK_ASSERT(RoundGrantOne, $onehot0(round_gnt_o), clk_i, rst_ni)
-  `MK_ASSERT(RoundGrantOnRequest, (round_gnt_o & ~round_req_i) == '0, clk_i, rst_ni)
+  `MK_ASSERT(RoundGrantOnRequest, (round_gnt_d & ~round_req_i) == '0, clk_i, rst_ni)
+  `MK_ASSERT(RoundGrantApart, round_gnt_o != '0 |-> round_gnt_d == '0, clk_i, rst_ni)
+  // An early grant only follows the last burst of the round that was active
+  `MK_ASSERT(RoundCloseLast, round_closing |=> round_active_i == '0, clk_i, rst_ni)
   for (genvar s = 0; s < 2; s++) begin : g_round_checks
     `MK_ASSERT(RoundGrantOnce, round_gnt_o[s] |=> !round_req_i[s], clk_i, rst_ni)
   end
