@@ -513,10 +513,9 @@ module mk_dma_unpack
 
   // Pair issue and the two-stage extract pipeline
   logic s1_valid_q, s2_bad_q;
-  logic [PairWidth-1:0] s1_pair_q, s2_pair_q;
+  logic [PairWidth-1:0] s1_pair_q;
   logic [Lanes-1:0][2*ChunkBits-1:0] s1_bits_q;
   logic [Lanes-1:0][5:0] s1_shift_q;
-  word_t [1:0] s2_word_q;
   word_t [1:0] s2_word;
   logic s2_bad;
 
@@ -610,14 +609,62 @@ module mk_dma_unpack
     end
   end
 
+  // Output stage
+  // The second stage is also the load port. Its words are stored on the slot of their bank
+  // parity, so the ports leave registers. A load through the datapath keeps word j + 1 on slot
+  // 1 and moves it to slot 0 once word j is taken.
+  logic s2_load;
+  logic [PairWidth-1:0] s2_pair;
+  logic s2_swap;
+  word_t [LoadSlots-1:0] slot_data_q;
+  loc_t [LoadSlots-1:0] slot_index_q;
+  logic [LoadSlots-1:0] offer_q;
+  logic s2_valid_d, s2_bad_d;
+
+  assign s2_load = (enable && s1_valid_q) || linear_land;
+  assign s2_pair = linear_land ? PairWidth'(realigned_q >> 2) : s1_pair_q;
+  assign s2_swap = !datapath_q && (^s2_pair);
+
   always_ff @(posedge clk_i) begin
-    if ((enable && s1_valid_q) || linear_land) begin
-      s2_word_q <= s2_word;
-      s2_pair_q <= linear_land ? PairWidth'(realigned_q >> 2) : s1_pair_q;
+    if (s2_load) begin
+      slot_data_q[s2_swap]   <= s2_word[0];
+      slot_data_q[!s2_swap]  <= s2_word[1];
+      slot_index_q[s2_swap]  <= loc_t'({s2_pair, 1'b0});
+      slot_index_q[!s2_swap] <= loc_t'({s2_pair, 1'b1});
+    end else if (handed && datapath_q && !s2_half_q) begin
+      slot_data_q[0]  <= slot_data_q[1];
+      slot_index_q[0] <= slot_index_q[1];
     end
   end
 
-  assign handed = s2_valid_q && !s2_bad_q && !halt_i && ld_ready_i;
+  // The offer is set from the stage's next valid and bad flags and sees a halt a cycle late. The
+  // words on offer in the halt's first cycle may still be taken. They belong to the halted load,
+  // and the sequencer aborts its pass with it.
+  always_comb begin
+    s2_valid_d = s2_valid_q;
+    s2_bad_d   = s2_bad_q;
+    if (enable) begin
+      s2_valid_d = s1_valid_q;
+      s2_bad_d   = s1_valid_q && s2_bad;
+    end
+    if (linear_land) begin
+      s2_valid_d = 1'b1;
+      s2_bad_d   = s2_bad;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_q <= '0;
+    end else if (plan_clear_i) begin
+      offer_q <= '0;
+    end else begin
+      offer_q[0] <= s2_valid_d && !s2_bad_d && !halt_i;
+      offer_q[1] <= s2_valid_d && !s2_bad_d && !halt_i && !datapath_q;
+    end
+  end
+
+  assign handed = offer_q[0] && ld_ready_i;
   assign delivered = handed && s2_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -653,13 +700,9 @@ module mk_dma_unpack
       end
       if (enable) begin
         s1_valid_q <= step;
-        s2_valid_q <= s1_valid_q;
-        s2_bad_q   <= s1_valid_q && s2_bad;
       end
-      if (linear_land) begin
-        s2_valid_q <= 1'b1;
-        s2_bad_q   <= s2_bad;
-      end
+      s2_valid_q <= s2_valid_d;
+      s2_bad_q   <= s2_bad_d;
       if (step || linear_land) begin
         pairs_issued_q <= pairs_issued_q + 1'b1;
       end
@@ -686,30 +729,25 @@ module mk_dma_unpack
     end
   end
 
-  // Word j on the slot of its bank parity, or both words in turn on slot 0
-  loc_t first_index;
-  logic first_parity;
-  logic offer;
+  assign ld_valid_o = offer_q;
+  assign ld_index_o = slot_index_q;
+  assign ld_data_o  = slot_data_q;
 
-  assign first_index = loc_t'({s2_pair_q, 1'b0});
-  assign first_parity = ^first_index;
-  assign offer = s2_valid_q && !s2_bad_q && !halt_i;
+  // The noncanonical flag is a copy of the stage's valid and bad flags
+  logic noncanonical_q;
 
-  always_comb begin
-    ld_valid_o = {2{offer}};
-    ld_index_o[first_parity] = first_index;
-    ld_index_o[!first_parity] = first_index | loc_t'(1);
-    ld_data_o[first_parity] = s2_word_q[0];
-    ld_data_o[!first_parity] = s2_word_q[1];
-    if (datapath_q) begin
-      ld_valid_o[1] = 1'b0;
-      ld_index_o[0] = loc_t'({s2_pair_q, s2_half_q});
-      ld_data_o[0]  = s2_word_q[s2_half_q];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      noncanonical_q <= 1'b0;
+    end else if (plan_clear_i) begin
+      noncanonical_q <= 1'b0;
+    end else begin
+      noncanonical_q <= s2_valid_d && s2_bad_d;
     end
   end
 
   assign finished_o = finished_q;
-  assign noncanonical_o = s2_valid_q && s2_bad_q;
+  assign noncanonical_o = noncanonical_q;
 
   // Assertions
   for (genvar l = 0; l < Lanes; l++) begin : g_lane_checks
@@ -723,8 +761,12 @@ module mk_dma_unpack
                clk_i, rst_ni)
   end
   // A halted load withdraws the words on offer, and the load path drops them with the load
-  `MK_ASSERT(LoadWordsHold, ld_valid_o[0] && !ld_ready_i |=> halt_i || (ld_valid_o[0] && $stable
-                            ({ld_index_o, ld_data_o})), clk_i, rst_ni)
+  `MK_ASSERT(LoadWordsHold, ld_valid_o[0] && !ld_ready_i |=> $past(halt_i)
+                            || (ld_valid_o[0] && $stable({ld_index_o, ld_data_o})), clk_i, rst_ni)
+  `MK_ASSERT(OfferIsStage, ld_valid_o[0] |-> s2_valid_q && !s2_bad_q, clk_i, rst_ni)
+  `MK_ASSERT(OfferAfterHalt, ld_valid_o[0] |-> !$past(halt_i), clk_i, rst_ni)
+  `MK_ASSERT(DatapathSecondWord,
+             ld_valid_o[0] && plan_datapath_i |-> ld_index_o[0][0] == s2_half_q, clk_i, rst_ni)
   `MK_ASSERT(SlotParity,
              ld_valid_o[0] && !plan_datapath_i |-> !(^ld_index_o[0]) && (^ld_index_o[1]), clk_i,
              rst_ni)
@@ -739,6 +781,7 @@ module mk_dma_unpack
       RoundEndTracks,
       run_q |-> round_end_q == (BeatCountWidth + 1)'(head_round_q + 1'b1) << (plan_narrow_i ? 5 : 4),
       clk_i, rst_ni)
+  `MK_ASSERT(NoncanonicalIsStage, noncanonical_o == (s2_valid_q && s2_bad_q), clk_i, rst_ni)
   `MK_ASSERT(LinearLandsEmpty, linear_land |-> !s2_valid_q, clk_i, rst_ni)
   `MK_ASSERT(LinearZeroAlone, linear_zero |-> !req_load && !gather_req_o, clk_i, rst_ni)
   `MK_ASSERT(LinearReturnsOne, !(gather_valid_i && zero_return_q), clk_i, rst_ni)
