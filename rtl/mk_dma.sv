@@ -129,7 +129,7 @@ module mk_dma
 
   // Unpackers to read engine
   logic [MaxDatapaths-1:0] release_round;
-  logic [MaxDatapaths-1:0] gather_req, gather_gnt, gather_valid;
+  logic [MaxDatapaths-1:0] gather_req, gather_valid;
   logic [MaxDatapaths-1:0][RoundTagWidth-1:0] gather_round;
   logic [MaxDatapaths-1:0][SlotAddrWidth-1:0] gather_addr;
   logic [AxiDataWidth-1:0] gather_data;
@@ -178,7 +178,6 @@ module mk_dma
       .gather_req_i    (gather_req),
       .gather_round_i  (gather_round),
       .gather_addr_i   (gather_addr),
-      .gather_gnt_o    (gather_gnt),
       .gather_valid_o  (gather_valid),
       .gather_data_o   (gather_data),
       .arrive_valid_o  (arrive_valid),
@@ -281,7 +280,6 @@ module mk_dma
         .gather_req_o       (gather_req[s]),
         .gather_round_o     (gather_round[s]),
         .gather_addr_o      (gather_addr[s]),
-        .gather_gnt_i       (gather_gnt[s]),
         .gather_valid_i     (gather_valid[s]),
         .gather_data_i      (gather_data),
         .arrive_valid_i     (arrive_valid[s]),

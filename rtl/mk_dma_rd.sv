@@ -66,7 +66,6 @@ module mk_dma_rd
     input  logic [MaxDatapaths-1:0]                    gather_req_i,
     input  logic [MaxDatapaths-1:0][RoundTagWidth-1:0] gather_round_i,
     input  logic [MaxDatapaths-1:0][SlotAddrWidth-1:0] gather_addr_i,
-    output logic [MaxDatapaths-1:0]                    gather_gnt_o,
     output logic [MaxDatapaths-1:0]                    gather_valid_o,
     output logic [AxiDataWidth-1:0]                    gather_data_o,
     output logic [MaxDatapaths-1:0]                    arrive_valid_o,
@@ -478,6 +477,34 @@ module mk_dma_rd
   end
 
   // Gather buffer
+  // Each unpacker sends its lane reads on credits, at most GatherCredits of them outstanding, and
+  // they wait here in a queue of that depth. A read that finds its queue empty is served at once.
+  // Every request returns exactly one gather valid, which is also its credit. The queue of a load
+  // that ends is emptied without reads, one request a cycle, because its slots are freed then.
+  localparam int unsigned GatherCredits = 2;
+  localparam int unsigned GatherCountWidth = $clog2(GatherCredits + 1);
+
+  typedef struct packed {
+    logic [RoundTagWidth-1:0] round;
+    logic [SlotAddrWidth-1:0] addr;
+  } gather_t;
+
+  gather_t [MaxDatapaths-1:0][GatherCredits-1:0] gather_queue_q;
+  logic [MaxDatapaths-1:0][GatherCountWidth-1:0] gather_count_q, gather_count_d;
+  logic [MaxDatapaths-1:0] gather_flush_q, gather_flushing;
+  logic [MaxDatapaths-1:0] gather_head_valid, gather_want, gather_pop;
+  gather_t [MaxDatapaths-1:0] gather_in, gather_head;
+
+  always_comb begin
+    for (int unsigned s = 0; s < 2; s++) begin
+      gather_in[s] = '{round: gather_round_i[s], addr: gather_addr_i[s]};
+      gather_head[s] = (gather_count_q[s] == '0) ? gather_in[s] : gather_queue_q[s][0];
+      gather_head_valid[s] = (gather_count_q[s] != '0) || gather_req_i[s];
+      gather_flushing[s] = load_end_i[s] || gather_flush_q[s];
+      gather_want[s] = gather_head_valid[s] && !gather_flushing[s];
+    end
+  end
+
   logic gather_sel;
   logic gather_any;
   logic [SlotIdxWidth-1:0] gather_slot;
@@ -486,23 +513,49 @@ module mk_dma_rd
   logic [Slots-1:0][AxiDataWidth-1:0] slot_rdata;
 
   always_comb begin
-    if (gather_req_i == 2'b11) begin
+    if (gather_want == 2'b11) begin
       gather_sel = gather_first_q;
     end else begin
-      gather_sel = gather_req_i[1];
+      gather_sel = gather_want[1];
     end
-    gather_any = (gather_req_i != '0);
-    gather_gnt_o = '0;
-    gather_gnt_o[gather_sel] = gather_any;
-    gather_slot = slot_of_q[gather_sel][gather_round_i[gather_sel]];
+    gather_any  = (gather_want != '0);
+    gather_slot = slot_of_q[gather_sel][gather_head[gather_sel].round];
+    for (int unsigned s = 0; s < 2; s++) begin
+      gather_pop[s] = (gather_flushing[s] && gather_head_valid[s]) ||
+          (gather_any && gather_sel == 1'(s));
+      gather_count_d[s] = gather_count_q[s] + GatherCountWidth'(gather_req_i[s]) -
+          GatherCountWidth'(gather_pop[s]);
+    end
+  end
+
+  // Queue registers, shifted on a pop
+  always_ff @(posedge clk_i) begin
+    for (int unsigned s = 0; s < 2; s++) begin
+      for (int unsigned e = 0; e < GatherCredits; e++) begin
+        if (gather_pop[s] && gather_count_q[s] > GatherCountWidth'(e + 1)) begin
+          if (e + 1 < GatherCredits) begin
+            gather_queue_q[s][e] <= gather_queue_q[s][e+1];
+          end
+        end else if (gather_req_i[s] && GatherCountWidth'(e) ==
+                     gather_count_q[s] - GatherCountWidth'(gather_pop[s])) begin
+          gather_queue_q[s][e] <= gather_in[s];
+        end
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      gather_count_q <= '0;
+      gather_flush_q <= '0;
       gather_valid_q <= '0;
       gather_slot_q  <= '0;
     end else begin
-      gather_valid_q <= gather_gnt_o;
+      gather_count_q <= gather_count_d;
+      for (int unsigned s = 0; s < 2; s++) begin
+        gather_flush_q[s] <= gather_flushing[s] && (gather_count_d[s] != '0);
+      end
+      gather_valid_q <= gather_pop;
       if (gather_any) begin
         gather_slot_q <= gather_slot;
       end
@@ -519,7 +572,7 @@ module mk_dma_rd
         .waddr_i(track_head.addr + SlotAddrWidth'(beat_q)),
         .wdata_i(r_data_q),
         .re_i   (gather_any && gather_slot == SlotIdxWidth'(i)),
-        .raddr_i(gather_addr_i[gather_sel]),
+        .raddr_i(gather_head[gather_sel].addr),
         .rdata_o(slot_rdata[i])
     );
   end
@@ -584,8 +637,13 @@ module mk_dma_rd
   for (genvar s = 0; s < 2; s++) begin : g_round_checks
     `MK_ASSERT(RoundGrantOnce, round_gnt_o[s] |=> !round_req_i[s], clk_i, rst_ni)
   end
-  `MK_ASSERT(GatherGrantOnRequest, (gather_gnt_o & ~gather_req_i) == '0, clk_i, rst_ni)
-  `MK_ASSERT(GatherGrantOne, $onehot0(gather_gnt_o), clk_i, rst_ni)
+  // Gather queues: never past the credits, and a flush only once the load has ended
+  for (genvar s = 0; s < 2; s++) begin : g_gather_checks
+    `MK_ASSERT(GatherNoOverflow, 32'(gather_count_q[s]) + 32'(gather_req_i[s]) <= GatherCredits,
+               clk_i, rst_ni)
+    `MK_ASSERT(GatherNoUnderflow, gather_pop[s] |-> gather_head_valid[s], clk_i, rst_ni)
+    `MK_ASSERT(GatherFlushDrains, gather_flush_q[s] |-> gather_count_q[s] != '0, clk_i, rst_ni)
+  end
   `MK_ASSERT(BurstFromActive, burst_valid_i != '0 |-> (burst_valid_i & ~round_active_i) == '0,
              clk_i, rst_ni)
   `MK_ASSERT_KNOWN(DescReqKnown, desc_req_valid_i, clk_i, rst_ni)

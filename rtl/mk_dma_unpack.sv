@@ -49,7 +49,6 @@ module mk_dma_unpack
     output logic                     gather_req_o,
     output logic [RoundTagWidth-1:0] gather_round_o,
     output logic [SlotAddrWidth-1:0] gather_addr_o,
-    input  logic                     gather_gnt_i,
     input  logic                     gather_valid_i,
     input  logic [ AxiDataWidth-1:0] gather_data_i,
     input  logic                     arrive_valid_i,
@@ -114,12 +113,13 @@ module mk_dma_unpack
   logic linear_q, narrow_q;
   logic handed;
   logic delivered;
+  logic gather_busy;
 
   assign linear_lane = linear_requested_q[RoundBeatBits+:LaneIdxWidth];
   assign linear_fourth = (linear_requested_q[1:0] == 2'd0) && (linear_requested_q != '0);
   assign linear_pick = Lanes'(1) << linear_lane;
   assign linear_room = !linear_fourth || !s2_valid_q || delivered;
-  assign linear_zero = run_q && linear_q && !halt_i && !req_valid_q && linear_room &&
+  assign linear_zero = run_q && linear_q && !halt_i && !gather_busy && linear_room &&
       (linear_requested_q >= linear_beats_q) && (linear_requested_q != linear_total_q);
 
   logic step;
@@ -254,27 +254,29 @@ module mk_dma_unpack
   assign pick_round = narrow_q ? pick_beat[6:5] : pick_beat[5:4];
   assign pick_addr  = narrow_q ? {pick[LaneIdxWidth-2:0], pick_beat[4:0]} : {pick, pick_beat[3:0]};
 
-  // Lane read request, registered toward the read path's arbiter. A request is counted against
-  // its lane when it is loaded and held until granted, so the next pick never sees the lane short
-  // of it. A halt withdraws the request, and the counts then wait for the next plan.
-  logic req_take;
+  // Lane read requests go to the read path on credits, one per request that the read path may
+  // hold. A request is counted against its lane when it is loaded, and the load takes a credit,
+  // or the one that a gather return brings back in the same cycle. The request leaves the next
+  // cycle and is never held or withdrawn, so a halt only stops new ones.
+  localparam int unsigned GatherCredits = 2;
+  localparam int unsigned GatherCountWidth = $clog2(GatherCredits + 1);
+
   logic req_load;
-  logic req_fire;
+  logic [GatherCountWidth-1:0] credits_q;
   logic [LaneIdxWidth-1:0] req_lane_q;
   logic [RoundTagWidth-1:0] req_round_q;
   logic [SlotAddrWidth-1:0] req_addr_q;
 
-  assign req_fire = req_valid_q && gather_gnt_i;
-  assign req_take = pick_valid && (!linear_q || linear_room);
-  assign req_load = req_take && !halt_i && (!req_valid_q || gather_gnt_i);
+  assign req_load = pick_valid && (!linear_q || linear_room) && !halt_i &&
+      ((credits_q != '0) || gather_valid_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_valid_q <= 1'b0;
-    end else if (plan_clear_i || halt_i) begin
-      req_valid_q <= 1'b0;
-    end else if (!req_valid_q || gather_gnt_i) begin
-      req_valid_q <= req_take;
+      credits_q   <= GatherCountWidth'(GatherCredits);
+    end else begin
+      req_valid_q <= req_load;
+      credits_q   <= credits_q - GatherCountWidth'(req_load) + GatherCountWidth'(gather_valid_i);
     end
   end
 
@@ -308,25 +310,62 @@ module mk_dma_unpack
     end
   end
 
-  // Returned beats, with the operand's tail bytes cleared. The first byte to clear is taken with
-  // the grant, from the lane's end offset when the request left the lane no beats to fetch, and
-  // zero clears nothing.
-  logic [LaneIdxWidth-1:0] return_lane_q;
-  logic [AxiBeatBytesLog2-1:0] return_cut_q;
+  // Returned beats, with the operand's tail bytes cleared. Each request sent keeps its lane,
+  // round and first byte to clear until its beat returns, in request order. The first byte to
+  // clear is taken from the lane's end offset when the request left the lane no beats to fetch,
+  // and zero clears nothing. Returns that find the unpacker stopped belong to an ended load and
+  // are dropped.
+  typedef struct packed {
+    logic [LaneIdxWidth-1:0]     lane;
+    logic [RoundTagWidth-1:0]    round;
+    logic [AxiBeatBytesLog2-1:0] cut;
+  } pending_t;
+
+  pending_t [GatherCredits-1:0] pending_q;
+  logic [GatherCountWidth-1:0] pending_count_q;
+  pending_t pending_in;
+  logic [LaneIdxWidth-1:0] return_lane;
+  logic [AxiBeatBytesLog2-1:0] return_cut;
+  logic return_valid;
   beat_t return_data;
 
+  assign pending_in = '{
+          lane: req_lane_q,
+          round: req_round_q,
+          cut: fetch_left_q[req_lane_q] ? '0 : plan_end_offset_i[req_lane_q]
+      };
+  assign return_lane = pending_q[0].lane;
+  assign return_cut = pending_q[0].cut;
+  assign return_valid = gather_valid_i && run_q;
+  assign gather_busy = req_valid_q || (pending_count_q != '0);
+
   always_ff @(posedge clk_i) begin
-    if (req_fire) begin
-      return_lane_q <= req_lane_q;
-      return_cut_q  <= fetch_left_q[req_lane_q] ? '0 : plan_end_offset_i[req_lane_q];
+    for (int unsigned e = 0; e < GatherCredits; e++) begin
+      if (gather_valid_i && pending_count_q > GatherCountWidth'(e + 1)) begin
+        if (e + 1 < GatherCredits) begin
+          pending_q[e] <= pending_q[e+1];
+        end
+      end else if (req_valid_q && GatherCountWidth'(e) ==
+                   pending_count_q - GatherCountWidth'(gather_valid_i)) begin
+        pending_q[e] <= pending_in;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_count_q <= '0;
+    end else begin
+      pending_count_q <= pending_count_q + GatherCountWidth'(req_valid_q) -
+          GatherCountWidth'(gather_valid_i);
     end
   end
 
   always_comb begin
     return_data = gather_data_i;
-    if (return_cut_q != '0 && !linear_q) begin
+    if (return_cut != '0 && !linear_q) begin
       for (int unsigned b = 0; b < AxiStrbWidth; b++) begin
-        if (AxiBeatBytesLog2'(b) >= return_cut_q) begin
+        if (AxiBeatBytesLog2'(b) >= return_cut) begin
           return_data[8*b+:8] = '0;
         end
       end
@@ -364,7 +403,7 @@ module mk_dma_unpack
       for (int unsigned l = 0; l < Lanes; l++) begin
         logic taken, returned, pushed;
         taken    = req_load && (pick == LaneIdxWidth'(l));
-        returned = gather_valid_i && (return_lane_q == LaneIdxWidth'(l));
+        returned = return_valid && (return_lane == LaneIdxWidth'(l));
         pushed   = (returned && !linear_q) || zero_fill[l];
         if (arrive_valid_i && arrive_lane_i == LaneIdxWidth'(l)) begin
           arrived_q[l] <= arrived_q[l] + 1'b1;
@@ -399,8 +438,8 @@ module mk_dma_unpack
   logic [AxiBeatBytesLog2-1:0] linear_tail_bytes;
   logic [LinearCountWidth-1:0] realign_index;
 
-  assign linear_return = linear_q && (gather_valid_i || zero_return_q);
-  assign linear_beat_data = gather_valid_i ? gather_data_i : '0;
+  assign linear_return = linear_q && (return_valid || zero_return_q);
+  assign linear_beat_data = return_valid ? gather_data_i : '0;
   assign linear_pair = {linear_beat_data, previous_q};
   assign {linear_full_beats, linear_tail_bytes} = linear_bytes_q;
   assign realign_index = linear_returned_q - 1'b1;
@@ -452,7 +491,7 @@ module mk_dma_unpack
         if (realigned_valid_q && l < 3 && linear_beat == 2'(l)) begin
           window_q[l][0] <= realigned_data_q;
         end
-      end else if (gather_valid_i && return_lane_q == LaneIdxWidth'(l)) begin
+      end else if (return_valid && return_lane == LaneIdxWidth'(l)) begin
         window_q[l][tail_q[l]] <= return_data;
       end else if (zero_fill[l]) begin
         window_q[l][tail_q[l]] <= '0;
@@ -474,8 +513,16 @@ module mk_dma_unpack
 
   assign first_round_beats = (BeatCountWidth + 1)'(1) << (plan_narrow_i ? 5 : 4);
   assign round_beats = (BeatCountWidth + 1)'(1) << (narrow_q ? 5 : 4);
-  assign head_pending = req_valid_q && !gather_gnt_i &&
-      (req_round_q == head_round_q[RoundTagWidth-1:0]);
+  // A read of the head round that is still on its way to the gather buffer holds the release
+  always_comb begin
+    head_pending = req_valid_q && (req_round_q == head_round_q[RoundTagWidth-1:0]);
+    for (int unsigned e = 0; e < GatherCredits; e++) begin
+      if (GatherCountWidth'(e) < pending_count_q &&
+          pending_q[e].round == head_round_q[RoundTagWidth-1:0]) begin
+        head_pending = 1'b1;
+      end
+    end
+  end
 
   // A lane is done with the head round once its requests reach the round's end or its fetch
   // count, both kept in registers
@@ -753,7 +800,7 @@ module mk_dma_unpack
   for (genvar l = 0; l < Lanes; l++) begin : g_lane_checks
     `MK_ASSERT(InflightBound, 3'(fill_count(fill_q[l])) + 3'(inflight_q[l]) <= 3'd2, clk_i, rst_ni)
     `MK_ASSERT(NoPushIntoFull,
-               gather_valid_i && return_lane_q == LaneIdxWidth'(l) |-> !fill_q[l][tail_q[l]], clk_i,
+               return_valid && return_lane == LaneIdxWidth'(l) |-> !fill_q[l][tail_q[l]], clk_i,
                rst_ni)
     `MK_ASSERT(ArrivedWithinFetch, arrived_q[l] <= plan_fetch_i[l] || !run_q, clk_i, rst_ni)
     `MK_ASSERT(RequestedWithinArrived, requested_q[l] <= arrived_q[l], clk_i, rst_ni)
@@ -787,15 +834,15 @@ module mk_dma_unpack
   `MK_ASSERT(LinearReturnsOne, !(gather_valid_i && zero_return_q), clk_i, rst_ni)
   `MK_ASSERT(LinearWithinTotal, linear_q |-> linear_requested_q <= linear_total_q, clk_i, rst_ni)
   `MK_ASSERT(LinearInOrder, plan_linear_i && req_load |-> pick == linear_lane, clk_i, rst_ni)
-  `MK_ASSERT(ReturnMatchesRequest, gather_valid_i |-> $past(gather_req_o && gather_gnt_i), clk_i,
+  // Gather credits: every request sent returns exactly one gather valid, and the credits, the
+  // request register and the requests awaiting their beat always add up to the pool
+  `MK_ASSERT(GatherCreditsKept,
+             32'(credits_q) + 32'(req_valid_q) + 32'(pending_count_q) == GatherCredits, clk_i,
              rst_ni)
-  // A lane read request holds until granted, unless the load halts or a new plan clears it
-  `MK_ASSERT(GatherRequestHold,
-             gather_req_o && !gather_gnt_i && !halt_i && !plan_clear_i |=> gather_req_o && $stable
-             ({gather_round_o, gather_addr_o}), clk_i, rst_ni)
-  `MK_ASSERT(GatherGrantOnRequest, gather_gnt_i |-> gather_req_o, clk_i, rst_ni)
-  `MK_ASSERT(ReturnCutAtLaneEnd,
-             gather_valid_i && return_cut_q != '0 |-> !fetch_left_q[return_lane_q], clk_i, rst_ni)
+  `MK_ASSERT(ReturnMatchesRequest, gather_valid_i |-> pending_count_q != '0, clk_i, rst_ni)
+  `MK_ASSERT(RequestOnCredit, req_load |-> credits_q != '0 || gather_valid_i, clk_i, rst_ni)
+  `MK_ASSERT(ReturnCutAtLaneEnd, return_valid && return_cut != '0 |-> !fetch_left_q[return_lane],
+             clk_i, rst_ni)
 
   // Held plan fields
   `MK_ASSERT(IsIntHeld, run_q |-> is_int_q == plan_is_int_i, clk_i, rst_ni)
