@@ -114,7 +114,8 @@ module mk_dma_rd
 
   logic desc_ready_q, desc_take, desc_avail, desc_pend_q, desc_pend_d;
   logic [BeatAddrWidth-1:0] desc_beat, desc_pend_beat_q;
-  logic [MaxDatapaths-1:0] burst_ready_q;
+  // One ready copy per load control
+  (* keep *) logic [MaxDatapaths-1:0] burst_ready_q;
   logic burst_take, burst_avail, burst_pend_q, burst_pend_d;
   burst_t burst_in, burst_pend_data_q, burst_next;
 
@@ -627,8 +628,8 @@ module mk_dma_rd
   `MK_ASSERT(ReadHeldSlot, gather_any |-> busy_q[gather_slot] && owner_q[gather_slot] == gather_sel,
              clk_i, rst_ni)
   `MK_ASSERT(OneRoundActive, round_active_i != 2'b11, clk_i, rst_ni)
-  // Round and gather grants: one at a time and only on a request. The load control registers
-  // its round request from its next state, so a granted load asks no more in the next cycle.
+  // Round grants: one at a time and only on a request. The load control registers its round
+  // request from its next state, so a load asks no more in the cycle after its grant arrives.
   `MK_ASSERT(RoundGrantOne, $onehot0(round_gnt_o), clk_i, rst_ni)
   `MK_ASSERT(RoundGrantOnRequest, (round_gnt_d & ~round_req_i) == '0, clk_i, rst_ni)
   `MK_ASSERT(RoundGrantApart, round_gnt_o != '0 |-> round_gnt_d == '0, clk_i, rst_ni)

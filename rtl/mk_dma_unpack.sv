@@ -820,7 +820,10 @@ module mk_dma_unpack
   `MK_ASSERT(SlotsTogether, ld_valid_o[1] |-> ld_valid_o[0], clk_i, rst_ni)
   `MK_ASSERT(DatapathOneSlot, plan_datapath_i |-> !ld_valid_o[1], clk_i, rst_ni)
   `MK_ASSERT(SpreadNarrow, plan_spread_i != '0 |-> plan_narrow_i && plan_is_int_i, clk_i, rst_ni)
-  `MK_ASSERT(DatapathHalfHeld, s2_half_q |-> s2_valid_q && plan_datapath_i, clk_i, rst_ni)
+  // The clear arrives a cycle after the next command has changed the plan, so a halted load's
+  // stage may still show its half in that cycle
+  `MK_ASSERT(DatapathHalfHeld, s2_half_q |-> s2_valid_q && (plan_datapath_i || plan_clear_i),
+             clk_i, rst_ni)
   `MK_ASSERT(PairsInRange,
              run_q |-> pairs_done_q <= pairs_issued_q && pairs_issued_q <= pairs_total_q, clk_i,
              rst_ni)
