@@ -109,7 +109,7 @@ module mk_dma
   // Load control to read engine and unpackers
   logic [MaxDatapaths-1:0] round_req, round_active, round_gnt;
   logic [MaxDatapaths-1:0] chunk_open, chunk_behind_q;
-  logic [MaxDatapaths-1:0] burst_valid, burst_ready;
+  logic [MaxDatapaths-1:0] burst_valid, burst_ready, burst_last;
   logic [MaxDatapaths-1:0][BeatAddrWidth-1:0] burst_beat;
   logic [MaxDatapaths-1:0][BurstLenWidth-1:0] burst_len;
   logic [MaxDatapaths-1:0][ LaneIdxWidth-1:0] burst_lane;
@@ -129,7 +129,7 @@ module mk_dma
 
   // Unpackers to read engine
   logic [MaxDatapaths-1:0] release_round;
-  logic [MaxDatapaths-1:0] gather_req, gather_gnt, gather_valid;
+  logic [MaxDatapaths-1:0] gather_req, gather_valid;
   logic [MaxDatapaths-1:0][RoundTagWidth-1:0] gather_round;
   logic [MaxDatapaths-1:0][SlotAddrWidth-1:0] gather_addr;
   logic [AxiDataWidth-1:0] gather_data;
@@ -170,6 +170,7 @@ module mk_dma
       .burst_len_i     (burst_len),
       .burst_lane_i    (burst_lane),
       .burst_addr_i    (burst_addr),
+      .burst_last_i    (burst_last),
       .load_end_i      (load_done_o),
       .read_error_o    (read_error),
       .drained_o       (drained),
@@ -177,7 +178,6 @@ module mk_dma
       .gather_req_i    (gather_req),
       .gather_round_i  (gather_round),
       .gather_addr_i   (gather_addr),
-      .gather_gnt_o    (gather_gnt),
       .gather_valid_o  (gather_valid),
       .gather_data_o   (gather_data),
       .arrive_valid_o  (arrive_valid),
@@ -249,6 +249,7 @@ module mk_dma
         .burst_len_o          (burst_len[s]),
         .burst_lane_o         (burst_lane[s]),
         .burst_addr_o         (burst_addr[s]),
+        .burst_last_o         (burst_last[s]),
         .read_error_i         (read_error[s]),
         .drained_i            (drained[s]),
         .unpack_finished_i    (unpack_finished[s]),
@@ -279,7 +280,6 @@ module mk_dma
         .gather_req_o       (gather_req[s]),
         .gather_round_o     (gather_round[s]),
         .gather_addr_o      (gather_addr[s]),
-        .gather_gnt_i       (gather_gnt[s]),
         .gather_valid_i     (gather_valid[s]),
         .gather_data_i      (gather_data),
         .arrive_valid_i     (arrive_valid[s]),
