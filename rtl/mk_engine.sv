@@ -169,17 +169,18 @@ module mk_engine
 
   // Datapaths
   dp_route_e dp_route;
+  dp_route_e [DpRouteCopies-1:0] dp_route_copy;
   logic [1:0] dp_rd_valid, dp_ld_valid;
   word_t [1:0] dp_rd_data, dp_ld_data, dp_side;
-  bu_mode_t  [1:0] dp_bu_mode;
-  mm_sel_e   [1:0] dp_mm_sel;
+  bu_mode_t [1:0] dp_bu_mode;
+  mm_sel_e [1:0][Lanes-1:0] dp_mm_sel;
   swr_mode_t [1:0] dp_swr_mode;
   logic [1:0] dp_swr_valid, dp_swr_rd_valid, dp_swr_rd_bank, dp_flush;
   word_tag_t [1:0] dp_swr_tag;
   logic [1:0] bu_valid;
   word_t [1:0] bu_y, bu_side;
-  logic [1:0][Lanes-1:0] mm_valid;
-  word_t [1:0] mm_product, mm_factor, mm_partner;
+  logic [1:0][Lanes-1:0] mm_valid, mm_in_valid;
+  word_t [1:0] mm_product, mm_in_a, mm_factor, mm_partner, mm_delayed;
   logic [1:0] swr_wr_valid;
   logic [1:0] swr_room;
   // Kept visible for debug, the address generators count writes instead
@@ -501,12 +502,12 @@ module mk_engine
         mk_mulmod u_mulmod (
             .clk_i    (clk_i),
             .rst_ni   (rst_ni),
-            .valid_i  (bu_valid[d]),
-            .sel_i    (dp_mm_sel[d]),
-            .a_i      (bu_y[d][l]),
+            .valid_i  (mm_in_valid[d][l]),
+            .sel_i    (dp_mm_sel[d][l]),
+            .a_i      (mm_in_a[d][l]),
             .factor_i (mm_factor[d][l]),
             .partner_i(mm_partner[d][l]),
-            .delayed_i(bu_side[d][l]),
+            .delayed_i(mm_delayed[d][l]),
             .valid_o  (mm_valid[d][l]),
             .p_o      (mm_product[d][l])
         );
@@ -543,17 +544,19 @@ module mk_engine
     end
   end
 
-  // Datapath 0 multiplies by datapath 1's butterfly output in the fused stage
-  assign mm_partner[0] = bu_y[1];
-  assign mm_partner[1] = '0;
+  // Route copies
+  // The sequencer has one route register, so every copy is that register.
+  assign dp_route_copy = {DpRouteCopies{dp_route}};
 
-  // Datapath 0's inputs, scratchpad writes and stage twiddles
+  // Datapath 0's inputs, multiplier operands, scratchpad writes and stage
+  // twiddles. Datapath 0 multiplies by datapath 1's butterfly output in the
+  // fused stage.
   mk_dp_route #(
       .NumDatapaths(NumDatapaths)
   ) u_route (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .route_i        (dp_route),
+      .route_i        (dp_route_copy[RouteCopies-1:0]),
       .rd_valid_i     (rd_valid),
       .rd_loc_i       (rd_loc),
       .bu_mode_i      (bu_mode),
@@ -590,8 +593,17 @@ module mk_engine
       .bu_ld_data_o   (dp_ld_data[0]),
       .bu_mode_o      (dp_bu_mode[0]),
       .bu_side_o      (dp_side[0]),
+      .bu_valid_i     (bu_valid[0]),
+      .bu_y_i         (bu_y[0]),
+      .bu_side_i      (bu_side[0]),
+      .partner_valid_i(bu_valid[1]),
+      .partner_i      (bu_y[1]),
+      .mm_valid_o     (mm_in_valid[0]),
+      .mm_a_o         (mm_in_a[0]),
       .mm_sel_o       (dp_mm_sel[0]),
       .mm_factor_o    (mm_factor[0]),
+      .mm_partner_o   (mm_partner[0]),
+      .mm_delayed_o   (mm_delayed[0]),
       .swr_mode_o     (dp_swr_mode[0]),
       .swr_valid_o    (dp_swr_valid[0]),
       .swr_tag_o      (dp_swr_tag[0]),
@@ -615,8 +627,14 @@ module mk_engine
     assign dp_ld_data[1] = '0;
     assign dp_bu_mode[1] = '{op: BuBypass, radix: Radix16};
     assign dp_side[1] = '0;
-    assign dp_mm_sel[1] = MmOne;
+    assign mm_in_valid[1] = '0;
+    assign mm_in_a[1] = '0;
     assign mm_factor[1] = '0;
+    assign mm_partner[1] = '0;
+    assign mm_delayed[1] = '0;
+    for (genvar l = 0; l < Lanes; l++) begin : g_lane
+      assign dp_mm_sel[1][l] = MmOne;
+    end
     assign dp_swr_mode[1] = '{op: SwrBypass, radix: Radix16, field: '0, pack_odd: 1'b0};
     assign dp_swr_valid[1] = 1'b0;
     assign dp_swr_tag[1] = '0;
@@ -634,8 +652,9 @@ module mk_engine
     // held off while the route lends them to datapath 0, because generator 1
     // then drives chunk load words that datapath 1 must not write.
     logic dp1_on;
+    logic unused_side;
 
-    assign dp1_on = (dp_route != RouteSpm1);
+    assign dp1_on = (dp_route_copy[RouteCopies] != RouteSpm1);
 
     assign dp_rd_valid[1] = spm_rd_valid[1] && dp1_on;
     assign dp_rd_data[1] = spm_rd_data[1];
@@ -643,25 +662,92 @@ module mk_engine
     assign dp_ld_data[1] = tl_data[1];
     assign dp_bu_mode[1] = bu_mode[1];
     assign dp_side[1] = '0;
-    assign dp_mm_sel[1] = mm_sel[1];
-    // The load-twist channel is popped exactly when its factor is consumed
-    assign mm_factor[1] = tw_ld_pop[1] ? tw_ld_factor[1] : tw_factor;
-    assign dp_swr_mode[1] = swr_mode[1];
-    assign dp_swr_valid[1] = swr_in_valid[1] && dp1_on;
-    assign dp_swr_tag[1] = swr_in_tag[1];
     assign dp_swr_rd_valid[1] = rd_valid[1] && dp1_on;
     assign dp_swr_rd_bank[1] = rd_loc[1].bank;
-    assign dp_flush[1] = pass_abort[1];
+
+    // Multiplier operands and switcher inputs
+    // They take the same register as datapath 0's in the route, so the two
+    // datapaths stay in lockstep.
+    (* keep *) logic [Lanes-1:0] mm_valid_q;
+    (* keep *) mm_sel_e [Lanes-1:0] mm_sel_q;
+    word_t mm_a_q;
+    word_t mm_factor_q;
+    swr_mode_t swr_mode_q;
+    logic swr_valid_q;
+    word_tag_t swr_tag_q;
+    logic flush_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        mm_valid_q <= '0;
+        for (int l = 0; l < Lanes; l++) begin
+          mm_sel_q[l] <= MmOne;
+        end
+        swr_mode_q  <= '{op: SwrBypass, radix: Radix16, field: '0, pack_odd: 1'b0};
+        swr_valid_q <= 1'b0;
+        swr_tag_q   <= '0;
+        flush_q     <= 1'b0;
+      end else begin
+        mm_valid_q <= {Lanes{bu_valid[1]}};
+        for (int l = 0; l < Lanes; l++) begin
+          mm_sel_q[l] <= mm_sel[1];
+        end
+        swr_mode_q  <= swr_mode[1];
+        swr_valid_q <= swr_in_valid[1] && dp1_on;
+        swr_tag_q   <= swr_in_tag[1];
+        flush_q     <= pass_abort[1];
+      end
+    end
+
+    // The load-twist channel is popped exactly when its factor is taken
+    always_ff @(posedge clk_i) begin
+      mm_a_q      <= bu_y[1];
+      mm_factor_q <= tw_ld_pop[1] ? tw_ld_factor[1] : tw_factor;
+    end
+
+    assign mm_in_valid[1] = mm_valid_q;
+    assign mm_in_a[1] = mm_a_q;
+    assign dp_mm_sel[1] = mm_sel_q;
+    assign mm_factor[1] = mm_factor_q;
+    assign mm_partner[1] = '0;
+    // Datapath 1 has no side path
+    assign mm_delayed[1] = '0;
+    assign unused_side = ^bu_side[1];
+    assign dp_swr_mode[1] = swr_mode_q;
+    assign dp_swr_valid[1] = swr_valid_q;
+    assign dp_swr_tag[1] = swr_tag_q;
+    assign dp_flush[1] = flush_q;
 
     assign swr1_room = swr_room[1];
     assign swr1_wr_valid = swr_wr_valid[1];
     assign swr1_wr_loc = swr_wr_loc[1];
     assign swr1_wr_data = swr_wr_data[1];
 
-    `MK_ASSERT(OnlyLeaderRequestsTwiddles,
-               tw_req_valid[1] || tw_claim[1] || tw_pop[1] |-> dp_route == RouteSpm1, clk_i, rst_ni)
-    `MK_ASSERT(SpmOneFromRoute, dp_route == RouteSpm1 |-> !swr_wr_valid[1], clk_i, rst_ni)
-    `MK_ASSERT(DatapathOneEmptyOnSpm1, dp_route == RouteSpm1 |-> !mm_valid[1][0], clk_i, rst_ni)
+    `MK_ASSERT(
+        OnlyLeaderRequestsTwiddles,
+        tw_req_valid[1] || tw_claim[1] || tw_pop[1] |-> dp_route_copy[RouteCopies] == RouteSpm1,
+        clk_i, rst_ni)
+    `MK_ASSERT(SpmOneFromRoute, dp_route_copy[RouteCopies] == RouteSpm1 |-> !swr_wr_valid[1], clk_i,
+               rst_ni)
+    `MK_ASSERT(DatapathOneEmptyOnSpm1, dp_route_copy[RouteCopies] == RouteSpm1 |-> !mm_valid[1][0],
+               clk_i, rst_ni)
+    `MK_ASSERT(LaneCopiesAgree, mm_valid_q == '0 || mm_valid_q == '1, clk_i, rst_ni)
+
+`ifdef MK_ASSERT_ON
+    // Datapath 1 takes the leader's stage factors or its own load twist
+    logic factor_pop_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        factor_pop_q <= 1'b0;
+      end else begin
+        factor_pop_q <= (twg_pop && dp1_on) || tw_ld_pop[1];
+      end
+    end
+
+    `MK_ASSERT(WordWithItsFactor, mm_valid_q[0] && mm_sel_q[0] == MmFactor |-> factor_pop_q, clk_i,
+               rst_ni)
+`endif
   end
 
   // ---------------------------------------------------------------------------
@@ -750,6 +836,14 @@ module mk_engine
   for (genvar d = 0; d < NumDatapaths; d++) begin : g_check
     `MK_ASSERT(TagAlignedWithProducts, dp_swr_valid[d] |-> mm_valid[d][0], clk_i, rst_ni)
     `MK_ASSERT(ProductsAllLanes, (mm_valid[d] == '0) || (mm_valid[d] == '1), clk_i, rst_ni)
+  end
+
+  // The fused multiply's partner word must be the one datapath 1 takes in the same cycle
+  if (NumDatapaths == 2) begin : g_check_partner
+    `MK_ASSERT(PartnerAlignedWithWord,
+               mm_in_valid[0][0] && dp_mm_sel[0][0] == MmPartner |->
+                   mm_in_valid[1][0] && mm_partner[0] == mm_in_a[1],
+               clk_i, rst_ni)
   end
 
 endmodule

@@ -381,8 +381,14 @@ package mk_pkg;
     RouteFused = 2'd2
   } dp_route_e;
 
-  // Copies of the route register, one per group of its receivers
-  localparam int unsigned DpRouteCopies = 8;
+  // Copies of the route register, one per group of its receivers. The route
+  // takes all but the last, which gates datapath 1 in the engine: one copy per
+  // lane group for the multiplier factors, the butterfly words and the write
+  // word of scratchpad 1, then one each for the switcher, the twiddle requests
+  // and the write counts.
+  localparam int unsigned DpRouteCopies = 16;
+  localparam int unsigned RouteCopies = DpRouteCopies - 1;
+  localparam int unsigned RouteLaneGroups = 4;
 
   // Butterfly modes
   typedef enum logic [1:0] {
