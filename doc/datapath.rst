@@ -219,6 +219,28 @@ already knows which pass it issues and never runs two passes on datapath 0 at
 once. An address generator would need a new output that holds from its first
 twiddle request to its last write.
 
+Everything that meets a word at the lane multipliers leaves a register. The
+route registers datapath 0's butterfly word, the partner word from datapath 1
+(the side word in the one-datapath build), a valid and a select per lane, and
+the factor, and the engine gives datapath 1 the same register so that the two
+datapaths stay in lockstep. The switcher's mode, tag, valid and flush take
+that register too, so a switcher sees the tag one cycle after the generator's
+``swr_valid_o`` and every pass is one cycle longer. The switcher's read valid
+and bank, the scratchpad writes, the write count, the write-back room and the
+twiddle request, claim and pop stay plain selects. The switcher must see the
+read of the same cycle to keep its write off that bank, and a registered write
+count would add a further cycle to every pass. Each group of receivers takes
+its own copy of the route register (``DpRouteCopies``), and the factor, the
+butterfly words and scratchpad 1's write word use one copy per four lanes.
+
+Word tags made from each scratchpad's reads run beside the words in
+simulation. Assertions in the route check that a factor pop meets its word at
+the multipliers (``FactorWithItsWord``, ``WordWithItsFactor``), that the
+partner or side word was read at the same location (``PartnerWithItsWord``)
+and that the generator's tag names the product it meets at the switcher
+(``ProductWithItsTag``). The engine checks that the partner word equals the
+word datapath 1 takes in the same cycle (``PartnerAlignedWithWord``).
+
 A twisted load also goes through datapath 0 in this build. A negacyclic load
 therefore starts only while no compute pass runs and no other twisted load
 holds the datapath, and a compute phase waits for a running twisted load to
