@@ -1,32 +1,175 @@
-# Engine and unit constraints: one 400 MHz clock, times in picoseconds (ASAP7)
+# Engine and unit constraints: one 400 MHz clock, times in picoseconds and loads in fF (ASAP7)
 
 set clock_port clk_i
 set reset_port rst_ni
 set period 2500
 
-# Port budgets: 30% of the period outside the block on the late side. On the
-# early side outputs get none. Inputs get 4% of the period, because the
+# Figures behind the budgets
+# Measured at the slow corner on the kit's RVT cells, with the wire model of
+# the synthesis tool's layout estimate (0.16 fF and 0.057 kohm per um). A
+# DFFASRHQNx1 takes 78 to 84 ps from clock to QN. Synthesis leaves the
+# polarity inverter at INVx1 and counts on layout's port buffer, and that
+# inverter takes 181 ps into the port load below, 259 ps in all. With a BUFx4
+# port buffer the same path took 144 ps. The sender's share is 300 ps, so a
+# registered port meets it in synthesis with about 40 ps to spare.
+set sender_share 300
+
+# A 150 um wire from the sender's port buffer, with the receiver's BUFx2 port
+# buffer at its end, took 166 ps. Longer border wires get repeaters in the
+# engine's own layout.
+set wire_allowance 200
+
+# The same 150 um of wire (24 fF) and one buffer pin, on every output
+set port_load 25
+set port_driver BUFx4_ASAP7_75t_R
+
+# The engine's own AXI, AXI4-Lite and interrupt ports keep the integrator's
+# budget of 30% of the period, also where a unit's port is one of them.
+set chip_ports {s_axil_* m_axi_* irq_o}
+set chip_share [expr {0.3 * $period}]
+
+# Early delays. Outputs get none. Inputs get 4% of the period, because the
 # registers that drive them are clocked by the same tree as the block's own,
 # whose insertion delay is 100 to 150 ps at the slow corner in the unit
 # layouts; against an ideal edge at the port, every input-fed register would
 # otherwise need that whole delay in hold buffers.
-set io_max [expr {0.3 * $period}]
-set io_min 0
+set output_min 0
 set input_min [expr {0.04 * $period}]
 
+# Exceptions
+# A border that leaves logic is listed here with the sender's share of the
+# period (clock to its port) and any unit that it crosses, with that unit's
+# own share. Senders and receivers are unit.port patterns, and an empty
+# sender list stands for registered senders at the default share. Each end
+# then takes its split: the sender's output delay is the period less its
+# share, and the receiver's input delay is the sender's share, a wire
+# allowance on each side of the middle unit and the middle unit's share, so
+# the two add up to the period and every wire and middle delay on the path.
+set border_exceptions {}
+proc border_exception {name senders receivers share args} {
+  set through {}
+  if {[llength $args] == 3 && [lindex $args 0] eq "-through"} {
+    set through [lrange $args 1 2]
+  } elseif {[llength $args]} {
+    error "border_exception $name: expected -through UNIT SHARE, got $args"
+  }
+  lappend ::border_exceptions [list $name $senders $receivers $share $through]
+}
+
+# The route of datapath 0 selects between the two address generators' words,
+# commands and twiddle signals with no register of its own, so it stays a
+# feed-through and its receivers wait for it.
+border_exception datapath_route {} {
+  mk_bu.rd_valid_i mk_bu.rd_data_i mk_bu.ld_valid_i mk_bu.ld_data_i mk_bu.mode_i mk_bu.side_i
+  mk_mulmod.sel_i mk_mulmod.factor_i
+  mk_swr.mode_i mk_swr.in_valid_i mk_swr.in_tag_i mk_swr.rd_valid_i mk_swr.rd_bank_i mk_swr.flush_i
+  mk_twg.req_valid_i mk_twg.req_i mk_twg.claim_i mk_twg.pop_i
+  mk_agu.wr_done_i mk_agu.wb_room_i mk_agu.tw_req_ready_i
+  mk_spm.wr_valid_i mk_spm.wr_loc_i mk_spm.wr_data_i
+} $sender_share -through mk_dp_route 300
+
+# The engine selects the store data and the store ready by the sequencer's
+# store source between the units.
+border_exception store_select {} {
+  mk_crr.in_data_i mk_dma_wr.pts_data_i mk_agu.st_ready_i
+} $sender_share -through mk_engine 150
+
+# Clock
 create_clock -name clk_i -period $period [get_ports $clock_port]
 
-set data_inputs [delete_from_list [all_inputs] [get_ports [list $clock_port $reset_port]]]
-set_input_delay -clock clk_i -max $io_max $data_inputs
+# The design that this run constrains, a unit or the engine, by the flow's
+# variable, which the synthesis script sets too
+if {![info exists ::env(DESIGN_NAME)]} {
+  error "DESIGN_NAME is not set, so no split budget can be applied"
+}
+set design $::env(DESIGN_NAME)
+
+# Data ports of one direction by name pattern
+proc data_ports {pattern direction} {
+  set found {}
+  foreach port [get_ports -quiet $pattern] {
+    set name [get_full_name $port]
+    if {$name ne $::clock_port && $name ne $::reset_port && [get_property $port direction] eq $direction} {
+      lappend found $port
+    }
+  }
+  return $found
+}
+
+# Registered borders by default: the sender keeps its share, and the receiver
+# the rest of the period after the sender's share and the wire
+set data_inputs [data_ports * input]
+set_input_delay -clock clk_i -max [expr {$sender_share + $wire_allowance}] $data_inputs
 set_input_delay -clock clk_i -min $input_min $data_inputs
-set_output_delay -clock clk_i -max $io_max [all_outputs]
-set_output_delay -clock clk_i -min $io_min [all_outputs]
+set_output_delay -clock clk_i -max [expr {$period - $sender_share}] [all_outputs]
+set_output_delay -clock clk_i -min $output_min [all_outputs]
+set_load $port_load [all_outputs]
+set_driving_cell -lib_cell $port_driver -pin Y $data_inputs
+
+# Split budgets of the exceptions that name this design. Where a port has
+# several, the largest delay is set last and holds.
+set split_budgets {}
+foreach exception $border_exceptions {
+  lassign $exception name senders receivers share through
+  lassign $through middle middle_share
+  set receiver_delay [expr {$share + $wire_allowance}]
+  if {$middle ne ""} {
+    set receiver_delay [expr {$receiver_delay + $middle_share + $wire_allowance}]
+  }
+  if {$receiver_delay >= $period} {
+    error "border exception $name leaves its receivers no time"
+  }
+  foreach pattern $senders {
+    lassign [split $pattern .] unit port
+    if {$unit eq $design} {
+      lappend split_budgets [list output $port [expr {$period - $share}]]
+    }
+  }
+  foreach pattern $receivers {
+    lassign [split $pattern .] unit port
+    if {$unit eq $design} {
+      lappend split_budgets [list input $port $receiver_delay]
+    }
+  }
+  if {$middle eq $design} {
+    lappend split_budgets [list input * [expr {$share + $wire_allowance}]]
+    lappend split_budgets [list output * [expr {$period - $share - $wire_allowance - $middle_share}]]
+  }
+}
+foreach budget [lsort -real -index 2 $split_budgets] {
+  lassign $budget direction port delay
+  set ports [data_ports $port $direction]
+  if {![llength $ports]} {
+    error "border exception names $design.$port, which has no such $direction"
+  }
+  if {$direction eq "input"} {
+    set_input_delay -clock clk_i -max $delay $ports
+  } else {
+    set_output_delay -clock clk_i -max $delay $ports
+  }
+}
+
+# The engine's own ports
+foreach pattern $chip_ports {
+  foreach direction {input output} {
+    set ports [data_ports $pattern $direction]
+    if {![llength $ports]} {
+      continue
+    }
+    if {$direction eq "input"} {
+      set_input_delay -clock clk_i -max $chip_share $ports
+    } else {
+      set_output_delay -clock clk_i -max $chip_share $ports
+    }
+  }
+}
 
 # Reset
 # rst_ni is asserted asynchronously and released on clk_i by the integrator's
-# reset synchronizer, so it gets the same budget as a data input and layout
-# times its release with the recovery and removal checks of the registers.
-set_input_delay -clock clk_i -max $io_max [get_ports $reset_port]
+# reset synchronizer, so it gets the budget of the engine's own inputs, and
+# layout times its release with the recovery and removal checks of the
+# registers.
+set_input_delay -clock clk_i -max $chip_share [get_ports $reset_port]
 set_input_delay -clock clk_i -min $input_min [get_ports $reset_port]
 
 # The reset net has no buffers before placement and feeds only asynchronous
