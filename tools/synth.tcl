@@ -66,6 +66,9 @@ if {[info exists env(SYN_CACHE)] && $env(SYN_CACHE) ne ""} {
 
 read_rtl {*}$options $sources
 set_design_rules -same_polarity
+
+# The constraints pick each unit's split budgets by the flow's DESIGN_NAME
+set env(DESIGN_NAME) $top
 read_sdc $sdc
 
 set synth_options {}

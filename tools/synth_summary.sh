@@ -3,6 +3,11 @@
 set -euo pipefail
 printf '%-10s %8s %5s %10s %9s %11s %6s  %s\n' top cells boxes area wns_ps tns_ps depth 'worst path'
 for dir in "$@"; do
+  # A constraint that the tool could not apply is only a warning there (SDC-002), so it fails here
+  if [[ -f $dir/synth.log ]] && grep -H 'SDC-002' "$dir/synth.log" >&2; then
+    echo "constraints not applied in $dir" >&2
+    exit 1
+  fi
   summary=$(cat "$dir/summary.txt")
   if ! [[ $summary =~ ^top\ ([a-z_]+)\ cells\ ([0-9]+)\ boxes\ ([0-9]+)\ area\ ([0-9.]+)\ wns\ (-?[0-9.e+]+)\ tns\ (-?[0-9.e+]+)$ ]]; then
     echo "unparsed summary in $dir: $summary" >&2
