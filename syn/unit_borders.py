@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
-"""Logic depth of the signals between kept units: unit_borders.py NETLIST TOP LIBERTY.. [--short N]"""
+"""Logic depth of the signals between kept units: unit_borders.py NETLIST TOP LIBERTY.. [--sdc FILE]"""
 
+import fnmatch
 import gzip
+import os
 import re
 import sys
 from collections import defaultdict
@@ -222,12 +224,79 @@ def unit_depths(widths, ports, cells):
             'in': {net: back.get(net, {}).get('reg', -1) for net in inputs}}
 
 
+def tcl_words(text, start):
+    """Words of one Tcl command from start, with braced words whole, up to the newline that ends it."""
+    words, i = [], start
+    while i < len(text):
+        char = text[i]
+        if char == '\n':
+            break
+        if char in ' \t':
+            i += 1
+        elif char == '\\' and text[i + 1:i + 2] == '\n':
+            i += 2
+        elif char == '{':
+            depth, j = 1, i + 1
+            while depth:
+                depth += {'{': 1, '}': -1}.get(text[j], 0)
+                j += 1
+            words.append(text[i + 1:j - 1])
+            i = j
+        else:
+            j = i
+            while j < len(text) and text[j] not in ' \t\n':
+                j += 1
+            words.append(text[i:j])
+            i = j
+    return words
+
+
+def read_exceptions(path):
+    """The border_exception entries of the constraints: name, sender and receiver patterns, middle unit."""
+    text = open(path).read()
+    entries = []
+    for match in re.finditer(r'^border_exception[ \t]', text, re.M):
+        words = tcl_words(text, match.end())
+        if len(words) < 4:
+            raise ValueError('unparsed border_exception in ' + path + ': ' + ' '.join(words))
+        name, senders, receivers = words[0], words[1].split(), words[2].split()
+        middle = None
+        if len(words) > 4:
+            if len(words) != 7 or words[4] != '-through':
+                raise ValueError('unparsed border_exception ' + name + ' in ' + path)
+            middle = words[5]
+        entries.append((name, senders, receivers, middle))
+    return entries
+
+
+def border_class(exceptions, sender, receiver, send, between, feed):
+    """ok: the sender's port comes from a register through buffers and inverters alone, and nothing lies
+    between the units; exception: the constraints give the group a split budget; open: neither."""
+    registered = send <= 0 and not feed
+    if registered and between == 0:
+        return 'ok'
+    for _, senders, receivers, middle in exceptions:
+        if not any(fnmatch.fnmatchcase(receiver, p) for p in receivers):
+            continue
+        named = any(fnmatch.fnmatchcase(sender, p) for p in senders)
+        if middle == 'mk_engine':
+            if (named or (not senders and registered)) and between > 0:
+                return 'exception'
+        elif middle is not None:
+            if sender.split('.')[0] == middle and between == 0:
+                return 'exception'
+        elif named and between == 0:
+            return 'exception'
+    return 'open'
+
+
 def main():
     args = sys.argv[1:]
-    short = 3
-    if '--short' in args:
-        short = int(args.pop(args.index('--short') + 1))
-        args.remove('--short')
+    sdc = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'mk_engine.sdc')
+    if '--sdc' in args:
+        sdc = args.pop(args.index('--sdc') + 1)
+        args.remove('--sdc')
+    exceptions = read_exceptions(sdc)
     netlist, top, libs = args[0], args[1], args[2:]
     pins, state = read_liberty(libs)
     units, bodies = {}, {}
@@ -265,15 +334,17 @@ def main():
                 row[3].add(through)
                 row[4].update([src_inst, inst])
     table = []
+    order = {'open': 0, 'exception': 1, 'ok': 2}
     for (src, src_port, dst, dst_port), (send, between, receive, through, insts) in rows.items():
         feed = sorted({t for group in through for t in group})
-        bad = (send > 0 or feed) and between + receive > short
-        table.append((not bad, -(send + between + receive), f'{src}.{src_port}', f'{dst}.{dst_port}',
-                      send, between, receive, ' '.join(feed)))
+        sender, receiver = f'{src}.{src_port}', f'{dst}.{dst_port}'
+        kind = border_class(exceptions, sender, receiver, send, between, feed)
+        table.append((order[kind], -(send + between + receive), sender, receiver,
+                      send, between, receive, ' '.join(feed), kind))
     table.sort()
     print('border\tsender\treceiver\tsend\tbetween\treceive\ttotal\tsender inputs through')
-    for good, total, src, dst, send, between, receive, feed in table:
-        print(f"{'ok' if good else 'open'}\t{src}\t{dst}\t{send}\t{between}\t{receive}\t{-total}\t{feed}")
+    for _, total, src, dst, send, between, receive, feed, kind in table:
+        print(f"{kind}\t{src}\t{dst}\t{send}\t{between}\t{receive}\t{-total}\t{feed}")
 
 
 def bit_name(info, port, index):
