@@ -48,9 +48,13 @@ export SETUP_SLACK_MARGIN ?= 0
 # 9,186 after global routing and left hold short by 78 ps at WC.
 ifneq ($(filter $(PNR_TOP),mk_spm mk_dma_wr),)
 export HOLD_BUFFER_PERCENT = 100
-export POST_CTS_TCL = $(abspath $(SYN_DIR)hold_cts.tcl)
+export HOLD_CTS_TCL = $(abspath $(SYN_DIR)hold_cts.tcl)
 export POST_GLOBAL_ROUTE_TCL = $(abspath $(SYN_DIR)hold_grt.tcl)
 endif
+
+# The late port delays follow the clock tree once it is built, and the
+# scratchpad's and write path's hold repair runs from the same step
+export POST_CTS_TCL = $(abspath $(SYN_DIR)io_latency.tcl)
 
 # Sign-off figures read by the report script
 export POST_FINAL_REPORT_TCL = $(abspath $(SYN_DIR)signoff.tcl)

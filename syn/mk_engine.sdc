@@ -68,14 +68,26 @@ border_exception datapath_route {} {
   mk_spm.wr_valid_i mk_spm.wr_loc_i mk_spm.wr_data_i
 } $sender_share -through mk_dp_route 300
 
-# The engine selects the store data and the store ready by the sequencer's
-# store source between the units.
+# The engine selects the store data, valid, issue and ready by the
+# sequencer's store source between the units.
 border_exception store_select {} {
-  mk_crr.in_data_i mk_dma_wr.pts_data_i mk_agu.st_ready_i
+  mk_crr.in_data_i mk_dma_wr.pts_data_i mk_agu.st_ready_i mk_seq.spm_st_valid_i mk_seq.spm_st_issue_i
 } $sender_share -through mk_engine 150
 
-# Clock
+# Datapath 1 takes its valids while the route leaves it on, and its lane
+# factor by the second generator's load pop, through one gate in the engine.
+border_exception datapath1_select {} {
+  mk_bu.rd_valid_i mk_bu.ld_valid_i mk_swr.in_valid_i mk_swr.rd_valid_i mk_mulmod.factor_i
+} $sender_share -through mk_engine 150
+
+# Clocks
+# The budgets count from the clock edge at the unit's registers, as synthesis
+# times them. Late port delays therefore refer to a virtual clock, which
+# layout delays by the unit's own clock tree once the tree is built
+# (io_latency.tcl), so a unit's tree is not charged to its ports. Early
+# delays stay on the port's clock, against the edge at the port.
 create_clock -name clk_i -period $period [get_ports $clock_port]
+create_clock -name clk_io -period $period
 
 # The design that this run constrains, a unit or the engine, by the flow's
 # variable, which the synthesis script sets too
@@ -99,15 +111,14 @@ proc data_ports {pattern direction} {
 # Registered borders by default: the sender keeps its share, and the receiver
 # the rest of the period after the sender's share and the wire
 set data_inputs [data_ports * input]
-set_input_delay -clock clk_i -max [expr {$sender_share + $wire_allowance}] $data_inputs
-set_input_delay -clock clk_i -min $input_min $data_inputs
-set_output_delay -clock clk_i -max [expr {$period - $sender_share}] [all_outputs]
-set_output_delay -clock clk_i -min $output_min [all_outputs]
+set_input_delay -clock clk_io -max [expr {$sender_share + $wire_allowance}] $data_inputs
+set_output_delay -clock clk_io -max [expr {$period - $sender_share}] [all_outputs]
 set_load $port_load [all_outputs]
 set_driving_cell -lib_cell $port_driver -pin Y $data_inputs
 
 # Split budgets of the exceptions that name this design. Where a port has
-# several, the largest delay is set last and holds.
+# several, the largest delay is set last and holds, since a late delay on the
+# same clock replaces the one before.
 set split_budgets {}
 foreach exception $border_exceptions {
   lassign $exception name senders receivers share through
@@ -143,9 +154,9 @@ foreach budget [lsort -real -index 2 $split_budgets] {
     error "border exception names $design.$port, which has no such $direction"
   }
   if {$direction eq "input"} {
-    set_input_delay -clock clk_i -max $delay $ports
+    set_input_delay -clock clk_io -max $delay $ports
   } else {
-    set_output_delay -clock clk_i -max $delay $ports
+    set_output_delay -clock clk_io -max $delay $ports
   }
 }
 
@@ -157,9 +168,9 @@ foreach pattern $chip_ports {
       continue
     }
     if {$direction eq "input"} {
-      set_input_delay -clock clk_i -max $chip_share $ports
+      set_input_delay -clock clk_io -max $chip_share $ports
     } else {
-      set_output_delay -clock clk_i -max $chip_share $ports
+      set_output_delay -clock clk_io -max $chip_share $ports
     }
   }
 }
@@ -169,8 +180,11 @@ foreach pattern $chip_ports {
 # reset synchronizer, so it gets the budget of the engine's own inputs, and
 # layout times its release with the recovery and removal checks of the
 # registers.
-set_input_delay -clock clk_i -max $chip_share [get_ports $reset_port]
-set_input_delay -clock clk_i -min $input_min [get_ports $reset_port]
+set_input_delay -clock clk_io -max $chip_share [get_ports $reset_port]
+
+# Early delays last, since a late delay set after them would oust them
+set_input_delay -clock clk_i -min $input_min -add_delay [delete_from_list [all_inputs] [get_ports $clock_port]]
+set_output_delay -clock clk_i -min $output_min -add_delay [all_outputs]
 
 # The reset net has no buffers before placement and feeds only asynchronous
 # pins, so synthesis sets RESET_UNTIMED and times data pins alone.
