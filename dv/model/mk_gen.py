@@ -939,6 +939,19 @@ def test_poly_65536(s, case):
     s.wait_done(0)
 
 
+# Every job type at N = 65,536 with random operands, back to back on one
+# queue, so that the product's last forward stage and every stage's twiddles
+# meet random neighbouring words
+def test_job_types_65536(s, case):
+    s.cfg(rd_latency=120, rd_jitter=30, r_gap=5, w_stall=10, b_latency=40, interleave=1)
+    s.cmd(BUDGET, 8_000_000)
+    s.setup_queue(0, irq_enable=1)
+    s.submit(0, store_jobs(s, 16, 0x6800))
+    s.wait_done(0)
+    s.rd32(qreg(0, IRQ_STATUS), 0)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
+
+
 def stage0_locations(log_n):
     """loc of each read of forward stage 0, in read order (Gray counter rotated by f)."""
     width = log_n - 4
@@ -3283,6 +3296,108 @@ def abort_sweep_test(kinds, step):
     return run
 
 
+# Abort of a queue with the job table full while its record writes wait for
+# their B responses
+
+# B settings of each sweep: a long fixed latency, then responses held back for
+# most of every period
+HELD_RECORD_ROUNDS = [
+    dict(b_latency=300, b_period=0, b_hold=0),
+    dict(b_latency=20, b_period=500, b_hold=420),
+]
+
+# Abort waits after the fourth acceptance, past the last record in both rounds,
+# by build datapath count
+HELD_RECORD_STEP = 23
+HELD_RECORD_SPANS = {1: 5000, 2: 3400}
+
+
+def held_record_jobs(s):
+    """Four jobs for queue 0 that fill the job table, short ones first so that
+    their records are waiting when the abort retires the rest, and two for
+    queue 1."""
+    table = [SweepJob(s, s.product(8, 24, 0, full_size=False)),
+             SweepJob(s, s.point_job(m.POLY_NEGACYCLIC, 8, s.points(256), s.points(256), 0)),
+             SweepJob(s, s.point_job(m.NTT_FWD, 9, s.points(512), b"", 0)),
+             SweepJob(s, s.product(10, 27, 0))]
+    others = [SweepJob(s, s.product(8, 16, 0, full_size=False)),
+              SweepJob(s, s.point_job(m.NTT_INV, 10, s.points(1024), b"", 0))]
+    return table, others
+
+
+# One step: the four jobs of queue 0 accepted, queue 1's doorbell, and the
+# abort after the wait. Every job that queue 0 accepted gets exactly one
+# record, in its own slot, and queue 1's jobs complete with theirs.
+def held_record_step(s, table, others, settings, wait, label):
+    q0, q1 = s.queues[0], s.queues[1]
+    s.cmd(STEP, label, (wait or 0) + 20_000)
+    for job in table + others:
+        job.refill()
+    entries = [sweep_submit(s, 0, job, sweep_tag(label, index), 1) for index, job in enumerate(table)]
+    behind = [sweep_submit(s, 1, job, sweep_tag(label, 4 + index), 0) for index, job in enumerate(others)]
+    s.cfg(**settings)
+    s.wr32(qreg(0, SQ_TAIL), q0.sq_tail)
+    s.cmd(SWEEP, SWEEP_ORIGIN)
+    s.poll(qreg(0, SQ_HEAD), q0.sq_tail, 0xFFFF)
+    s.wr32(qreg(1, SQ_TAIL), q1.sq_tail)
+    if wait is None:
+        s.poll(qreg(0, CQ_TAIL), q0.cq_tail | 1 << 16, 0x1FFFF)
+        for entry in entries:
+            s.check_bytes(entry.slot, entry.record())
+            entry.job.check_result()
+        s.rd32(qreg(0, IRQ_STATUS), 1)
+    else:
+        s.cmd(WAIT, wait)
+        s.wr32(qreg(0, ABORT), 1)
+        s.cmd(SWEEP, SWEEP_MARK, 0)
+        s.poll(qreg(0, STATUS), 2, 0x703)
+        s.rd32(qreg(0, CONTROL), 0, 1)
+        s.rd32(qreg(0, CPL_ERROR), 0)
+        s.rd32(qreg(0, CQ_TAIL), q0.cq_tail | 1 << 16)
+        s.rd32(qreg(0, IRQ_STATUS), 3)
+        for entry in entries:
+            check_aborted_or_own(s, entry)
+        for entry, later in zip(entries, entries[1:]):
+            s.cmd(SKIP_UNLESS, entry.slot + 6, m.ABORTED)
+            s.cmd(BYTE_IN, later.slot + 6, m.ABORTED, m.ABORTED)
+        for entry in entries:
+            entry.job.check_guards()
+        s.cmd(SWEEP, SWEEP_OUTCOME, entries[-1].slot, m.OK)
+        s.wr32(qreg(0, CONTROL), 1)
+    s.wr32(qreg(0, IRQ_STATUS), 7)
+
+    # Queue 1's jobs, then one record per job on each queue and nothing past them
+    s.poll(qreg(1, CQ_TAIL), q1.cq_tail | 1 << 16, 0x1FFFF)
+    for entry in behind:
+        s.check_bytes(entry.slot, entry.record())
+        entry.job.check_result()
+    s.rd32(qreg(0, CQ_TAIL), q0.cq_tail | 1 << 16)
+    for queue in (q0, q1):
+        s.rd32(qreg(queue.q, SQ_HEAD), queue.sq_tail, 0xFFFF)
+        s.rd32(qreg(queue.q, STATUS), 1, 0x703)
+        s.check_bytes(queue.cq_base + 16 * queue.cq_tail, RECORD_FILL)
+        s.wr32(qreg(queue.q, CQ_HEAD), queue.cq_tail)
+
+
+def test_abort_held_records(s, case):
+    s.cmd(BUDGET, 8_000_000)
+    s.cfg(**{**STORE_BASE, "b_jitter": 0, "oldest_first": 1, "lite_delay": 0})
+    s.setup_queue(0, sq_log=12, cq_log=12, irq_enable=7, weight=4)
+    s.setup_queue(1, sq_log=12, cq_log=12)
+    table, others = held_record_jobs(s)
+    label = 0
+    for settings in HELD_RECORD_ROUNDS:
+        held_record_step(s, table, others, settings, None, label)
+        label += 1
+        s.cmd(SWEEP, SWEEP_START, HELD_RECORD_STEP + 16)
+        for wait in range(0, HELD_RECORD_SPANS[s.build.num_datapaths], HELD_RECORD_STEP):
+            held_record_step(s, table, others, settings, wait, label)
+            label += 1
+        s.cmd(SWEEP, SWEEP_COUNT)
+    s.cmd(STEP, NO_STEP, 200_000)
+    s.cfg(**STORE_BASE)
+
+
 RESET_VALUES = [(ID, 0x4D4B4E54), (VERSION, 0x00010000), (ECC_COUNT, 0)]
 RESET_VALUES += [(qreg(q, offset), 0) for q in range(4) for offset in range(0, 0x40, 4)]
 
@@ -4895,6 +5010,7 @@ TESTS = {
     "abort_inverse": test_abort_inverse,
     "ecc_scrub": test_ecc_scrub,
     "poly_65536": test_poly_65536,
+    "job_types_65536": test_job_types_65536,
     "abort_phases": test_abort_phases,
     "abort_compute": test_abort_compute,
     "store_stall": test_store_stall,
@@ -4946,6 +5062,7 @@ TESTS = {
     "drain_error": test_drain_error,
     "drain_ring_write": test_drain_ring_write,
     "access_same_register": test_access_same_register,
+    "abort_held_records": test_abort_held_records,
     "abort_sweep": abort_sweep_test(["poly", "int_mul", "ntt"], 47),
     "reset_sweep": reset_sweep_test(["poly", "int_mul"], 47),
     **{f"abort_sweep_{kind}": abort_sweep_test([kind], 1) for kind in ("poly", "int_mul", "ntt")},
