@@ -345,9 +345,10 @@ class Scenario:
         offsets = [self.rng.randrange(1, 64, 2) for _ in range(3)]
         return self.int_mul(log_n, bits, a, b, tag, flags, offsets)
 
-    def perf(self, kind, name, target):
+    def perf(self, kind, name, target, figure=0):
         raw = name.encode().ljust(16, b"\0")
-        self.cmd(PERF, kind, int.from_bytes(raw[:8], "little"), int.from_bytes(raw[8:16], "little"), target)
+        self.cmd(PERF, kind, int.from_bytes(raw[:8], "little"), int.from_bytes(raw[8:16], "little"), target,
+                 figure)
 
     def last_record(self, q):
         """Address and expected bytes of the newest record of queue q."""
@@ -688,6 +689,13 @@ def phase_target(log_n):
     return 2 * -(-log_n // 4) * ((1 << log_n) // 16 + 48)
 
 
+# The requirement's figure read literally, with log16 N = m/4 and the last stage
+# counted as a fraction of one. It is below the streaming time at every
+# mixed-radix size, so it is printed and not checked.
+def phase_literal(log_n):
+    return log_n * ((1 << log_n) // 16 + 48) // 2
+
+
 # One INT_MUL at N = 65,536 with full operands and 200-cycle reads. The target
 # is 110% of the transform time plus the operand and result transfer at one
 # beat per cycle.
@@ -718,7 +726,7 @@ def perf_ntt_test(log_n):
         s.cmd(ARM)
         s.submit(0, [desc])
         s.wait_done(0)
-        s.perf(PERF_PHASES, f"ntt_intt_{n}", phase_target(log_n))
+        s.perf(PERF_PHASES, f"ntt_intt_{n}", phase_target(log_n), phase_literal(log_n))
         if log_n == 16:
             s.perf(PERF_READ, "dma_read_65536", 900)
             s.perf(PERF_STORE, "dma_store_65536", 0)

@@ -1441,9 +1441,10 @@ module tb_top
     return name;
   endfunction
 
-  // Prints one perf line and counts a missed target as a failure
+  // Prints one perf line and counts a missed target as a failure. A second
+  // figure, where given, is printed beside the target and not checked.
   function automatic void perf(input logic [63:0] kind, input string name,
-                               input logic [63:0] target);
+                               input logic [63:0] target, input logic [63:0] figure);
     longint unsigned span;
     real fraction;
     case (perf_e'(kind[7:0]))
@@ -1455,7 +1456,12 @@ module tb_top
       end
       PerfComputePhases: begin
         span = phase_last - phase_first + 1;
-        $display("perf: %s cycles=%0d busy=%0d target=%0d", name, span, phase_count, target);
+        if (figure != 0) begin
+          $display("perf: %s cycles=%0d busy=%0d target=%0d literal=%0d", name, span, phase_count,
+                   target, figure);
+        end else begin
+          $display("perf: %s cycles=%0d busy=%0d target=%0d", name, span, phase_count, target);
+        end
         report(phase_count != 0 && span <= target, $sformatf(
                "%s took %0d cycles, target %0d", name, span, target));
       end
@@ -1776,7 +1782,7 @@ module tb_top
           repeat (int'(c)) @(posedge clk);
         end
         CmdFlipAll: flip_all(a, b);
-        CmdPerf: perf(a, name_of(b, c), d);
+        CmdPerf: perf(a, name_of(b, c), d, e);
         CmdPerfRegion: set_region(int'(a), b, c);
         // Until a beat in one of the regions of mask a
         CmdWaitRegion: begin
