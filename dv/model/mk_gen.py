@@ -3696,7 +3696,7 @@ def store_step_allow(s, job, other):
 # One step: queue 0's job with queue 1's behind it, and the abort the given
 # number of cycles after the first result burst of the run without one. With no
 # offset the step is that run, and it sets the anchors.
-def store_abort_step(s, job, other, settings, offset, label):
+def store_abort_step(s, job, other, settings, offset, label, burst_margin=BURST_MARGIN):
     q0, q1 = s.queues[0], s.queues[1]
     s.cmd(STEP, label, 400_000)
     job.refill()
@@ -3736,7 +3736,7 @@ def store_abort_step(s, job, other, settings, offset, label):
     other.check_result()
     s.rd32(qreg(1, STATUS), 1, 0x703)
     s.rd32(qreg(0, STATUS), 1, 0x703)
-    s.cmd(WATCH_ANCHOR if offset is None else WATCH_CHECK, STATUS_MARGIN, BURST_MARGIN)
+    s.cmd(WATCH_ANCHOR if offset is None else WATCH_CHECK, STATUS_MARGIN, burst_margin)
     for queue in (q0, q1):
         s.check_bytes(queue.cq_base + 16 * queue.cq_tail, RECORD_FILL)
         s.wr32(qreg(queue.q, CQ_HEAD), queue.cq_tail)
@@ -3771,6 +3771,62 @@ def store_abort_sweep_test(sweeps, dense=(0, 0)):
             store_abort_step(s, job, other, settings, None, label)
             label += 1
         s.cmd(STEP, NO_STEP, 200_000)
+        s.cfg(**STORE_BASE)
+    return run
+
+
+class LargeSweepJob(SweepJob):
+    """A large job of a sweep, whose scratch area is open to writes in every step."""
+
+    def allow(self):
+        super().allow()
+        self.s.cmd(ALLOW, self.desc.scratch_addr, m.scratch_size(self.desc))
+
+
+# A large job's chunk bursts may still be under way when the abort reaches
+# the write path, so we allow up to four 16-beat bursts under alternating W
+# backpressure rather than one
+LARGE_BURST_MARGIN = 128
+
+
+# Abort sweeps over the last pass of a large product at 2^(MaxLogN + 1), from
+# before its first result burst to past its record: the carry pass of an
+# INT_MUL, the inverse cross pass of a cyclic product without carry
+# resolution. Queue 1's product waits behind every step and must complete,
+# and each sweep starts and ends with a run without an abort. The step should
+# not divide the 32 cycles of a burst under alternating W backpressure, so
+# that the steps meet every phase of a burst.
+def large_store_abort_sweep_test(step, dense=(-16, 8)):
+    def run(s, case):
+        rng = s.rng
+        log_n = s.build.max_log_n + 1
+        n = 1 << log_n
+        first, last = -n // 32, n // 8 + n // 32
+        s.cmd(BUDGET, 40_000_000)
+        s.cfg(lite_delay=0)
+        s.setup_queue(0, sq_log=10, cq_log=10)
+        s.setup_queue(1, sq_log=10, cq_log=10)
+        if s.build.carry_support:
+            bits = m.b_max(log_n)
+            full = (n // 2) * bits // 8
+            desc = large_int_mul(s, log_n, bits, rng.randbytes(full), rng.randbytes(full - 11), 0,
+                                 offsets=(5, 19, 33))
+        else:
+            desc = large_point_job(s, m.POLY_CYCLIC, log_n, s.points(n), s.points(n - 5), 0)
+        job = LargeSweepJob(s, desc)
+        other = SweepJob(s, s.product(8, 24, 0, full_size=False))
+        settings = {**STORE_SWEEP_BASE, **STORE_PATTERNS["w_alternate"]}
+        label = 0
+        store_abort_step(s, job, other, settings, None, label, LARGE_BURST_MARGIN)
+        label += 1
+        s.cmd(SWEEP, SWEEP_START, step)
+        for offset in sorted(set(range(first, last, step)) | set(range(*dense))):
+            store_abort_step(s, job, other, settings, offset, label, LARGE_BURST_MARGIN)
+            label += 1
+        s.cmd(SWEEP, SWEEP_COUNT)
+        s.cmd(WATCH_TALLY, SWEEP_CLASSES)
+        store_abort_step(s, job, other, settings, None, label, LARGE_BURST_MARGIN)
+        s.cmd(STEP, NO_STEP, 400_000)
         s.cfg(**STORE_BASE)
     return run
 
@@ -4898,6 +4954,43 @@ def perf_regions(s, desc):
             s.cmd(PERF_REGION, index, lo, hi - lo)
 
 
+# Large jobs whose passes are bound by their stores: short operands, one-cycle
+# reads and WREADY low in one cycle of three, so that each chunk has loaded
+# before the chunk ahead of it has stored, and the chunk stores of the two
+# scratchpads follow back to back. One job at a time, each timed with the
+# beats of its regions. At 2^(MaxLogN + 2) the inverse transform is left out
+# to keep the staged bytes within the testbench's buffer.
+def large_store_test(steps):
+    def run(s, case):
+        rng = s.rng
+        log_n = s.build.max_log_n + steps
+        n = 1 << log_n
+        s.cfg(rd_latency=1, r_gap=0, w_period=3, w_hold=1, b_latency=8, lite_delay=0)
+        s.cmd(BUDGET, 8_000_000)
+        s.setup_queue(0)
+        bits = m.b_max(log_n)
+        a, b = s.points(n // 16), s.points(n // 16 + 3)
+        jobs = []
+        if s.build.carry_support:
+            length = (n // 16) * bits // 8
+            jobs.append(("int_mul", large_int_mul(s, log_n, bits, rng.randbytes(length), rng.randbytes(length - 7),
+                                                  0x7A00 | log_n, offsets=(7, 21, 45))))
+        jobs += [("cyclic", large_point_job(s, m.POLY_CYCLIC, log_n, a, b, 0x7A10 | log_n)),
+                 ("negacyclic", large_point_job(s, m.POLY_NEGACYCLIC, log_n, b, a, 0x7A20 | log_n)),
+                 ("ntt_fwd", large_point_job(s, m.NTT_FWD, log_n, a, b"", 0x7A30 | log_n))]
+        if steps == 1:
+            jobs.append(("ntt_inv", large_point_job(s, m.NTT_INV, log_n, b, b"", 0x7A40 | log_n)))
+        for name, desc in jobs:
+            s.cmd(ARM)
+            perf_regions(s, desc)
+            s.submit(0, [desc])
+            s.wait_done(0)
+            perf_large(s, f"st_{name}_{steps}")
+        s.cfg(**STORE_BASE)
+        next_record_clean(s, 0)
+    return run
+
+
 # INT_MUL at 2^(MaxLogN + 2) points: random operands of N/2 digits at b = 9,
 # then all-ones operands at b_max, each timed from its doorbell to its record
 def test_perf_large_mul(s, case):
@@ -5109,6 +5202,9 @@ TESTS = {
     "large_in_place": test_large_in_place,
     "large_then_256": test_large_then_256,
     "large_barrier": test_large_barrier,
+    "large_abort_store_sweep": large_store_abort_sweep_test(29),
+    "large_stores_2n1": large_store_test(1),
+    "large_stores_4n1": large_store_test(2),
     "perf_large_mul": test_perf_large_mul,
     "perf_large_negacyclic": test_perf_large_negacyclic,
     "perf_large_ntt": test_perf_large_ntt,
