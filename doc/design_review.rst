@@ -552,3 +552,99 @@ it.
      - ``large_jobs`` on the default build with a cycle limit on every job,
        and a ``make unit-dma`` case of two chunk loads started together whose
        words are taken one chunk after the other
+
+Review of the unit borders
+--------------------------
+
+Release 1.1 registers every signal between units that are laid out apart, so
+that a whole build closes timing from the units' own layouts. The plan for
+that change got the same review from one reviewer who had no part in it,
+with the requirements and the whole plan. R40 to R45 were fixed in the plan
+before the units were changed. The last column names the test or run that
+checks each case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R40
+     - A register is added on the route's multiplier select and factor but
+       not on the data that they meet. In a product's last forward stage
+       multiplier 0 then computes BU0[j]·BU1[j−1], and in every stage
+       datapath 0 multiplies by the twiddle of the previous word.
+     - serious (corruption)
+     - Signals that meet in one cycle downstream get the same number of
+       added registers, or the route stays a feed-through whose select is
+       budgeted at both of its ends. The tags that travel with the words are
+       checked by assertion where the paths meet.
+     - Every job type at N = 256 and 4,096 on every build
+       (``operand_ends_256``, ``operand_ends_4096``, ``poly_256``,
+       ``ntt_256``, ``int_mul_256_rand``), and at 65,536 in
+       ``job_types_65536`` (default build in ``perf_tests.txt``, all three
+       builds in ``random_long.txt``)
+   * - R41
+     - The latency allowance was taken from the measured margin of 65 cycles
+       at N = 65,536. By the plan's own stage bound the margin there is 47
+       cycles, and eight added cycles on each pass exceed the target at
+       65,536 and at 256, where four passes share 32 cycles.
+     - serious (target)
+     - Registers added on a pass's read-to-write path and on its stage loop
+       together cost at most four cycles per pass, for the whole engine.
+       Every cycle figure is measured again.
+     - ``perf_ntt_256`` to ``perf_ntt_65536`` and ``perf_mul_65536``
+       (``make perf-event``), which print each target and the figure read
+       literally
+   * - R42
+     - Records cross two registered borders, from the sequencer to the step
+       expander and on to the job queue, so the job queue's ready reaches
+       the sequencer two or three cycles late. A two-entry skid buffer at the
+       step expander loses the third record launched in that time. An abort
+       of a queue with four jobs in the table, while its record writes wait
+       for their B responses, launches such a run.
+     - serious (lost record)
+     - Skid buffers and credit pools are sized to every register around
+       their loop, or records travel on credits returned by the job queue.
+     - ``abort_held_records`` on the default, one-datapath, no-carry and
+       layout builds
+   * - R43
+     - The carry unit's abort is registered. A credit returned in the
+       abort's gap cycle is counted twice if the count is restored on the
+       abort, and words flushed without a credit leak the pool until a later
+       store hangs.
+     - serious (corruption or hang)
+     - Every word that enters a credited consumer returns exactly one
+       credit, whether it is taken or flushed, and no count is restored by
+       an abort. The same holds for the write-back room, the twiddle room
+       and the gather buffer's reservations.
+     - ``abort_store_sweep`` on every build, the every-cycle sweeps
+       ``abort_store_sweep_int_mul`` to ``_ntt_inv`` (``make random-long``
+       on three builds) and ``large_abort_store_sweep`` (layout build). In
+       each, a job of another queue follows every abort and each sweep ends
+       with a run without one
+   * - R44
+     - A high-fan-out select that is registered again inside its receiver
+       lags its data. Chunk stores from alternate scratchpads that run back
+       to back take the first word of the next chunk from the wrong
+       scratchpad.
+     - serious (corruption)
+     - Fan-out is served by replicas at the sender. A select is registered
+       in the receiver only together with its data, or is issued a cycle
+       early, and an assertion checks that it changes only with the first
+       word from its new source.
+     - ``large_stores_2n1`` and ``large_stores_4n1``, whose passes are bound
+       by their stores (layout build in ``fstep_tests.txt``, default build by
+       name), with ``large_jobs`` and ``perf_large_mul``
+   * - R45
+     - The budget condition for an exception left out the unit in the
+       middle of a path. Ends of 1,200 ps each meet it, and a 150 ps select
+       in the route then misses.
+     - minor
+     - The condition counts every wire on the path and the middle unit's own
+       delay.
+     - ``make synth`` of the four builds, and the layout estimate on every
+       path between units
