@@ -345,9 +345,10 @@ class Scenario:
         offsets = [self.rng.randrange(1, 64, 2) for _ in range(3)]
         return self.int_mul(log_n, bits, a, b, tag, flags, offsets)
 
-    def perf(self, kind, name, target):
+    def perf(self, kind, name, target, figure=0):
         raw = name.encode().ljust(16, b"\0")
-        self.cmd(PERF, kind, int.from_bytes(raw[:8], "little"), int.from_bytes(raw[8:16], "little"), target)
+        self.cmd(PERF, kind, int.from_bytes(raw[:8], "little"), int.from_bytes(raw[8:16], "little"), target,
+                 figure)
 
     def last_record(self, q):
         """Address and expected bytes of the newest record of queue q."""
@@ -688,6 +689,13 @@ def phase_target(log_n):
     return 2 * -(-log_n // 4) * ((1 << log_n) // 16 + 48)
 
 
+# The requirement's figure read literally, with log16 N = m/4 and the last stage
+# counted as a fraction of one. It is below the streaming time at every
+# mixed-radix size, so it is printed and not checked.
+def phase_literal(log_n):
+    return log_n * ((1 << log_n) // 16 + 48) // 2
+
+
 # One INT_MUL at N = 65,536 with full operands and 200-cycle reads. The target
 # is 110% of the transform time plus the operand and result transfer at one
 # beat per cycle.
@@ -718,7 +726,7 @@ def perf_ntt_test(log_n):
         s.cmd(ARM)
         s.submit(0, [desc])
         s.wait_done(0)
-        s.perf(PERF_PHASES, f"ntt_intt_{n}", phase_target(log_n))
+        s.perf(PERF_PHASES, f"ntt_intt_{n}", phase_target(log_n), phase_literal(log_n))
         if log_n == 16:
             s.perf(PERF_READ, "dma_read_65536", 900)
             s.perf(PERF_STORE, "dma_store_65536", 0)
@@ -937,6 +945,19 @@ def test_poly_65536(s, case):
     s.submit(0, [s.point_job(m.POLY_NEGACYCLIC, 16, s.points(n), s.points(n), 0x6610),
                  s.point_job(m.NTT_INV, 16, s.points(n), b"", 0x6611)])
     s.wait_done(0)
+
+
+# Every job type at N = 65,536 with random operands, back to back on one
+# queue, so that the product's last forward stage and every stage's twiddles
+# meet random neighbouring words
+def test_job_types_65536(s, case):
+    s.cfg(rd_latency=120, rd_jitter=30, r_gap=5, w_stall=10, b_latency=40, interleave=1)
+    s.cmd(BUDGET, 8_000_000)
+    s.setup_queue(0, irq_enable=1)
+    s.submit(0, store_jobs(s, 16, 0x6800))
+    s.wait_done(0)
+    s.rd32(qreg(0, IRQ_STATUS), 0)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
 
 
 def stage0_locations(log_n):
@@ -3314,6 +3335,108 @@ def abort_sweep_test(kinds, step):
     return run
 
 
+# Abort of a queue with the job table full while its record writes wait for
+# their B responses
+
+# B settings of each sweep: a long fixed latency, then responses held back for
+# most of every period
+HELD_RECORD_ROUNDS = [
+    dict(b_latency=300, b_period=0, b_hold=0),
+    dict(b_latency=20, b_period=500, b_hold=420),
+]
+
+# Abort waits after the fourth acceptance, past the last record in both rounds,
+# by build datapath count
+HELD_RECORD_STEP = 23
+HELD_RECORD_SPANS = {1: 5000, 2: 3400}
+
+
+def held_record_jobs(s):
+    """Four jobs for queue 0 that fill the job table, short ones first so that
+    their records are waiting when the abort retires the rest, and two for
+    queue 1."""
+    table = [SweepJob(s, s.product(8, 24, 0, full_size=False)),
+             SweepJob(s, s.point_job(m.POLY_NEGACYCLIC, 8, s.points(256), s.points(256), 0)),
+             SweepJob(s, s.point_job(m.NTT_FWD, 9, s.points(512), b"", 0)),
+             SweepJob(s, s.product(10, 27, 0))]
+    others = [SweepJob(s, s.product(8, 16, 0, full_size=False)),
+              SweepJob(s, s.point_job(m.NTT_INV, 10, s.points(1024), b"", 0))]
+    return table, others
+
+
+# One step: the four jobs of queue 0 accepted, queue 1's doorbell, and the
+# abort after the wait. Every job that queue 0 accepted gets exactly one
+# record, in its own slot, and queue 1's jobs complete with theirs.
+def held_record_step(s, table, others, settings, wait, label):
+    q0, q1 = s.queues[0], s.queues[1]
+    s.cmd(STEP, label, (wait or 0) + 20_000)
+    for job in table + others:
+        job.refill()
+    entries = [sweep_submit(s, 0, job, sweep_tag(label, index), 1) for index, job in enumerate(table)]
+    behind = [sweep_submit(s, 1, job, sweep_tag(label, 4 + index), 0) for index, job in enumerate(others)]
+    s.cfg(**settings)
+    s.wr32(qreg(0, SQ_TAIL), q0.sq_tail)
+    s.cmd(SWEEP, SWEEP_ORIGIN)
+    s.poll(qreg(0, SQ_HEAD), q0.sq_tail, 0xFFFF)
+    s.wr32(qreg(1, SQ_TAIL), q1.sq_tail)
+    if wait is None:
+        s.poll(qreg(0, CQ_TAIL), q0.cq_tail | 1 << 16, 0x1FFFF)
+        for entry in entries:
+            s.check_bytes(entry.slot, entry.record())
+            entry.job.check_result()
+        s.rd32(qreg(0, IRQ_STATUS), 1)
+    else:
+        s.cmd(WAIT, wait)
+        s.wr32(qreg(0, ABORT), 1)
+        s.cmd(SWEEP, SWEEP_MARK, 0)
+        s.poll(qreg(0, STATUS), 2, 0x703)
+        s.rd32(qreg(0, CONTROL), 0, 1)
+        s.rd32(qreg(0, CPL_ERROR), 0)
+        s.rd32(qreg(0, CQ_TAIL), q0.cq_tail | 1 << 16)
+        s.rd32(qreg(0, IRQ_STATUS), 3)
+        for entry in entries:
+            check_aborted_or_own(s, entry)
+        for entry, later in zip(entries, entries[1:]):
+            s.cmd(SKIP_UNLESS, entry.slot + 6, m.ABORTED)
+            s.cmd(BYTE_IN, later.slot + 6, m.ABORTED, m.ABORTED)
+        for entry in entries:
+            entry.job.check_guards()
+        s.cmd(SWEEP, SWEEP_OUTCOME, entries[-1].slot, m.OK)
+        s.wr32(qreg(0, CONTROL), 1)
+    s.wr32(qreg(0, IRQ_STATUS), 7)
+
+    # Queue 1's jobs, then one record per job on each queue and nothing past them
+    s.poll(qreg(1, CQ_TAIL), q1.cq_tail | 1 << 16, 0x1FFFF)
+    for entry in behind:
+        s.check_bytes(entry.slot, entry.record())
+        entry.job.check_result()
+    s.rd32(qreg(0, CQ_TAIL), q0.cq_tail | 1 << 16)
+    for queue in (q0, q1):
+        s.rd32(qreg(queue.q, SQ_HEAD), queue.sq_tail, 0xFFFF)
+        s.rd32(qreg(queue.q, STATUS), 1, 0x703)
+        s.check_bytes(queue.cq_base + 16 * queue.cq_tail, RECORD_FILL)
+        s.wr32(qreg(queue.q, CQ_HEAD), queue.cq_tail)
+
+
+def test_abort_held_records(s, case):
+    s.cmd(BUDGET, 8_000_000)
+    s.cfg(**{**STORE_BASE, "b_jitter": 0, "oldest_first": 1, "lite_delay": 0})
+    s.setup_queue(0, sq_log=12, cq_log=12, irq_enable=7, weight=4)
+    s.setup_queue(1, sq_log=12, cq_log=12)
+    table, others = held_record_jobs(s)
+    label = 0
+    for settings in HELD_RECORD_ROUNDS:
+        held_record_step(s, table, others, settings, None, label)
+        label += 1
+        s.cmd(SWEEP, SWEEP_START, HELD_RECORD_STEP + 16)
+        for wait in range(0, HELD_RECORD_SPANS[s.build.num_datapaths], HELD_RECORD_STEP):
+            held_record_step(s, table, others, settings, wait, label)
+            label += 1
+        s.cmd(SWEEP, SWEEP_COUNT)
+    s.cmd(STEP, NO_STEP, 200_000)
+    s.cfg(**STORE_BASE)
+
+
 RESET_VALUES = [(ID, 0x4D4B4E54), (VERSION, 0x00010000), (ECC_COUNT, 0)]
 RESET_VALUES += [(qreg(q, offset), 0) for q in range(4) for offset in range(0, 0x40, 4)]
 
@@ -3604,7 +3727,7 @@ def store_step_allow(s, job, other):
 # One step: queue 0's job with queue 1's behind it, and the abort the given
 # number of cycles after the first result burst of the run without one. With no
 # offset the step is that run, and it sets the anchors.
-def store_abort_step(s, job, other, settings, offset, label):
+def store_abort_step(s, job, other, settings, offset, label, burst_margin=BURST_MARGIN):
     q0, q1 = s.queues[0], s.queues[1]
     s.cmd(STEP, label, 400_000)
     job.refill()
@@ -3644,7 +3767,7 @@ def store_abort_step(s, job, other, settings, offset, label):
     other.check_result()
     s.rd32(qreg(1, STATUS), 1, 0x703)
     s.rd32(qreg(0, STATUS), 1, 0x703)
-    s.cmd(WATCH_ANCHOR if offset is None else WATCH_CHECK, STATUS_MARGIN, BURST_MARGIN)
+    s.cmd(WATCH_ANCHOR if offset is None else WATCH_CHECK, STATUS_MARGIN, burst_margin)
     for queue in (q0, q1):
         s.check_bytes(queue.cq_base + 16 * queue.cq_tail, RECORD_FILL)
         s.wr32(qreg(queue.q, CQ_HEAD), queue.cq_tail)
@@ -3679,6 +3802,62 @@ def store_abort_sweep_test(sweeps, dense=(0, 0)):
             store_abort_step(s, job, other, settings, None, label)
             label += 1
         s.cmd(STEP, NO_STEP, 200_000)
+        s.cfg(**STORE_BASE)
+    return run
+
+
+class LargeSweepJob(SweepJob):
+    """A large job of a sweep, whose scratch area is open to writes in every step."""
+
+    def allow(self):
+        super().allow()
+        self.s.cmd(ALLOW, self.desc.scratch_addr, m.scratch_size(self.desc))
+
+
+# A large job's chunk bursts may still be under way when the abort reaches
+# the write path, so we allow up to four 16-beat bursts under alternating W
+# backpressure rather than one
+LARGE_BURST_MARGIN = 128
+
+
+# Abort sweeps over the last pass of a large product at 2^(MaxLogN + 1), from
+# before its first result burst to past its record: the carry pass of an
+# INT_MUL, the inverse cross pass of a cyclic product without carry
+# resolution. Queue 1's product waits behind every step and must complete,
+# and each sweep starts and ends with a run without an abort. The step should
+# not divide the 32 cycles of a burst under alternating W backpressure, so
+# that the steps meet every phase of a burst.
+def large_store_abort_sweep_test(step, dense=(-16, 8)):
+    def run(s, case):
+        rng = s.rng
+        log_n = s.build.max_log_n + 1
+        n = 1 << log_n
+        first, last = -n // 32, n // 8 + n // 32
+        s.cmd(BUDGET, 40_000_000)
+        s.cfg(lite_delay=0)
+        s.setup_queue(0, sq_log=10, cq_log=10)
+        s.setup_queue(1, sq_log=10, cq_log=10)
+        if s.build.carry_support:
+            bits = m.b_max(log_n)
+            full = (n // 2) * bits // 8
+            desc = large_int_mul(s, log_n, bits, rng.randbytes(full), rng.randbytes(full - 11), 0,
+                                 offsets=(5, 19, 33))
+        else:
+            desc = large_point_job(s, m.POLY_CYCLIC, log_n, s.points(n), s.points(n - 5), 0)
+        job = LargeSweepJob(s, desc)
+        other = SweepJob(s, s.product(8, 24, 0, full_size=False))
+        settings = {**STORE_SWEEP_BASE, **STORE_PATTERNS["w_alternate"]}
+        label = 0
+        store_abort_step(s, job, other, settings, None, label, LARGE_BURST_MARGIN)
+        label += 1
+        s.cmd(SWEEP, SWEEP_START, step)
+        for offset in sorted(set(range(first, last, step)) | set(range(*dense))):
+            store_abort_step(s, job, other, settings, offset, label, LARGE_BURST_MARGIN)
+            label += 1
+        s.cmd(SWEEP, SWEEP_COUNT)
+        s.cmd(WATCH_TALLY, SWEEP_CLASSES)
+        store_abort_step(s, job, other, settings, None, label, LARGE_BURST_MARGIN)
+        s.cmd(STEP, NO_STEP, 400_000)
         s.cfg(**STORE_BASE)
     return run
 
@@ -4806,6 +4985,43 @@ def perf_regions(s, desc):
             s.cmd(PERF_REGION, index, lo, hi - lo)
 
 
+# Large jobs whose passes are bound by their stores: short operands, one-cycle
+# reads and WREADY low in one cycle of three, so that each chunk has loaded
+# before the chunk ahead of it has stored, and the chunk stores of the two
+# scratchpads follow back to back. One job at a time, each timed with the
+# beats of its regions. At 2^(MaxLogN + 2) the inverse transform is left out
+# to keep the staged bytes within the testbench's buffer.
+def large_store_test(steps):
+    def run(s, case):
+        rng = s.rng
+        log_n = s.build.max_log_n + steps
+        n = 1 << log_n
+        s.cfg(rd_latency=1, r_gap=0, w_period=3, w_hold=1, b_latency=8, lite_delay=0)
+        s.cmd(BUDGET, 8_000_000)
+        s.setup_queue(0)
+        bits = m.b_max(log_n)
+        a, b = s.points(n // 16), s.points(n // 16 + 3)
+        jobs = []
+        if s.build.carry_support:
+            length = (n // 16) * bits // 8
+            jobs.append(("int_mul", large_int_mul(s, log_n, bits, rng.randbytes(length), rng.randbytes(length - 7),
+                                                  0x7A00 | log_n, offsets=(7, 21, 45))))
+        jobs += [("cyclic", large_point_job(s, m.POLY_CYCLIC, log_n, a, b, 0x7A10 | log_n)),
+                 ("negacyclic", large_point_job(s, m.POLY_NEGACYCLIC, log_n, b, a, 0x7A20 | log_n)),
+                 ("ntt_fwd", large_point_job(s, m.NTT_FWD, log_n, a, b"", 0x7A30 | log_n))]
+        if steps == 1:
+            jobs.append(("ntt_inv", large_point_job(s, m.NTT_INV, log_n, b, b"", 0x7A40 | log_n)))
+        for name, desc in jobs:
+            s.cmd(ARM)
+            perf_regions(s, desc)
+            s.submit(0, [desc])
+            s.wait_done(0)
+            perf_large(s, f"st_{name}_{steps}")
+        s.cfg(**STORE_BASE)
+        next_record_clean(s, 0)
+    return run
+
+
 # INT_MUL at 2^(MaxLogN + 2) points: random operands of N/2 digits at b = 9,
 # then all-ones operands at b_max, each timed from its doorbell to its record
 def test_perf_large_mul(s, case):
@@ -4926,6 +5142,7 @@ TESTS = {
     "abort_inverse": test_abort_inverse,
     "ecc_scrub": test_ecc_scrub,
     "poly_65536": test_poly_65536,
+    "job_types_65536": test_job_types_65536,
     "abort_phases": test_abort_phases,
     "abort_compute": test_abort_compute,
     "store_stall": test_store_stall,
@@ -4978,6 +5195,7 @@ TESTS = {
     "drain_error": test_drain_error,
     "drain_ring_write": test_drain_ring_write,
     "access_same_register": test_access_same_register,
+    "abort_held_records": test_abort_held_records,
     "abort_sweep": abort_sweep_test(["poly", "int_mul", "ntt"], 47),
     "reset_sweep": reset_sweep_test(["poly", "int_mul"], 47),
     **{f"abort_sweep_{kind}": abort_sweep_test([kind], 1) for kind in ("poly", "int_mul", "ntt")},
@@ -5016,6 +5234,9 @@ TESTS = {
     "large_in_place": test_large_in_place,
     "large_then_256": test_large_then_256,
     "large_barrier": test_large_barrier,
+    "large_abort_store_sweep": large_store_abort_sweep_test(29),
+    "large_stores_2n1": large_store_test(1),
+    "large_stores_4n1": large_store_test(2),
     "perf_large_mul": test_perf_large_mul,
     "perf_large_negacyclic": test_perf_large_negacyclic,
     "perf_large_ntt": test_perf_large_ntt,
