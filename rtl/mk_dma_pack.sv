@@ -180,7 +180,7 @@ module mk_dma_pack
     end
   end
 
-  // The ready stops with the store's end or its discard, whose words only drain
+  // The ready falls as the store ends
   assign point_ready_d = run_q && !finish_i && point_room[point_charges];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -137,7 +137,7 @@ module mk_engine
   word_t [1:0] tl_data;
   logic [1:0] st_valid, st_ready;
   spm_loc_t [1:0] st_loc;
-  // Store source copies: one for the strobes and one per four lanes of data
+  // Store source copies, one for the strobes and one per four lanes of data
   localparam int unsigned StoreDataGroups = 4;
   localparam int unsigned StoreGroupLanes = Lanes / StoreDataGroups;
   localparam int unsigned StSpmCopies = StoreDataGroups + 1;
