@@ -264,8 +264,10 @@ module mk_agu
 
   // Loads
   logic ld_busy;
+  logic ld_send;
   logic tl_valid;
   loc_t tl_loc;
+  logic tl_last_q;
 
   mk_agu_load u_load (
       .clk_i            (clk_i),
@@ -290,6 +292,7 @@ module mk_agu
       .ld_wr_valid_o    (ld_wr_valid_o),
       .ld_wr_addr_o     (ld_wr_addr_o),
       .ld_wr_data_o     (ld_wr_data_o),
+      .send_o           (ld_send),
       .tl_valid_o       (tl_valid),
       .tl_data_o        (tl_data_o),
       .tl_loc_o         (tl_loc),
@@ -302,6 +305,14 @@ module mk_agu
   );
 
   assign tl_valid_o = tl_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tl_last_q <= 1'b0;
+    end else begin
+      tl_last_q <= ld_last;
+    end
+  end
 
   // Tags to the switcher
   // Twisted load words skip the scratchpad read, so they join the line at
@@ -327,7 +338,7 @@ module mk_agu
       if (tl_valid) begin
         line_busy_q[LoadTap]  <= 1'b1;
         line_valid_q[LoadTap] <= 1'b1;
-        line_tag_q[LoadTap]   <= '{loc: tl_loc, last: ld_last};
+        line_tag_q[LoadTap]   <= '{loc: tl_loc, last: tl_last_q};
       end
       // The switcher is flushed for as long as the abort is held, so the
       // words still in the datapath are dropped here rather than arriving
@@ -349,11 +360,13 @@ module mk_agu
   logic                 stage_factor;
   logic                 chunk_factor;
   logic                 chunk_claim;
+  logic                 chunk_pop;
   logic [PopStages-1:0] pop_q;
 
   assign stage_factor = CanLead && (a_cfg_q.op == AguStage) && a_cfg_q.factor && a_lead_q;
   assign chunk_factor = (a_cfg_q.op == AguLoad) && a_cfg_q.chunk_load && a_cfg_q.factor;
-  assign chunk_claim  = tl_valid && chunk_factor;
+  assign chunk_claim  = ld_send && chunk_factor;
+  assign chunk_pop    = tl_valid && chunk_factor;
 
   mk_agu_twreq u_twreq (
       .clk_i         (clk_i),
@@ -387,7 +400,7 @@ module mk_agu
       pop_q <= '0;
     end else begin
       pop_q <= {pop_q[PopStages-2:0], CanLead && rd_valid_q && ctrl_factor_q && ctrl_lead_q};
-      if (chunk_claim) begin
+      if (chunk_pop) begin
         pop_q[LoadTap] <= 1'b1;
       end
     end
@@ -510,7 +523,7 @@ module mk_agu
   `MK_ASSERT(LoadsApartFromStages, tl_valid_o |-> !(|line_busy_q[LoadTap-1:0]), clk_i, rst_ni)
   `MK_ASSERT(StoreAfterReady, st_valid_o |-> $past(st_ready_i), clk_i, rst_ni)
   `MK_ASSERT(ClaimOnlyAvailable, tw_claim_o |-> $past(tw_avail_i), clk_i, rst_ni)
-  `MK_ASSERT(ChunkPopApart, chunk_claim |-> !pop_q[LoadTap-1], clk_i, rst_ni)
+  `MK_ASSERT(ChunkPopApart, chunk_pop |-> !pop_q[LoadTap-1], clk_i, rst_ni)
   `MK_ASSERT(ReadOnlyWithRoom, rd_valid_o |-> $past(wb_room_i), clk_i, rst_ni)
   `MK_ASSERT(WritesWithinPass, wr_count_q <= b_expect_q || !b_active_q || b_abort_q, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(CmdValidKnown, cmd_valid_i, clk_i, rst_ni)

@@ -38,6 +38,7 @@ module mk_agu_load
     output spm_addr_t [LoadSlots-1:0] ld_wr_addr_o,
     output word_t     [LoadSlots-1:0] ld_wr_data_o,
     // Twisted words into the datapath
+    output logic                      send_o,
     output logic                      tl_valid_o,
     output word_t                     tl_data_o,
     output loc_t                      tl_loc_o,
@@ -172,9 +173,35 @@ module mk_agu_load
     end
   end
 
-  assign tl_valid_o = send;
-  assign tl_data_o  = entry_data_q[head];
-  assign tl_loc_o   = chunk_i ? order_loc : entry_loc_q[head];
+  // Words into the datapath
+  // The word, its location and its twist claim leave registers a cycle after
+  // the send, so the factor pop below counts from the registered claim.
+  logic  tl_valid_q;
+  word_t tl_data_q;
+  loc_t  tl_loc_q;
+  loc_t  send_loc;
+
+  assign send_loc = chunk_i ? order_loc : entry_loc_q[head];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tl_valid_q <= 1'b0;
+    end else begin
+      tl_valid_q <= send;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (send) begin
+      tl_data_q <= entry_data_q[head];
+      tl_loc_q  <= send_loc;
+    end
+  end
+
+  assign send_o     = send;
+  assign tl_valid_o = tl_valid_q;
+  assign tl_data_o  = tl_data_q;
+  assign tl_loc_o   = tl_loc_q;
 
   // Twist claims
   logic ld_claim;
@@ -220,7 +247,7 @@ module mk_agu_load
     end
   end
 
-  assign busy_o = (|staged_q) || (|wr_valid_q);
+  assign busy_o = (|staged_q) || (|wr_valid_q) || tl_valid_q;
 
   // Twist requests
   logic                        req_active_q;
@@ -269,7 +296,7 @@ module mk_agu_load
     if (!rst_ni) begin
       pop_q <= '0;
     end else begin
-      pop_q <= {pop_q[BuStages-2:0], ld_claim};
+      pop_q <= {pop_q[BuStages-2:0], ld_claim_q};
     end
   end
 
@@ -314,7 +341,7 @@ module mk_agu_load
              rst_ni)
   `MK_ASSERT(Slot1InRange, accept[1] |-> (ld_index_i[1] & ~last_word_i) == '0, clk_i, rst_ni)
   `MK_ASSERT(NoExtraWords, done_base == words |-> accept == '0 && !send, clk_i, rst_ni)
-  `MK_ASSERT(TwistInOrder, send |-> tl_loc_o == order_loc, clk_i, rst_ni)
+  `MK_ASSERT(TwistInOrder, send |-> send_loc == order_loc, clk_i, rst_ni)
   `MK_ASSERT(ChunkOneSlot, run && chunk_i |-> !ld_valid_i[1], clk_i, rst_ni)
   `MK_ASSERT(ChunkNotTwisted, !(chunk_i && twist_i), clk_i, rst_ni)
   `MK_ASSERT(ClaimOnlyAvailable, tw_ld_claim_o |-> $past(tw_ld_avail_i), clk_i, rst_ni)

@@ -670,7 +670,9 @@ module fv_mk_agu
       && (!rd_valid || u_agu.ctrl_writes_q)
       && (queue_count_q != '0 && head_op == AguStage || u_agu.line_busy_q[2:0] == '0)
       && (!(queue_count_q == '0 || head_op == AguStore || head_plain_load)
-          || u_agu.line_busy_q == '0)));
+          || u_agu.line_busy_q == '0)
+      && (!u_agu.u_load.tl_valid_q || u_agu.quiet_q == 6'(32) && head_twisted_load
+          && !slot_done)));
   InvWritesIdle :
   assert property (@(posedge clk_i) !rst_ni || !(queue_count_q == '0 || head_op == AguStore
       || head_plain_load) || (waiting == 0 && in_line == 0
@@ -682,14 +684,16 @@ module fv_mk_agu
   InvWritesTwisted :
   assert property (@(posedge clk_i) !rst_ni || !head_twisted_load || (loaded == 0
       && (!head_unmarked || (slot_done ? waiting == 0 && in_line == 0
-      : written + waiting + in_line == (slot_b ? words : sent)))));
+      : written + waiting + in_line + 32'(u_agu.u_load.tl_valid_q)
+      == (slot_b ? words : sent)))));
   InvWritesStage :
   assert property (@(posedge clk_i) !rst_ni || !(queue_count_q != '0 && head_op == AguStage)
       || (loaded == 0 && (!head_unmarked || (slot_done ? waiting == 0 && in_line == 0
       : written + waiting + in_line + 32'(rd_valid) == (slot_b ? words : issued)))));
   InvDone :
   assert property (@(posedge clk_i) !rst_ni || !slot_done || (written == 0 && waiting == 0
-      && in_line == 0 && loaded == 0 && u_agu.line_busy_q == '0 && !rd_valid && !st_valid));
+      && in_line == 0 && loaded == 0 && u_agu.line_busy_q == '0 && !rd_valid && !st_valid
+      && !u_agu.u_load.tl_valid_q));
   InvAbortDrain :
   assert property (@(posedge clk_i) !rst_ni || !(slot_b ? u_agu.b_abort_q : slot_done
       ? u_agu.b_abort_q : slot_a && u_agu.a_abort_q) || (!rd_valid && !st_valid && waiting <= 1

@@ -644,7 +644,9 @@ module fv_mk_agu_chunk
   assert property (@(posedge clk_i) !rst_ni || ((u_agu.line_valid_q & ~u_agu.line_busy_q) == '0
       && u_agu.line_busy_q[LoadTap-1:0] == '0 && !u_agu.rd_valid_q
       && (u_agu.quiet_q == 6'(32) || u_agu.line_busy_q == '0 && !st_valid)
-      && (head_chunk_load && !slot_done || u_agu.line_busy_q == '0)));
+      && (head_chunk_load && !slot_done || u_agu.line_busy_q == '0)
+      && (!u_agu.u_load.tl_valid_q || u_agu.quiet_q == 6'(32) && head_chunk_load
+          && !slot_done)));
   InvStaged :
   assert property (@(posedge clk_i) !rst_ni || u_agu.u_load.staged_q == '0 || (slot_a && head_in_a
       && !a_marked && head_chunk_load && !u_agu.a_start_q));
@@ -668,7 +670,9 @@ module fv_mk_agu_chunk
       && (head_valid && head_cmd.op == AguLoad || written == 0 && probe_written_q == '0)));
   InvTags :
   assert property (@(posedge clk_i) !rst_ni || !(head_chunk_load && !head_marked && !slot_done)
-      || (u_agu.line_valid_q == u_agu.line_busy_q && sent == tags + in_line && line_tags_ok
+      || (u_agu.line_valid_q == u_agu.line_busy_q
+      && sent == tags + in_line + 32'(u_agu.u_load.tl_valid_q) && line_tags_ok
+      && (!u_agu.u_load.tl_valid_q || 32'(u_agu.u_load.tl_loc_q) == tags + in_line)
       && written + waiting == (head_packed ? tags >> 1 : tags)
       && 32'(probe_wait_q) + 32'(probe_written_q) == 32'(probe_row < tags)
       && 32'(probe_wait_q) <= 32'(wait_q[probe.bank])));
@@ -684,7 +688,8 @@ module fv_mk_agu_chunk
       && 32'(probe_written_q) == 32'(32'(probe_loc) + loaded < accepted)));
   InvMarked :
   assert property (@(posedge clk_i) !rst_ni || !(head_valid && head_marked && !slot_done)
-      || (u_agu.line_valid_q == '0 && waiting == 0 && probe_wait_q == '0 && loaded == 0
+      || (u_agu.line_valid_q == '0 && !u_agu.u_load.tl_valid_q && waiting == 0
+      && probe_wait_q == '0 && loaded == 0
       && !st_valid && probe_written_q <= 2'd1));
   InvDone :
   assert property (@(posedge clk_i) !rst_ni || !slot_done || (written == 0 && waiting == 0

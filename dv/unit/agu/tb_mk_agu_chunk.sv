@@ -242,9 +242,8 @@ module tb_mk_agu_chunk;
   int claim_at[Agus][$];
   int requests_checked;
   int read_next;
-  // Claims leave a register, so each is checked against the cycle before it
+  // Claims leave a register, so each is checked against the avail of the cycle before
   logic avail_last[Agus];
-  logic tl_last[Agus];
 
   function automatic req_fields_t fields_of(input tw_req_t req);
     return {
@@ -397,11 +396,10 @@ module tb_mk_agu_chunk;
         end
         if (tw_claim[d]) begin
           check(avail_last[d] && (tokens[d] > 0 || abort[d]), "claim without a factor");
-          check(final_mode || tl_last[d], "claim apart from its load word");
+          check(final_mode || tl_valid[d], "claim apart from its load word");
           if (tokens[d] > 0) tokens[d]--;
-          claim_at[d].push_back(cycle - 1);
+          claim_at[d].push_back(final_mode ? cycle - 1 : cycle);
         end
-        tl_last[d] = tl_valid[d];
         if (tw_pop[d]) begin
           check(
               claim_at[d].size() != 0 && claim_at[d][0] + int'(final_mode ? 12 : BuStages) == cycle,
@@ -442,7 +440,8 @@ module tb_mk_agu_chunk;
           end
           if (tl_valid[d]) begin
             check(!carry, "carry word sent into the datapath");
-            check(!abort[d] && !aborted[d], "chunk word sent after an abort");
+            // A word sent just before the abort leaves its register as the abort arrives
+            check(!aborted[d], "chunk word sent after an abort");
             check(tl_data[d] == point_ids(chunk, tl_next[d]), $sformatf(
                   "agu %0d chunk %0d load word %0d out of order", d, chunk, tl_next[d]));
             check(
@@ -706,7 +705,6 @@ module tb_mk_agu_chunk;
       req_next[d] = 0;
       tokens[d] = 0;
       avail_last[d] = 1'b0;
-      tl_last[d] = 1'b0;
     end
     final_mode = 1'b0;
     requests_checked = 0;
