@@ -255,13 +255,13 @@ Timing
 
    * - Event
      - Cycle
-   * - stage factor claimed (``tw_claim_o``), needs ``tw_avail_i``
+   * - read (``rd_valid_o``) and its stage factor claimed (``tw_claim_o``), which needs ``tw_avail_i``
      - t
-   * - read (``rd_valid_o``)
-     - t + 1
    * - factor popped (``tw_pop_o``)
-     - t + 12
-   * - tag at the switcher (``swr_valid_o``)
+     - t + 11
+   * - tag leaves the generator (``swr_valid_o``)
+     - t + 18
+   * - tag at the switcher, behind the route's register
      - t + 19
    * - twisted load word (``tl_valid_o``) and its claim
      - u
