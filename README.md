@@ -16,8 +16,11 @@ proved on it by induction in `agu_n64_ind` and `backlog_n64` (section
 "Proofs"). Since then main runs large jobs: every job type at
 2^(MaxLogN+1) and 2^(MaxLogN+2) points, as four-step transforms through a
 scratch area in memory that the descriptor names (doc/interface.rst,
-section "Large jobs"). The section "Known issues" marks what stands between
-main and release 1.1, which adds large jobs, with (1.1). Each figure under
+section "Large jobs"). On commit 9f5000f the signals between the units
+that are laid out apart were moved onto registers at their senders, with
+split budgets for the few that stay selects (syn/README.rst, section "Unit
+borders"). The section "Known issues" marks what stands between main and
+release 1.1, which adds large jobs, with (1.1). Each figure under
 "Measured results" names the commit whose RTL it was taken on.
 
 ```
@@ -110,25 +113,27 @@ which tool runs each step are in [tools/README.rst](tools/README.rst).
 Only figures that a make target measured are listed. Release 1.0's
 sign-off runs were made on the RTL of commit 1e056b7, before large jobs were
 connected; the rows of large jobs and of the connected engine name their own
-commits. The cycle and bus figures of ordinary jobs are from the `.ci/run`
-of commit d68be14, whose RTL is that of main: the performance tests up to
-N = 8,192 ran in the event simulator (`make perf-event`), and those at
-16,384 to 65,536 under Verilator in `make test`. The figures of 1e056b7
-were the same but for the multiply at 65,536 (41,391 cycles). Cycle counts are at the
+commits. The cycle and bus figures of ordinary jobs are from a `.ci/run` on
+a clean clone of commit b6075a8, whose RTL is that of 9f5000f and of main:
+the performance tests up to N = 8,192 ran in the event simulator (`make
+perf-event`), and those at 16,384 to 65,536 under Verilator in `make test`.
+Before the registered unit borders (commit 3fb3489) they were 224, 1,777 and
+33,087 cycles at N = 256, 4,096 and 65,536, and the multiply took 41,400
+cycles in the event simulator. Cycle counts are at the
 400 MHz clock, with the memory model's read latency at 200 cycles where the
 figure says so. Synthesis and layout figures name the commit whose RTL they
 were run on; syn/README.rst has the details.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| NTT + INTT phases, N = 65,536 | 33,152 cycles | 33,087 | `make test` (perf_ntt_65536) |
-| NTT + INTT phases, N = 256 / 4,096 | 256 / 1,824 | 224 / 1,777 | `make perf-event` |
-| NTT + INTT phases, N = 512 / 1,024 / 2,048 / 8,192 / 16,384 / 32,768, the last stage counted as one stage at its radix, 2·⌈m/4⌉·(N/16 + 48) | 480 / 672 / 1,056 / 4,480 / 8,576 / 16,768 | 402 / 601 / 993 / 4,387 / 8,487 / 16,687 | `make perf-event` |
+| NTT + INTT phases, N = 65,536 | 33,152 cycles | 33,096 | `make test` (perf_ntt_65536) |
+| NTT + INTT phases, N = 256 / 4,096 | 256 / 1,824 | 228 / 1,784 | `make perf-event` |
+| NTT + INTT phases, N = 512 / 1,024 / 2,048 / 8,192 / 16,384 / 32,768, the last stage counted as one stage at its radix, 2·⌈m/4⌉·(N/16 + 48) | 480 / 672 / 1,056 / 4,480 / 8,576 / 16,768 | 409 / 608 / 1,000 / 4,396 / 8,496 / 16,696 | `make perf-event` |
 | the same against the formula read literally, 2·(m/4)·(N/16 + 48) | 360 / 560 / 968 / 3,640 / 7,504 / 15,720 | missed at every mixed-radix size, see known issues | `make perf-event` |
-| 786,432-bit INT_MUL, doorbell to completion record, 200-cycle reads | 43,225 cycles | 41,398 (41,391 on 1e056b7) | `make test` (perf_mul_65536) |
+| 786,432-bit INT_MUL, doorbell to completion record, 200-cycle reads | 43,225 cycles | 41,425 (41,391 on 1e056b7) | `make test` (perf_mul_65536) |
 | operand read bus use, one point operand, N = 65,536, 200-cycle reads | 90 % | 97.6 % | `make unit-dma` |
-| operand read bus use, two point operands, N = 65,536, 200-cycle reads | 90 % | 95.5 % | `make test` (perf_ntt_65536), `make unit-dma` |
-| operand read bus use, two integer operands, b = 24, N = 65,536 | none given | 86.6 % | `make unit-dma` |
+| operand read bus use, two point operands, N = 65,536, 200-cycle reads | 90 % | 94.8 % | `make test` (perf_ntt_65536), `make unit-dma` |
+| operand read bus use, two integer operands, b = 24, N = 65,536 | none given | 86.3 % | `make unit-dma` |
 | result write bus use, N = 65,536 points | 90 % | 100.0 % | `make test` (perf_ntt_65536) |
 | large jobs at 2^18, default build, first read to last write response, 200-cycle reads | none given (the plan's estimate for the multiply: about 345,000 cycles) | `INT_MUL` of two 1,179,648-bit operands 350,968 (all-ones at b = 23: 351,165), `POLY_NEGACYCLIC` 335,024, `NTT_FWD` 212,158, `NTT_INV` 216,727, RTL of aa857c8 (on a38ec7d 350,853, 351,061, 334,876, 212,074 and 216,687) | `make perf-large` |
 | worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +102.0 ps (layout estimate +20 ps), commit 1e056b7 | `make synth BUILD_SEL=default`, flat (now `make synth-flat`) |
@@ -141,7 +146,7 @@ were run on; syn/README.rst has the details.
 | units laid out again on the RTL of the registered store-read ready and pass abort, 2,500 ps, every net routed, no DRC, no negative setup or hold at WC and BC, and proved equal | every changed unit | met and proved equal: `mk_seq` (setup WC +386.9 ps), `mk_crr` (+416.0 ps, hold BC +15.5 ps) and `mk_dma_wr` (+465.1 ps) on 2b090ec, `mk_fstep` (+626.9 ps, its change is an assertion only) on 544b82a (syn/README.rst) | `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
 | routed netlists equal to their RTL | every laid-out unit | all 13 proved equal; mk_twg by parts, because its flat proof had no answer: its synthesized netlist keeps four submodules, proved in six proofs of its modules with a cover check, and its routed netlist against that netlist (syn/README.rst, section Equivalence) | `make equiv-unit-<unit>` (`equiv-syn-unit-<unit>`, `equiv-route-unit-<unit>`) |
 | top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist of `make synth BUILD_SEL=layout` of commit aa857c8, with the units kept apart (`gate-top`: 21 checks in 57 s on eight simulator threads; `gate-reset` passes); likewise on the flat netlist of 1e056b7 | `make gate-top`, `make gate-reset` |
-| line and branch coverage of rtl/ | 90 % / 90 % | 98.2 % (2,067 of 2,104) / 99.0 % (1,231 of 1,244), every unit at 90 % or more (lowest: the lines of `mk_twg`, 92.6 %, and the branches of the two FIFOs, 90.0 %), with the exclusions of dv/coverage/exclusions.txt, on the data of the `.ci/run` of commit d68be14, whose RTL is that of main (the layout build's large-job list included); 99.3 % / 99.2 % on 1e056b7 | `make coverage` |
+| line and branch coverage of rtl/ | 90 % / 90 % | 98.3 % (2,202 of 2,239) / 98.8 % (1,354 of 1,370), every unit at 90 % or more (lowest: the lines of `mk_twg`, 92.9 %, and the branches of the two FIFOs, 90.0 %), with the exclusions of dv/coverage/exclusions.txt, on the data of the `.ci/run` of commit b6075a8, whose RTL is that of main; 99.3 % / 99.2 % on 1e056b7 | `make coverage` |
 | cover points of the test plan | all hit | 183 of 183 hit on the same data, among them every large job type at both sizes; 166 of 166 on 1e056b7 | `make coverage` |
 | mutation table, 45 rows | every survivor killed, proved or waived (two waivers at most) | run whole in the `.ci/run` of commit d68be14: 36 killed, 7 survivors proved equivalent (18, 23, 24, 25, 32, 39, 46), 2 waived (6, 17), in 1,006 s with eight rows at once. Rows 23 and 25 were proved again on this round's RTL, and rows 32 and 46, which change reset values, by a miter of their unit from reset on the RTL of 3701498 (dv/mutants/README.rst) | `make mutants` |
 | CI, `bash .ci/run` on a clean clone with an empty HOME | half an hour aimed at | passed in 3,558 s on commit 544b82a, whose RTL and tests are those of main, under a load average of 20 to 40 from synthesis, layout and simulation runs beside it (test 2,153 s, formal 2,170 s, mutants 1,388 s); 1,853 s on ae9ee3a with less beside it | `.ci/run` |
