@@ -135,7 +135,7 @@ were run on; syn/README.rst has the details.
 | operand read bus use, two point operands, N = 65,536, 200-cycle reads | 90 % | 94.8 % | `make test` (perf_ntt_65536), `make unit-dma` |
 | operand read bus use, two integer operands, b = 24, N = 65,536 | none given | 86.3 % | `make unit-dma` |
 | result write bus use, N = 65,536 points | 90 % | 100.0 % | `make test` (perf_ntt_65536) |
-| large jobs at 2^18, default build, first read to last write response, 200-cycle reads | none given (the plan's estimate for the multiply: about 345,000 cycles) | `INT_MUL` of two 1,179,648-bit operands 350,968 (all-ones at b = 23: 351,165), `POLY_NEGACYCLIC` 335,024, `NTT_FWD` 212,158, `NTT_INV` 216,727, RTL of aa857c8 (on a38ec7d 350,853, 351,061, 334,876, 212,074 and 216,687) | `make perf-large` |
+| large jobs at 2^18, default build, first read to last write response, 200-cycle reads | none given (the plan's estimate for the multiply: about 345,000 cycles) | `INT_MUL` of two 1,179,648-bit operands 351,097 (all-ones at b = 23: 351,294), `POLY_NEGACYCLIC` 335,520, `NTT_FWD` 212,255, `NTT_INV` 216,831, RTL of 9f5000f (on aa857c8, before the registered unit borders, 350,968, 351,165, 335,024, 212,158 and 216,727) | `make perf-large` |
 | worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +102.0 ps (layout estimate +20 ps), commit 1e056b7 | `make synth BUILD_SEL=default`, flat (now `make synth-flat`) |
 | worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +38.5 ps (layout estimate +7 ps), commit 1e056b7 | `make synth BUILD_SEL=layout`, flat (now `make synth-flat`) |
 | worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | one-datapath +62.2 ps (layout estimate +9 ps), no-carry +143.6 ps (layout estimate +6 ps), commit 1e056b7 | `make synth BUILD_SEL=dp1`, `nocarry`, flat (now `make synth-flat`) |
@@ -290,14 +290,14 @@ What stands between main and release 1.1, which adds large jobs, is marked
   checked by assertions in simulation and for 17 cycles from reset
   (`seq_bmc17`), not unbounded. `make formal-deep` fails on `agu_n64_full`
   alone.
-- (1.1) An `INT_MUL` of two 1,179,648-bit operands at 2^18 takes 350,968
+- (1.1) An `INT_MUL` of two 1,179,648-bit operands at 2^18 takes 351,097
   cycles from its first read to its last write response in the default build
-  (351,165 with all-ones operands at b = 23, `make perf-large`, RTL of
-  aa857c8), 1.5 % above the schedule model's 345,899 and 1.7 % above the
+  (351,294 with all-ones operands at b = 23, `make perf-large`, RTL of
+  9f5000f), 1.5 % above the schedule model's 345,899 and 1.8 % above the
   plan's estimate of about 345,000. A chunk step waits until the step before
   it has retired, where the model lets a pass start while the previous one
-  drains. `NTT_FWD`, `NTT_INV` and `POLY_NEGACYCLIC` at 2^18 take 212,158,
-  216,727 and 335,024 cycles against the model's 211,284, 209,366 and
+  drains. `NTT_FWD`, `NTT_INV` and `POLY_NEGACYCLIC` at 2^18 take 212,255,
+  216,831 and 335,520 cycles against the model's 211,284, 209,366 and
   323,067.
 - The sequencer's split into `mk_seq` and `mk_seq_table` (commit b18ceea)
   is carried by the tests: its eqy proof against the sequencer before it
