@@ -56,29 +56,40 @@ proc border_exception {name senders receivers share args} {
   lappend ::border_exceptions [list $name $senders $receivers $share $through]
 }
 
-# The route of datapath 0 selects between the two address generators' words,
-# commands and twiddle signals with no register of its own, so it stays a
-# feed-through and its receivers wait for it.
+# The route of datapath 0 registers what meets the multipliers and the
+# switcher's mode, valid, tag and flush. The rest stays a plain select by a
+# registered copy of the route (one mux or AND), and the butterfly's side word
+# only crosses it. The route's share is its estimate of 236 ps from route_i to
+# the butterfly's data with 98 ps of port buffer, 334 ps in all.
 border_exception datapath_route {} {
   mk_bu.rd_valid_i mk_bu.rd_data_i mk_bu.ld_valid_i mk_bu.ld_data_i mk_bu.mode_i mk_bu.side_i
-  mk_mulmod.sel_i mk_mulmod.factor_i
-  mk_swr.mode_i mk_swr.in_valid_i mk_swr.in_tag_i mk_swr.rd_valid_i mk_swr.rd_bank_i mk_swr.flush_i
+  mk_swr.rd_valid_i mk_swr.rd_bank_i
   mk_twg.req_valid_i mk_twg.req_i mk_twg.claim_i mk_twg.pop_i
   mk_agu.wr_done_i mk_agu.wb_room_i mk_agu.tw_req_ready_i
   mk_spm.wr_valid_i mk_spm.wr_loc_i mk_spm.wr_data_i
-} $sender_share -through mk_dp_route 300
+} $sender_share -through mk_dp_route 400
 
-# The engine selects the store data, valid, issue and ready by the
-# sequencer's store source between the units.
+# The engine selects the store data and the sequencer's store valid and issue
+# by the registered copies of the store source.
 border_exception store_select {} {
-  mk_crr.in_data_i mk_dma_wr.pts_data_i mk_agu.st_ready_i mk_seq.spm_st_valid_i mk_seq.spm_st_issue_i
+  mk_crr.in_data_i mk_dma_wr.pts_data_i mk_seq.spm_st_valid_i mk_seq.spm_st_issue_i
 } $sender_share -through mk_engine 150
 
-# Datapath 1 takes its valids while the route leaves it on, and its lane
-# factor by the second generator's load pop, through one gate in the engine.
+# Datapath 1 takes its read, load and switcher read valids while the route
+# leaves it on, through one AND in the engine.
 border_exception datapath1_select {} {
-  mk_bu.rd_valid_i mk_bu.ld_valid_i mk_swr.in_valid_i mk_swr.rd_valid_i mk_mulmod.factor_i
+  mk_bu.rd_valid_i mk_bu.ld_valid_i mk_swr.rd_valid_i
 } $sender_share -through mk_engine 150
+
+# The sequencer's store command leaves one cell after its registers: an OR of
+# two valids, the select of two commands by the chunk engine's active flag
+# (about 100 loads) and an AND for the runs. By the estimate the command
+# reaches its port at 311 ps and the port buffer takes 98 ps more.
+border_exception store_command {
+  mk_seq.store_valid_o mk_seq.store_cmd_o mk_seq.store_runs_o
+} {
+  mk_dma_wr.store_valid_i mk_dma_wr.store_cmd_i mk_dma_wr.store_runs_i
+} 450
 
 # Clocks
 # The budgets count from the clock edge at the unit's registers, as synthesis
