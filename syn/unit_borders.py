@@ -137,7 +137,8 @@ def parse_module(body, pins, state, units, top, bodies):
             elif kind in bodies:
                 cells.extend(inline(bodies[kind], name, connected))
             elif kind in pins and kind not in state:
-                logic = not re.match(r'(BUF|INV|HB\d)', kind)
+                # Synthesis also uses the kit's clock inverters (CKINVDC) on data nets
+                logic = not re.match(r'(BUF|INV|CKINV|HB\d)', kind)
                 cells.append(('logic' if logic else 'wire', [b for b in ins if b], [b for b in outs if b]))
             else:
                 # registers and boxes: outputs start a path, inputs end one
