@@ -139,17 +139,17 @@ were run on; syn/README.rst has the details.
 | worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +102.0 ps (layout estimate +20 ps), commit 1e056b7 | `make synth BUILD_SEL=default`, flat (now `make synth-flat`) |
 | worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +38.5 ps (layout estimate +7 ps), commit 1e056b7 | `make synth BUILD_SEL=layout`, flat (now `make synth-flat`) |
 | worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | one-datapath +62.2 ps (layout estimate +9 ps), no-carry +143.6 ps (layout estimate +6 ps), commit 1e056b7 | `make synth BUILD_SEL=dp1`, `nocarry`, flat (now `make synth-flat`) |
-| worst setup slack, whole builds with large jobs connected, units kept apart | ≥ 0 ps in every build on one commit | missed in one set of runs: on the final RTL, with the route of datapath 0 kept apart (e3bb47c), layout +42.7 ps, default +11.8 ps, one-datapath −146.0 ps, no-carry −71.0 ps; with it built with the top (aa857c8, bcb8988) layout −88.5 ps, default +63.9 ps, one-datapath +58.4 ps, no-carry +21.4 ps; see known issues. Flat: layout +140.9 ps (layout estimate +10.9 ps) on b9a0dc0 (RTL of aa857c8), the other builds not run flat on this RTL; layout −42.3 ps on f925cb7, default −63.9 ps on 2e07857 | `make synth BUILD_SEL=<build>` (the flat ones: `make synth-flat`) |
-| worst setup slack of each unit on its own | ≥ 0 ps | +174.4 ps (mk_crr) to +519.8 ps (mk_jobq), every unit met, commit 8417b76 (RTL of aa857c8); +73.1 ps to +500.7 ps on 1e056b7 | `make synth-units` |
+| worst setup slack, whole builds with the registered unit borders, units kept apart | ≥ 0 ps in every build on one commit | missed: on the RTL of 9f5000f with the exception list of 73f80af (main's constraints), layout −4.6 ps, default −154.1 ps, one-datapath +4.2 ps, no-carry −19.7 ps with ideal clocks, each miss inside the sequencer and none between units; by the layout estimate −132.2 to −155.1 ps on two exceptions (store select, store command). The layout build met by +97.0 ps with the exception list of 9f5000f. See known issues | `make synth BUILD_SEL=<build>` |
+| worst setup slack of each unit on its own | ≥ 0 ps | against the registered-border budgets, on 73f80af: `mk_bu`, `mk_mulmod`, `mk_twg` and `mk_dma_unpack` meet; eight units miss by 0.5 to 140.3 ps on registered outputs whose port driver synthesis leaves to layout (their estimates meet); `mk_swr` (−1,292.5 ps), `mk_dma_rd` (−351.7 ps) and `mk_dma_issue` (−268.5 ps) miss on border logic (syn/README.rst, section "Builds from units built alone") | `make synth-units` |
 | units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | all 13 runs meet every check, nine units and the DMA's four sub-units, each on a commit whose RTL of that unit is the final RTL (table below); the whole engine and the DMA's own top were not laid out | `make pnr-unit-<unit>` |
-| units laid out again on the RTL of large jobs and of the border registers, 2,500 ps, every net routed, no DRC, no negative setup or hold at WC and BC, and proved equal | every changed unit | met by every unit on its final RTL: `mk_swr`, `mk_bu`, `mk_twg`, `mk_spm`, `mk_mulmod` on f19a332, `mk_crr` and `mk_dma_wr` on c0cd792, `mk_seq`, `mk_jobq`, `mk_fstep` and `mk_dma_rd` on a47195c, `mk_agu`, `mk_dma_issue` and `mk_dma_unpack` on aa857c8 (syn/README.rst, sections "Units changed for large jobs" and "Units changed for the border registers") | `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
-| units laid out again on the RTL of the registered store-read ready and pass abort, 2,500 ps, every net routed, no DRC, no negative setup or hold at WC and BC, and proved equal | every changed unit | met and proved equal: `mk_seq` (setup WC +386.9 ps), `mk_crr` (+416.0 ps, hold BC +15.5 ps) and `mk_dma_wr` (+465.1 ps) on 2b090ec, `mk_fstep` (+626.9 ps, its change is an assertion only) on 544b82a (syn/README.rst) | `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
+| units laid out again on the RTL of large jobs and of the border registers, 2,500 ps, every net routed, no DRC, no negative setup or hold at WC and BC, and proved equal | every changed unit | met by every unit on its RTL of that time, before the registered unit borders: `mk_swr`, `mk_bu`, `mk_twg`, `mk_spm`, `mk_mulmod` on f19a332, `mk_crr` and `mk_dma_wr` on c0cd792, `mk_seq`, `mk_jobq`, `mk_fstep` and `mk_dma_rd` on a47195c, `mk_agu`, `mk_dma_issue` and `mk_dma_unpack` on aa857c8 (syn/README.rst, sections "Units changed for large jobs" and "Units changed for the border registers") | `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
+| units laid out again on the RTL of the registered unit borders (73f80af, RTL of 9f5000f), 2,500 ps, every net routed, no DRC, no negative setup or hold at WC and BC, and proved equal | every changed unit | 13 units laid out, all routed with no DRC and proved equal; ten meet setup and hold at WC and BC, and `mk_dma_issue` (−73.0 ps), `mk_dma_rd` (−332.3 ps) and `mk_swr` (−1,279.3 ps, and −1,049.8 ps at BC) miss setup at WC on border logic; `mk_twg` was not laid out again (syn/README.rst, section "Layouts on the final border RTL") | `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
 | routed netlists equal to their RTL | every laid-out unit | all 13 proved equal; mk_twg by parts, because its flat proof had no answer: its synthesized netlist keeps four submodules, proved in six proofs of its modules with a cover check, and its routed netlist against that netlist (syn/README.rst, section Equivalence) | `make equiv-unit-<unit>` (`equiv-syn-unit-<unit>`, `equiv-route-unit-<unit>`) |
-| top-level test and reset from X on the synthesized layout build | pass | pass, on the netlist of `make synth BUILD_SEL=layout` of commit aa857c8, with the units kept apart (`gate-top`: 21 checks in 57 s on eight simulator threads; `gate-reset` passes); likewise on the flat netlist of 1e056b7 | `make gate-top`, `make gate-reset` |
+| top-level test and reset from X on the synthesized layout build | pass | not run on the registered unit borders; passed on the netlist of `make synth BUILD_SEL=layout` of commit aa857c8, with the units kept apart (`gate-top`: 21 checks in 57 s on eight simulator threads; `gate-reset` passes); likewise on the flat netlist of 1e056b7 | `make gate-top`, `make gate-reset` |
 | line and branch coverage of rtl/ | 90 % / 90 % | 98.3 % (2,202 of 2,239) / 98.8 % (1,354 of 1,370), every unit at 90 % or more (lowest: the lines of `mk_twg`, 92.9 %, and the branches of the two FIFOs, 90.0 %), with the exclusions of dv/coverage/exclusions.txt, on the data of the `.ci/run` of commit b6075a8, whose RTL is that of main; 99.3 % / 99.2 % on 1e056b7 | `make coverage` |
 | cover points of the test plan | all hit | 183 of 183 hit on the same data, among them every large job type at both sizes; 166 of 166 on 1e056b7 | `make coverage` |
-| mutation table, 45 rows | every survivor killed, proved or waived (two waivers at most) | run whole in the `.ci/run` of commit d68be14: 36 killed, 7 survivors proved equivalent (18, 23, 24, 25, 32, 39, 46), 2 waived (6, 17), in 1,006 s with eight rows at once. Rows 23 and 25 were proved again on this round's RTL, and rows 32 and 46, which change reset values, by a miter of their unit from reset on the RTL of 3701498 (dv/mutants/README.rst) | `make mutants` |
-| CI, `bash .ci/run` on a clean clone with an empty HOME | half an hour aimed at | passed in 3,558 s on commit 544b82a, whose RTL and tests are those of main, under a load average of 20 to 40 from synthesis, layout and simulation runs beside it (test 2,153 s, formal 2,170 s, mutants 1,388 s); 1,853 s on ae9ee3a with less beside it | `.ci/run` |
+| mutation table, 45 rows | every survivor killed, proved or waived (two waivers at most) | run whole in a `.ci/run` on a clean clone of b6075a8 (RTL of 9f5000f), eight rows at once, in 1,663 s: 35 killed, 6 proved equivalent (23, 24, 25, 32, 39, 46), row 17 waived, row 18 without a verdict (its build ran out of memory beside layouts; run alone afterwards it survives and is proved), and rows 55 and 58 surviving, since proved (58) and waived (55) (dv/mutants/README.rst) | `make mutants` |
+| CI, `bash .ci/run` on a clean clone with an empty HOME | half an hour aimed at | on commit b6075a8 (RTL of 9f5000f) lint, elab, test (1,280 s), coverage and formal (23 of 23, 1,186 s) passed and mutants failed on rows 18, 55 and 58 (previous row), in 2,950 s under a load average of 15 to 90 from layouts and simulations beside it | `.ci/run` |
 
 Layout of each unit of the layout build for release 1.0 (`make
 pnr-unit-<unit>`, then `make equiv-unit-<unit>`), at 2,500 ps at the WC and
@@ -187,7 +187,14 @@ cycles from reset. The times in the table are wall-clock with two proofs at
 once on a loaded machine (load average 30 to 60). In the run of `.ci/run` on
 commit c0b0277, the fourteen proofs of the CI set passed in 1,342 s, three
 at a time beside the tests, and in the run on commit d68be14 the twenty of
-the present set passed in 895 s, beside the tests and other work. The deep
+the present set passed in 895 s, beside the tests and other work. In the run on
+commit b6075a8, whose RTL has the registered unit borders, the 23 proofs of
+the CI set passed in 1,186 s; their harnesses follow the new port timing
+(dv/formal/README.rst). `make formal-deep` was not run on the merged RTL. The
+deep proofs of the job queue and the step expander, `seq_bmc17`,
+`seq_dp1_bmc17`, `seq_cover16`, `agu_chunk_cover28` and `agu_n64_cover40`
+passed on the branch of their own unit's change, before the branches were
+merged. The deep
 proofs of this round ran on 0e270a5 and on bcb8988, three at a time beside
 other work (load average 10 to 30). The RTL of bcb8988 is that of main; 0e270a5
 has main's RTL of every unit but the address generator and the DMA, so its
@@ -233,55 +240,49 @@ no bank FIFO is written when full, which the backlog proofs show.
 What stands between main and release 1.1, which adds large jobs, is marked
 (1.1).
 
-- (1.1) Large jobs run, and the closure runs of release 1.1 were made on
-  the final RTL (commit aa857c8), except that the four builds did not all
-  meet 2,500 ps in one set of synthesis runs (next item). Every job type
-  passes at both large sizes on the layout build (dv/tests/fstep_tests.txt,
-  15 tests, in `make test` in the event simulator and under Verilator), at
-  2^17 on the default, one-datapath and no-carry builds
-  (dv/tests/large_long.txt, outside CI, last run on 5dbedab) and at 2^18 on
-  the default build (`make perf-large` on aa857c8). Every unit whose RTL
-  changed was laid out and proved equal on its final RTL, the gate-level
-  runs passed on the layout build's netlist, and a clean-clone `.ci/run`
-  passed with every cover point hit (Measured results). `make formal-deep`
-  ran on this RTL, and two of its proofs had no answer (the item after
-  next).
-- On commit 544b82a (RTL of main) `make perf-large` passed (`INT_MUL` at
-  2^18 350,977 cycles, all-ones 351,183, `POLY_NEGACYCLIC` 335,024,
-  `NTT_FWD` 212,159, `NTT_INV` 216,732), the deep proofs of the sequencer
-  and the step expander passed (seq_bmc17 187 s, seq_dp1_bmc17 107 s,
-  seq_cover16 53 s, seq_cover56 697 s, fstep_cover16 128 s, fstep_bmc12
-  270 s, fstep_fair_bmc30 189 s, fstep_directed_bmc16 312 s,
-  fstep_directed_steps_bmc14 130 s), `make formal` passed 23 of 23 in 235 s,
-  and in the event simulator `edge_long.txt` passed 19 of 19 on the
-  one-datapath and no-carry builds, `large_long.txt` 2 of 2 on the default,
-  one-datapath and no-carry builds, and `random_long.txt` 140 of 140 on the
-  one-datapath and no-carry builds (the default build passed its 133 older
-  entries on 2b090ec). `int_mul_edges_32768` on the one-datapath build took
-  2,285 s of simulation for a passing run, cause not found.
-- (1.1) The four builds do not meet 2,500 ps. `make synth` now builds each
-  laid-out unit alone against the port budgets of syn/mk_engine.sdc, as its
-  layout run does, and synthesizes the build on those netlists, so no port
-  time of an earlier run enters a later one; two layout-build runs on
-  3701498, one from empty caches, gave the same netlist and reports byte for
-  byte. On 3701498 the builds missed with ideal clocks: layout −444.2 ps,
-  default −442.9 ps, one-datapath −482.3 ps, no-carry −178.3 ps. The misses
-  lie on paths between units: the sequencer's store source select into
-  carry resolution's credit, the route select of datapath 0 into the
-  multipliers, and in the layout build the pass abort into the unpackers
-  (syn/README.rst, section "Builds from units built alone"). By the layout
-  estimate further borders miss by up to −464 ps (the unpacker's load index
-  into an address generator, the twiddle queue's room, a generator's read
-  location, the sequencer's store command). The store-read ready and the
-  pass abort now leave the sequencer from registers (first attempt); a
-  second attempt, modelling the layouts' port buffers in the whole run,
-  cleared the two worst misses and cut the estimate's worst to −194 to
-  −226 ps, but made every build worse with ideal clocks on the final RTL
-  (−506 to −704 ps, the sequencer's load abort into the twiddle
-  generator's load flush), so it was not merged; `gate-top` and
-  `gate-reset` passed on that netlist, not on the netlist of main's flow.
-  The remaining borders need registers, which were not added this round.
-  Every unit meets on its own (`make synth-units`).
+- (1.1) Large jobs run on the RTL with registered unit borders (commit
+  9f5000f), but the closure runs of release 1.1 are not complete on it.
+  Every job type passes at both large sizes on the layout build
+  (dv/tests/fstep_tests.txt, in `make test` in the event simulator and under
+  Verilator) and at 2^18 on the default build (`make perf-large`). In the
+  event simulator on the default build `random_long.txt` passed 141 of 141
+  and LONG_NOTE On this RTL we have not run the reduced builds' long lists,
+  `make formal-deep`, `make synth-flat`, `make gate-top` or `make
+  gate-reset`, and `mk_twg` was not laid out again.
+- (1.1) The four builds do not meet 2,500 ps with the registered unit
+  borders, in the first set of runs on their final RTL (9f5000f, with the
+  exception list of 73f80af). With ideal clocks the one-datapath build
+  meets by +4.2 ps, and the layout, no-carry and default builds miss by
+  −4.6, −19.7 and −154.1 ps inside the sequencer (`u_table.head_q` to
+  `load_cmd_q`, on nets of 70 to 122 pins that the whole run leaves
+  unbuffered for layout; the sequencer's own layout meets by +114.9 ps at
+  WC). No path between units misses with ideal clocks, and the layout build
+  met by +97.0 ps with the exception list of 9f5000f. By the layout estimate
+  every build misses by 126 to 155 ps on two exceptions, the engine's store
+  select from the sequencer's `st_spm_o` copies into the write path's
+  `pts_data_i` and the sequencer's store command from `u_chunk.active_q`,
+  and by 89.6 ps on the multipliers' `factor_i`, not yet traced
+  (syn/README.rst, section "Builds from units built alone"). Before this
+  round the builds missed by 178 to 482 ps with ideal clocks (commit
+  3701498). Two earlier attempts registered single paths and modelled port
+  buffers, and this redesign is the third, so the misses are listed here.
+- (1.1) Not every border group leaves a register yet. Four still leave
+  logic: the switcher's write port into the route, whose pick among the bank
+  heads depends in the cycle on `flush_i`, `rd_valid_i` and `rd_bank_i`
+  (−1,292.5 ps in its own run, −1,279.3 ps at WC in its layout); the load
+  control's `chunk_open_o`, `plan_rounds_o`, `plan_spread_o` and
+  `burst_addr_o` (−268.5 ps alone, −73.0 ps at WC in its layout); the read
+  path's `gather_data_o`, the gather RAM's output through the slot select
+  (−351.7 ps alone, −332.3 ps at WC in its layout); and carry resolution's
+  `out_valid_o` with the write path's `res_ready_o`. The sequencer's store
+  command, valid and runs leave one cell after their registers, and the
+  route's selects and the engine's store and datapath-1 selects are
+  exceptions with split budgets (syn/README.rst, section "Unit borders").
+  The twiddle generator's `avail_o` drives both address generators from one
+  register. `make pnr` fails on the three units that miss setup.
+- Units synthesized alone against the new budgets miss by up to 140.3 ps
+  where a registered output's port driver is left to layout. Their layout
+  estimates, which count that buffer, meet, and their layouts meet.
 - The offer proofs `seq_offers_full` and `seq_dp1_offers_full` are
   unbounded for ordinary jobs only, as they were on 1e056b7: their harness
   gives the sequencer no large job, and the chunk engine stands in as a
@@ -321,10 +322,11 @@ What stands between main and release 1.1, which adds large jobs, is marked
   and bit flips by counting operand read beats, which assumes that scratch
   reads use the operand read ID and that each pass reads each line about
   once.
-- CI took 1,853 s (30.9 minutes) in a run of `.ci/run` on a clean clone of
-  commit ae9ee3a, beside other runs, just past the half hour it aims at.
-  The top-level tests (1,056 s) and the mutation run after them (738 s)
-  set its length; the proofs (1,115 s) run beside the tests.
+- CI took 2,950 s in a run of `.ci/run` on a clean clone of commit b6075a8,
+  at a load average of 15 to 90 from layouts and simulations beside it, past
+  the half hour it aims at and under the hour. The top-level tests (1,280 s)
+  and the mutation run after them (1,663 s) set its length; the proofs
+  (1,186 s) run beside the tests.
 - The deep proof `agu_n64_full` (the address generator at N = 64 with a
   read bitmap and the backlog bound of 4, by PDR, unbounded, with a limit of
   3,600 s) has no answer, so `make formal-deep` fails on it. It timed out at
@@ -334,26 +336,19 @@ What stands between main and release 1.1, which adds large jobs, is marked
   criterion, because `agu_n64_ind` and `backlog_n64` prove the same checks
   at N = 64 for every reachable state, with a probe in place of the bitmap,
   on 1e056b7 and on main (bfacc8d).
-- The whole engine (1.6 million cells) and its top-level wiring have not
+- The whole engine (1.8 million cells) and its top-level wiring have not
   been laid out; `make pnr` lays out its units one at a time, and the DMA
   as its four sub-units, whose own top wiring is not laid out either.
-- The DMA's sub-units are each timed against the usual port budgets. The
-  unpacker's gather request and release and the load control's round
-  request now leave from registers, but the read path's two grants are
-  still decided in the cycle from those registered requests, so the paths
-  from a request register through the read path's arbiter into the
-  requester's logic cross two sub-units without a register (syn/README.rst,
-  section "Unit borders"). A registered grant would need a request stream
-  with credits to keep one read per cycle. Hold between the sub-units rests
-  on the 100 ps early input delay that each was repaired against, because
-  the DMA's top wiring is not laid out.
+- The DMA's sub-units are laid out alone, and their own top wiring is not.
+  Hold between the sub-units rests on the 100 ps early input delay that each
+  was repaired against.
 - Layout needed many hold buffers in the larger units: about 25,400 in
   `mk_spm` and 21,931 in the DMA's write path (their hold repair runs with
   the flow's cap lifted, with the reasons in syn/config.mk), 22,278 in
   `mk_bu` and 41,559 in `mk_twg`, because their clock trees are far slower
   than those of the small units. Hold at BC is met but below the flow's
-  20 ps repair margin in `mk_crr` (+18.5 ps), `mk_bu` (+19.3 ps) and
-  `mk_spm` (+19.6 ps).
+  20 ps repair margin in the layouts of 73f80af in `mk_spm` (+15.3 ps),
+  `mk_dma_wr` (+17.0 ps), `mk_crr` (+17.8 ps) and `mk_bu` (+18.8 ps).
 - The builds' margins in synthesis move from one small change to the next,
   each time on another path: the default build had +99.8 ps on 207ef25,
   +29.2 ps on fc8bc5e, +116.5 ps on aa943bc and +102.0 ps on the final RTL,
@@ -367,29 +362,23 @@ What stands between main and release 1.1, which adds large jobs, is marked
 - `mk_twg` is synthesized for layout with `mk_twg_base`, `mk_twg_shift`,
   `mk_twg_queue` and `mk_twg_load` kept as modules, so that its netlist can
   be proved module by module. Nothing is optimized across their borders, and
-  its synthesis misses 2,500 ps by 63.2 ps with ideal clocks on the path from
-  `flush_i` into the depth-64 queue's count, which the layout closes (setup
-  +276.6 ps at WC). After any change of its RTL the unit has to be laid out
-  again whole (39 minutes in its last run); the six part proofs take
-  about eight minutes.
+  its own run meets by 12.0 ps with ideal clocks but misses by 6.2 ps by
+  the estimate, from a lane's `u_base` into its `u_shift` (73f80af). After
+  any change of its RTL the unit has to be laid out again whole (39 minutes
+  in its last run, on the RTL before the registered unit borders); the six
+  part proofs take about eight minutes.
 - The random job mix runs seeds 1 to 3 and the chained mix seeds 1 and 2 in
   CI. The longer list (dv/tests/random_long.txt, 133 entries: seeds 4 to 83
   of the mix, 3 to 32 of the chained mix, 1 to 12 of the stress mix,
   `abort_compute`, the abort and reset sweeps and the full register map,
   ring and round robin tests) runs outside CI in the event simulator only,
-  so it adds no coverage. On bfacc8d, the engine with large jobs connected
-  before this round's timing work, `make random-long`, `make
-  random-long-dp1` and `make random-long-nocarry` each passed 133 of 133
-  (`TOP_JOBS=2`), and on 61440f0, whose RTL is that of main, `make
-  random-long` passed 133 of 133 (`TOP_JOBS=3`). It ran whole before on
-  fc8bc5e (126 of 126 on each
-  build); `random_47`, which once took 2,753 s of wall time on the
+  so it adds no coverage. On the RTL of main (9f5000f) `make random-long`
+  passed 141 of 141 (`TOP_JOBS=3`); the reduced builds last passed it on
+  544b82a, before the registered unit borders (140 of 140 each). `random_47`, which once took 2,753 s of wall time on the
   one-datapath build (cause not found, the test passed and its cycle
   watchdog did not fire), has not been slow since.
 - The arithmetic edge tests at every N (`make edge-long`, `make
-  edge-long-dp1`, `make edge-long-nocarry`, outside CI) passed 19 of 19 on
-  each build on bfacc8d, and `make edge-long` 19 of 19 on 61440f0 (RTL of
-  main); the reduced builds were not run on that RTL.
+  edge-long-dp1`, `make edge-long-nocarry`, outside CI) EDGE_NOTE
 - The mixed-radix cycle figure read literally, 2·log16 N·(N/16 + 48) with
   log16 N = m/4, is missed at every mixed-radix size. At N = 8,192, 16,384
   and 32,768 it is below the time needed to stream N points through
@@ -408,10 +397,13 @@ What stands between main and release 1.1, which adds large jobs, is marked
   - the two-port RAM wrapper on macros (`mk_ram_2p_macro`) with a single
     bank indexes its read data by a register that has no value before the
     first read, so its output is undefined until then (as the RAM's is);
-  - the synthesis tool warns that the read index of a seven-entry RAM
+  - the synthesis tool warns that the read index of a ten-entry RAM
     (`mk_ram_2p`, the DMA packer's point FIFO) could pass the end of its
     array; the FIFO's pointers wrap at the last entry, so it does not, but
-    the array is not a power of two;
+    the array is not a power of two. It warns the same of the room tables
+    indexed by the charge count in carry resolution and the point packer,
+    whose index is at most the number of readies in flight, the table's
+    last entry;
   - `abort_inverse` places its abort in the inverse phase by the forward
     phase's cycle count, as no port shows the phase;
   - the sequencer's pass command registers take one offer per address
