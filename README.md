@@ -16,10 +16,10 @@ proved on it by induction in `agu_n64_ind` and `backlog_n64` (section
 "Proofs"). Since then main runs large jobs: every job type at
 2^(MaxLogN+1) and 2^(MaxLogN+2) points, as four-step transforms through a
 scratch area in memory that the descriptor names (doc/interface.rst,
-section "Large jobs"). On commit 9f5000f the signals between the units
+section "Large jobs"). On commit 9f5000f most signals between the units
 that are laid out apart were moved onto registers at their senders, with
 split budgets for the few that stay selects (syn/README.rst, section "Unit
-borders"). The section "Known issues" marks what stands between main and
+borders"); four groups still leave logic (Known issues). The section "Known issues" marks what stands between main and
 release 1.1, which adds large jobs, with (1.1). Each figure under
 "Measured results" names the commit whose RTL it was taken on.
 
