@@ -148,8 +148,8 @@ were run on; syn/README.rst has the details.
 | top-level test and reset from X on the synthesized layout build | pass | not run on the registered unit borders; passed on the netlist of `make synth BUILD_SEL=layout` of commit aa857c8, with the units kept apart (`gate-top`: 21 checks in 57 s on eight simulator threads; `gate-reset` passes); likewise on the flat netlist of 1e056b7 | `make gate-top`, `make gate-reset` |
 | line and branch coverage of rtl/ | 90 % / 90 % | 98.3 % (2,202 of 2,239) / 98.8 % (1,354 of 1,370), every unit at 90 % or more (lowest: the lines of `mk_twg`, 92.9 %, and the branches of the two FIFOs, 90.0 %), with the exclusions of dv/coverage/exclusions.txt, on the data of the `.ci/run` of commit b6075a8, whose RTL is that of main; 99.3 % / 99.2 % on 1e056b7 | `make coverage` |
 | cover points of the test plan | all hit | 183 of 183 hit on the same data, among them every large job type at both sizes; 166 of 166 on 1e056b7 | `make coverage` |
-| mutation table, 45 rows | every survivor killed, proved or waived (two waivers at most) | run whole in a `.ci/run` on a clean clone of b6075a8 (RTL of 9f5000f), eight rows at once, in 1,663 s: 35 killed, 6 proved equivalent (23, 24, 25, 32, 39, 46), row 17 waived, row 18 without a verdict (its build ran out of memory beside layouts; run alone afterwards it survives and is proved), and rows 55 and 58 surviving, since proved (58) and waived (55) (dv/mutants/README.rst) | `make mutants` |
-| CI, `bash .ci/run` on a clean clone with an empty HOME | half an hour aimed at | on commit b6075a8 (RTL of 9f5000f) lint, elab, test (1,280 s), coverage and formal (23 of 23, 1,186 s) passed and mutants failed on rows 18, 55 and 58 (previous row), in 2,950 s under a load average of 15 to 90 from layouts and simulations beside it | `.ci/run` |
+| mutation table, 45 rows | every survivor killed, proved or waived (two waivers at most) | run whole in a `.ci/run` on a clean clone of dc48196 (RTL and table of main), eight rows at once, in 752 s: 35 killed, 8 survivors proved equivalent (18, 23, 24, 25, 32, 39, 46, 58), 2 waived (17, 55) (dv/mutants/README.rst) | `make mutants` |
+| CI, `bash .ci/run` on a clean clone with an empty HOME | half an hour aimed at | passed in 2,003 s on commit dc48196, whose RTL, tests and tables are those of main (test 1,246 s, formal 23 of 23 in 1,084 s beside it, mutants 752 s), with the long test lists running beside it; on b6075a8 the same RTL failed only its mutation run (rows 18, 55 and 58, since settled) | `.ci/run` |
 
 Layout of each unit of the layout build for release 1.0 (`make
 pnr-unit-<unit>`, then `make equiv-unit-<unit>`), at 2,500 ps at the WC and
@@ -323,11 +323,10 @@ What stands between main and release 1.1, which adds large jobs, is marked
   and bit flips by counting operand read beats, which assumes that scratch
   reads use the operand read ID and that each pass reads each line about
   once.
-- CI took 2,950 s in a run of `.ci/run` on a clean clone of commit b6075a8,
-  at a load average of 15 to 90 from layouts and simulations beside it, past
-  the half hour it aims at and under the hour. The top-level tests (1,280 s)
-  and the mutation run after them (1,663 s) set its length; the proofs
-  (1,186 s) run beside the tests.
+- CI took 2,003 s in a run of `.ci/run` on a clean clone of commit dc48196,
+  with other simulations beside it, past the half hour it aims at and under
+  the hour. The top-level tests (1,246 s) and the mutation run after them
+  (752 s) set its length; the proofs (1,084 s) run beside the tests.
 - The deep proof `agu_n64_full` (the address generator at N = 64 with a
   read bitmap and the backlog bound of 4, by PDR, unbounded, with a limit of
   3,600 s) has no answer, so `make formal-deep` fails on it. It timed out at
