@@ -28,13 +28,17 @@ set port_driver BUFx4_ASAP7_75t_R
 set chip_ports {s_axil_* m_axi_* irq_o}
 set chip_share [expr {0.3 * $period}]
 
-# Early delays. Outputs get none. Inputs get 4% of the period, because the
-# registers that drive them are clocked by the same tree as the block's own,
-# whose insertion delay is 100 to 150 ps at the slow corner in the unit
-# layouts; against an ideal edge at the port, every input-fed register would
-# otherwise need that whole delay in hold buffers.
-set output_min 0
+# Early delays
+# Hold at a border is split like setup. Every receiver repairs hold against
+# inputs that change no earlier than input_min after the clock edge at its
+# port, and every sender holds its outputs that long, by an early output
+# delay of minus input_min, so the two ends add up without either knowing the
+# other's tree. Skew between the units' clock ports is left to the engine's
+# own tree. The engine's AXI, AXI4-Lite and interrupt outputs keep the
+# integrator's early budget of zero.
 set input_min [expr {0.04 * $period}]
+set unit_output_min [expr {-$input_min}]
+set chip_output_min 0
 
 # Exceptions
 # A border that leaves logic is listed here with the sender's share of the
@@ -195,7 +199,18 @@ set_input_delay -clock clk_io -max $chip_share [get_ports $reset_port]
 
 # Early delays last, since a late delay set after them would oust them
 set_input_delay -clock clk_i -min $input_min -add_delay [delete_from_list [all_inputs] [get_ports $clock_port]]
-set_output_delay -clock clk_i -min $output_min -add_delay [all_outputs]
+set chip_outputs {}
+foreach pattern $chip_ports {
+  set chip_outputs [concat $chip_outputs [data_ports $pattern output]]
+}
+set unit_outputs [all_outputs]
+if {[llength $chip_outputs]} {
+  set_output_delay -clock clk_i -min $chip_output_min -add_delay $chip_outputs
+  set unit_outputs [delete_from_list $unit_outputs $chip_outputs]
+}
+if {[llength $unit_outputs]} {
+  set_output_delay -clock clk_i -min $unit_output_min -add_delay $unit_outputs
+}
 
 # The reset net has no buffers before placement and feeds only asynchronous
 # pins, so synthesis sets RESET_UNTIMED and times data pins alone.
