@@ -198,6 +198,8 @@ value. A register access or a doorbell presented in the first cycle after
 Registers
 ---------
 
+Bits of a written value outside the register's fields are ignored.
+
 Global registers
 ~~~~~~~~~~~~~~~~
 
@@ -340,10 +342,10 @@ are ignored. Writing ``SQ_BASE_*`` or ``SQ_SIZE`` sets ``SQ_HEAD`` and
 queue in STOPPED stays STOPPED, also one that got there by an abort in ERROR.
 Setting ENABLE then moves the queue to RUNNING and fetching resumes at
 ``SQ_HEAD``. Descriptors that the host submitted in the meantime are fetched
-then, and their records start at entry 0 with phase one. A size field of 0 or
-above 15 is stored as written, and a queue with such a size cannot be enabled.
-A value written to ``SQ_TAIL`` or ``CQ_HEAD`` that is not below the ring size
-is ignored, and so is every such write while the size field is 0 or above 15.
+then, and their records start at entry 0 with phase one. A size field of 0 is
+stored as written, and a queue with such a size cannot be enabled. A value
+written to ``SQ_TAIL`` or ``CQ_HEAD`` that is not below the ring size is
+ignored, and so is every such write while the size field is 0.
 
 
 Queues
@@ -377,9 +379,11 @@ safe point: issued AXI transactions are drained and their data dropped, and
 no new operand, result or scratchpad access is started. Result memory is left
 undefined. Once every such job has completed and the last record write has
 its response, the queue enters STOPPED, ENABLE reads zero, and
-``IRQ_STATUS.STOPPED`` is set. Writing ENABLE then resumes fetching at
-``SQ_HEAD``. An abort of an IDLE or STOPPED queue with no job in flight enters
-STOPPED at once.
+``IRQ_STATUS.STOPPED`` is set. ENABLE reads zero from the abort on, and until
+then the state stays RUNNING, or ERROR once a record write has failed. Writing
+ENABLE in STOPPED resumes fetching at ``SQ_HEAD``. An abort of an IDLE or
+STOPPED queue with no job in flight enters STOPPED at once and sets
+``IRQ_STATUS.STOPPED``.
 
 Arbitration
 ~~~~~~~~~~~
@@ -412,18 +416,20 @@ Completion records
 
 Jobs finish in acceptance order across all queues, and their records are
 issued in that order within each queue. Records of different queues can be
-written out of acceptance order, so that a slow response on one queue's ring
-does not hold up the others. A job's record is written only after every result
-write of the job, and every scratch write of a large job, has its B response.
-Record writes of one queue are serialized: each is issued only after the
-previous record's B response.
+issued out of acceptance order. They share ID 1, so a slow response to one
+queue's record also holds back the ``CQ_TAIL`` step and interrupt of every
+record of another queue issued after it. A job's record is written only after
+every result write of the job, and every scratch write of a large job, has its
+B response. Record writes of one queue are serialized: each is issued only
+after the previous record's B response.
 
 The record goes to ``CQ_BASE + 16·CQ_TAIL``. When its write gets an OKAY
 response, ``CQ_TAIL`` advances (the phase toggles when it wraps to zero) and
 ``IRQ_STATUS.COMPLETION`` is set if the descriptor's IRQ flag is set. The
 COMPLETION bit is set regardless of the flag when the descriptor never
-arrived (``DESC_ERROR``, or an abort during the fetch). So a host that sees
-the new ``CQ_TAIL`` or the interrupt always finds the record in memory.
+arrived (``DESC_ERROR``) or arrived after an ``ABORT`` of its queue. So a host
+that sees the new ``CQ_TAIL`` or the interrupt always finds the record in
+memory.
 
 A job counts as completed once its record write has been issued. An abort
 after that point does not change its status.
@@ -698,7 +704,8 @@ Completion record
      - Field
    * - 0x00
      - 4
-     - ``tag`` from the descriptor, zero if the descriptor never arrived
+     - ``tag`` from the descriptor, zero if the descriptor never arrived or
+       arrived after an ``ABORT`` of its queue
    * - 0x04
      - 2
      - ``sq_index``: the job's submission ring index
@@ -759,10 +766,11 @@ B response, and the waiting load then reads memory as those writes left it.
 A job that fails or is aborted before its store starts writes nothing and
 releases the wait when its status is set. Two further cases need no wait.
 A younger job's result writes never overtake an older job's operand reads,
-because loads, transforms and stores each run in job order. Where two result
-ranges overlap, the younger job's bytes are in memory at the end, because a
-store starts only after the previous store has all its B responses. A large
-job orders its traffic against other jobs more strictly (Large jobs).
+because stores run in job order and each store follows its own job's loads.
+Loads of different jobs can run out of job order. Where two result ranges
+overlap, the younger job's bytes are in memory at the end, because a store
+starts only after the previous store has all its B responses. A large job
+orders its traffic against other jobs more strictly (Large jobs).
 
 
 Large jobs
