@@ -95,7 +95,8 @@ struct mk_desc {
   uint64_t r_addr;
   uint32_t a_len;
   uint32_t b_len;
-  uint8_t reserved[24];
+  uint64_t scratch_addr;
+  uint8_t reserved[16];
 };
 
 /* 16-byte completion record, little-endian */
