@@ -98,7 +98,9 @@ module tb_top
     CmdWaitAnchor = 8'd64,
     CmdWatchCheck = 8'd65,
     CmdWatchTally = 8'd66,
-    CmdOverlap = 8'd67
+    CmdOverlap = 8'd67,
+    CmdFetchWait = 8'd68,
+    CmdFetchWithin = 8'd69
   } cmd_e;
 
   // Operations of CmdSweep
@@ -1248,6 +1250,70 @@ module tb_top
              stop - start + 1);
   endfunction
 
+  // Until the log holds the given number of fetches from one queue's ring
+  task automatic fetch_wait(input logic [63:0] base, input logic [63:0] stride,
+                            input logic [63:0] queue, input logic [63:0] count,
+                            input logic [63:0] timeout);
+    longint unsigned waited = 0;
+    int fetched = 0;
+    int seen = 0;
+    while (waited < timeout) begin
+      while (seen < fetch_log.size()) begin
+        if (fetch_log[seen] >= base && (fetch_log[seen] - base) / stride == queue) fetched++;
+        seen++;
+      end
+      if (fetched >= int'(count)) break;
+      @(posedge clk);
+      waited++;
+    end
+    report(fetched >= int'(count), $sformatf(
+           "%0d descriptor fetches of queue %0d within %0d cycles, expected %0d",
+           fetched,
+           queue,
+           timeout,
+           count
+           ));
+  endtask
+
+  // The bound on the wait of a queue that became eligible at the mark: before
+  // its first fetch, every other queue gets at most its own weight of
+  // acceptances. The mark must be placed where no other queue can be accepted
+  // between it and the newcomer's eligibility, for example while the job table
+  // is full and the newcomer's doorbell is the first register write after it.
+  function automatic void fetch_within(input logic [63:0] base, input logic [63:0] stride,
+                                       input logic [63:0] newcomer, input logic [63:0] weights);
+    int accepted[NumQueues];
+    int first;
+    first = -1;
+    for (int q = 0; q < NumQueues; q++) accepted[q] = 0;
+    for (int i = fetch_mark; i < fetch_log.size() && first < 0; i++) begin
+      int q;
+      q = int'((fetch_log[i] - base) / stride);
+      if (fetch_log[i] < base || q >= NumQueues) begin
+        report(1'b0, $sformatf("descriptor fetch at %h outside the rings", fetch_log[i]));
+        return;
+      end
+      if (q == int'(newcomer)) first = i;
+      else accepted[q]++;
+    end
+    if (first < 0) begin
+      report(1'b0, $sformatf("queue %0d not fetched after the mark", newcomer));
+      return;
+    end
+    for (int q = 0; q < NumQueues; q++) begin
+      if (q == int'(newcomer)) continue;
+      report(accepted[q] <= int'(weights[8*q+:8]), $sformatf(
+             "queue %0d got %0d acceptances while queue %0d waited eligible, weight %0d",
+             q,
+             accepted[q],
+             newcomer,
+             weights[8*q+:8]
+             ));
+    end
+    $display("%s: queue %0d first fetched after %0d, %0d, %0d and %0d fetches of queues 0 to 3",
+             test_name, newcomer, accepted[0], accepted[1], accepted[2], accepted[3]);
+  endfunction
+
   // AW and W (mode bit 0) and AR (mode bit 1) presented while the reset is low
   // and dropped before it rises, so the engine must accept and answer none of
   // them, which the AXI4-Lite manager checks. A read and a write follow in the
@@ -1859,6 +1925,8 @@ module tb_top
         CmdFetchSpan: fetch_span(a, b);
         CmdFetchQuiet: fetch_quiet(a, b[0]);
         CmdFetchRun: fetch_run(a, b, c, d);
+        CmdFetchWait: fetch_wait(a, b, c, d, e);
+        CmdFetchWithin: fetch_within(a, b, c, d);
         CmdSkipUnlessFetched:
         skip_count = (b[0] ? quiet_fetches >= int'(a) : quiet_fetches < int'(a)) ? 1 : 0;
         CmdSweepTally: begin
