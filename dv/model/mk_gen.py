@@ -2123,6 +2123,43 @@ def test_wrr_weights(s, set_count, jobs_per_queue):
         mix.forbid()
 
 
+# Queue 3 at weight 2 fills the job table and empties its ring, queue 0 then
+# waits eligible, and queue 3's host adds one descriptor each time its ring is
+# empty again, while the table is still full. Queue 3 stops being eligible after
+# each of its acceptances, so queue 0 must be accepted within queue 3's weight.
+def test_wrr_refill(s, case):
+    sq_log = cq_log = 6
+    stride = 64 << sq_log
+    base = s.buffer(4 * stride)
+    weights = {0: 1, 3: 2}
+    refills = 8
+    s.cfg(rd_latency=20, lite_delay=0)
+    for q, weight in weights.items():
+        s.setup_queue(q, sq_log, cq_log, weight, sq_base=base + q * stride)
+
+    def inverse(tag):
+        return s.point_job(m.NTT_INV, 11, s.points(1 << 11), b"", tag)
+
+    # Queue 3 fills the table, then queue 0's doorbell is the first write after the mark
+    s.cmd(FETCH_LOG, 1)
+    s.submit(3, [inverse(0x7300 + i) for i in range(4)])
+    s.cmd(FETCH_WAIT, base, stride, 3, 4, 20_000)
+    s.rd32(qreg(3, STATUS), 0x401, 0x703)
+    s.cmd(FETCH_LOG, 2)
+    s.submit(0, [s.point_job(m.NTT_FWD, 8, s.points(1 << 8), b"", 0x7000 + i) for i in range(4)])
+
+    # One descriptor at a time once the last one is accepted
+    for index in range(refills):
+        s.submit(3, [inverse(0x7304 + index)])
+        s.cmd(FETCH_WAIT, base, stride, 3, 5 + index, 40_000)
+    s.wait_done(3)
+    s.wait_done(0)
+    s.cmd(FETCH_LOG, 0)
+    s.cmd(FETCH_WITHIN, base, stride, 0, sum(w << (8 * q) for q, w in weights.items()))
+    for q in weights:
+        s.rd32(qreg(q, STATUS), 1, 0x703)
+
+
 # A failed record write puts the queue in ERROR while later jobs of the queue
 # are accepted. They retire without records and are counted in CPL_ERROR. An
 # abort in ERROR then gives STOPPED with CPL_ERROR kept, and the queue runs
@@ -5180,6 +5217,7 @@ TESTS = {
     "wrr_weights_all": wrr_test(4, 63),
     "error_abort": test_error_abort,
     "wrr_sole": test_wrr_sole,
+    "wrr_refill": test_wrr_refill,
     "cpl_error_ring": test_cpl_error_ring,
     "cpl_error_restart": test_cpl_error_restart,
     "reset_lite": test_reset_lite,
