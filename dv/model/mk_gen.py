@@ -730,7 +730,7 @@ def perf_ntt_test(log_n):
         s.perf(PERF_PHASES, f"ntt_intt_{n}", phase_target(log_n), phase_literal(log_n))
         if log_n == 16:
             s.perf(PERF_READ, "dma_read_65536", 900)
-            s.perf(PERF_STORE, "dma_store_65536", 0)
+            s.perf(PERF_STORE, "dma_store_65536", 900)
     return run
 
 

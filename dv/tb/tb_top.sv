@@ -1545,8 +1545,8 @@ module tb_top
       PerfStoreEfficiency: begin
         span = result_last - result_first + 1;
         fraction = real'(write_beats_window) / real'(span);
-        $display("perf: %s w_busy=%0.3f beats=%0d cycles=%0d", name, fraction, write_beats_window,
-                 span);
+        $display("perf: %s w_busy=%0.3f beats=%0d cycles=%0d target=%0.2f", name, fraction,
+                 write_beats_window, span, real'(target) / 1000.0);
         report(result_first != 0 && fraction * 1000.0 >= real'(target), $sformatf(
                "%s store efficiency %0.3f", name, fraction));
       end
