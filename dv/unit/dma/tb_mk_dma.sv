@@ -1365,6 +1365,19 @@ module tb_mk_dma #(
       if (r_beats == beats && span * 10 <= (beats + latency) * 11) passed++;
     end
 
+    // Point store of N = 65,536, W beats from the first result AW to the last W beat
+    w_measuring = 1;
+    w_first_aw = 0;
+    w_beats = 0;
+    run_store(64'h6400_0000, 8 * 65536, 0, 16, StOk, "point store N=65536, B latency 100");
+    w_measuring = 0;
+    $display(
+        "dma: throughput point store N=65536, B latency 100 %0d W beats in %0d cycles (%0.1f%%)",
+        w_beats, w_last - w_first_aw + 1, 100.0 * w_beats / (w_last - w_first_aw + 1));
+    check(w_beats == 8192 && w_beats * 10 >= (w_last - w_first_aw + 1) * 9,
+          "point store, W beats at least 90%");
+    if (w_beats == 8192 && w_beats * 10 >= (w_last - w_first_aw + 1) * 9) passed++;
+
     set_random_stalls(1);
     latency = 200;
     int_load(1, 64'h1009_0003, 98304, 24, 16);
