@@ -35,8 +35,23 @@ expected = [os.path.join(cov_dir, "unit", f"{unit}.dat") for unit in args.units.
 reduced = args.reduced_tests.split() or open(os.path.join(ROOT, "dv/tests/reduced_tests.txt")).read().split()
 layout = args.layout_tests.split() or open(os.path.join(ROOT, "dv/tests/fstep_tests.txt")).read().split()
 lists = {"default": tests, "layout": layout}
-expected += [os.path.join(cov_dir, f"top-{build}", f"{test}.dat")
-             for build in args.builds.split() for test in lists.get(build, reduced)]
+
+# A test that fails ends before Verilator writes its file, so a known failure
+# of the top-level runner's list (TEST or TEST@build_BUILD) may leave none
+known_failures = set()
+known_failures_path = os.path.join(ROOT, "dv/tests/known_failures.txt")
+if os.path.exists(known_failures_path):
+    for line in open(known_failures_path):
+        if line.strip() and not line.startswith("#"):
+            known_failures.add(line.split()[0])
+
+for build in args.builds.split():
+    for test in lists.get(build, reduced):
+        path = os.path.join(cov_dir, f"top-{build}", f"{test}.dat")
+        if (test in known_failures or f"{test}@build_{build}" in known_failures) and not os.path.exists(path):
+            print(f"coverage: no file of the known failure {test} on the {build} build, not counted")
+        else:
+            expected.append(path)
 missing = [path for path in expected if not os.path.exists(path)]
 for path in missing:
     print(f"coverage: missing {path}")
