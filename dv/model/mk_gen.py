@@ -31,6 +31,7 @@ FETCH_QUIET, SWEEP_TALLY, FETCH_RUN, SKIP_UNLESS_FETCHED, SWEEP_READ, RESET_HELD
 ORDER_MARK, SWEEP_ORDER, SKIP_UNLESS_STEP, ACCESS_SAME = range(50, 54)
 SKIP_UNLESS_REG, SWEEP, STEP, BUS_IDLE, PERF_REGION, WAIT_REGION, READ_ALLOW = range(54, 61)
 WATCH, WATCH_ABORT, WATCH_ANCHOR, WAIT_ANCHOR, WATCH_CHECK, WATCH_TALLY, OVERLAP = range(61, 68)
+FETCH_WAIT, FETCH_WITHIN = range(68, 70)
 
 # Operations of SWEEP
 SWEEP_START, SWEEP_ORIGIN, SWEEP_MARK, SWEEP_OUTCOME, SWEEP_COUNT, SWEEP_FIXED = range(6)
@@ -729,7 +730,7 @@ def perf_ntt_test(log_n):
         s.perf(PERF_PHASES, f"ntt_intt_{n}", phase_target(log_n), phase_literal(log_n))
         if log_n == 16:
             s.perf(PERF_READ, "dma_read_65536", 900)
-            s.perf(PERF_STORE, "dma_store_65536", 0)
+            s.perf(PERF_STORE, "dma_store_65536", 900)
     return run
 
 
@@ -2120,6 +2121,43 @@ def test_wrr_weights(s, set_count, jobs_per_queue):
         s.cmd(ERR_CLEAR)
         s.read_errors = []
         mix.forbid()
+
+
+# Queue 3 at weight 2 fills the job table and empties its ring, queue 0 then
+# waits eligible, and queue 3's host adds one descriptor each time its ring is
+# empty again, while the table is still full. Queue 3 stops being eligible after
+# each of its acceptances, so queue 0 must be accepted within queue 3's weight.
+def test_wrr_refill(s, case):
+    sq_log = cq_log = 6
+    stride = 64 << sq_log
+    base = s.buffer(4 * stride)
+    weights = {0: 1, 3: 2}
+    refills = 8
+    s.cfg(rd_latency=20, lite_delay=0)
+    for q, weight in weights.items():
+        s.setup_queue(q, sq_log, cq_log, weight, sq_base=base + q * stride)
+
+    def inverse(tag):
+        return s.point_job(m.NTT_INV, 11, s.points(1 << 11), b"", tag)
+
+    # Queue 3 fills the table, then queue 0's doorbell is the first write after the mark
+    s.cmd(FETCH_LOG, 1)
+    s.submit(3, [inverse(0x7300 + i) for i in range(4)])
+    s.cmd(FETCH_WAIT, base, stride, 3, 4, 20_000)
+    s.rd32(qreg(3, STATUS), 0x401, 0x703)
+    s.cmd(FETCH_LOG, 2)
+    s.submit(0, [s.point_job(m.NTT_FWD, 8, s.points(1 << 8), b"", 0x7000 + i) for i in range(4)])
+
+    # One descriptor at a time once the last one is accepted
+    for index in range(refills):
+        s.submit(3, [inverse(0x7304 + index)])
+        s.cmd(FETCH_WAIT, base, stride, 3, 5 + index, 40_000)
+    s.wait_done(3)
+    s.wait_done(0)
+    s.cmd(FETCH_LOG, 0)
+    s.cmd(FETCH_WITHIN, base, stride, 0, sum(w << (8 * q) for q, w in weights.items()))
+    for q in weights:
+        s.rd32(qreg(q, STATUS), 1, 0x703)
 
 
 # A failed record write puts the queue in ERROR while later jobs of the queue
@@ -5179,6 +5217,7 @@ TESTS = {
     "wrr_weights_all": wrr_test(4, 63),
     "error_abort": test_error_abort,
     "wrr_sole": test_wrr_sole,
+    "wrr_refill": test_wrr_refill,
     "cpl_error_ring": test_cpl_error_ring,
     "cpl_error_restart": test_cpl_error_restart,
     "reset_lite": test_reset_lite,
