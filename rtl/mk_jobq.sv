@@ -354,8 +354,11 @@ module mk_jobq
         if (desc_req_ready_i) begin
           desc_valid_q <= 1'b0;
         end
-        // A holder that is no longer eligible has ended its run
+        // A holder that is no longer eligible has ended its run, and the grant
+        // moves on. With no queue eligible, grant_next is the holder itself,
+        // which keeps the grant and starts a new run at its next acceptance.
         if (!eligible[grant_q]) begin
+          grant_q       <= grant_next;
           grant_count_q <= '0;
         end
       end
@@ -586,6 +589,10 @@ module mk_jobq
   `MK_ASSERT(FetchWithinInflight, TotalWidth'(fetch_count) <= total_inflight, clk_i, rst_ni)
   `MK_ASSERT(ResponsePerQueue, 32'(response_count) <= NumQueues, clk_i, rst_ni)
   `MK_ASSERT(OneAcceptance, $onehot0(accept), clk_i, rst_ni)
+  `MK_ASSERT(GrantLeavesIneligible,
+             !eligible[grant_q] && (|eligible) |=> grant_q != $past(grant_q), clk_i, rst_ni)
+  `MK_ASSERT(RunEndsWhenIneligible, !eligible[grant_q] |=> grant_count_q <= GrantCountWidth'(1),
+             clk_i, rst_ni)
   `MK_ASSERT(DoneReadyWithRoom, done_ready_o |-> !wait_full, clk_i, rst_ni)
   `MK_ASSERT(DoneWaitRoom, wait_push |-> !wait_full, clk_i, rst_ni)
   `MK_ASSERT(DoneDirectInOrder, done_direct |-> wait_empty && !wait_pop, clk_i, rst_ni)

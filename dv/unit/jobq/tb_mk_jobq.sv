@@ -743,14 +743,19 @@ module tb_mk_jobq
     seq_latency = 10;
   endtask
 
-  // The holder empties while no job can be taken, which ends its run. It then
-  // gets jobs again together with another queue and starts a new run of WEIGHT.
+  // The holder empties while no job can be taken, which ends its run, and
+  // then both queues get jobs again, one after the other. The queue that is
+  // eligible first holds the grant for a new run of WEIGHT: the old holder
+  // if it refills first, and otherwise the other queue, to which the grant
+  // moves as soon as it is eligible.
   task automatic test_grant_resume();
     int unsigned weight [NumQueues];
     int unsigned pending[NumQueues];
     int unsigned want   [$];
     int unsigned first;
     int unsigned other;
+    int unsigned leader;
+    int unsigned follower;
     int unsigned holder;
     int unsigned held;
     seq_latency = 3;
@@ -771,15 +776,17 @@ module tb_mk_jobq
       repeat (20) @(posedge clk);
       pending[first] = 1 + $urandom_range(2 * weight[first]);
       pending[other] = 1 + $urandom_range(2 * weight[other]);
-      submit(other, pending[other]);
-      submit(first, pending[first]);
+      leader = (round % 2 == 0) ? other : first;
+      follower = (leader == first) ? other : first;
+      submit(leader, pending[leader]);
+      submit(follower, pending[follower]);
       desc_hold = 1'b0;
       drain(4'(1 << first) | 4'(1 << other));
 
-      // Model, starting with the holder's run ended
+      // Model, starting with a new run of the queue that refilled first
       want.delete();
       want.push_back(first);
-      holder = first;
+      holder = leader;
       held   = 0;
       while (pending[first] + pending[other] > 0) begin
         if (!(pending[holder] > 0 && held < weight[holder])) begin
