@@ -162,6 +162,9 @@ module tb_mk_jobq
   int unsigned cpl_delay = 0;
   bit          cpl_early = 1'b0;
   int unsigned seq_latency = 10;
+  // While seq_hold is set, the sequencer finishes only seq_credit more jobs
+  bit          seq_hold = 1'b0;
+  int unsigned seq_credit = 0;
   int unsigned done_ready_seen = 0;
 
   function automatic int unsigned queue_of(input longint unsigned addr);
@@ -309,9 +312,12 @@ module tb_mk_jobq
           seq[i].aborted = 1'b1;
         end
       end
-      if (!presenting && seq.size() > 0 && now >= seq[0].due) begin
+      if (!presenting && seq.size() > 0 && now >= seq[0].due && (!seq_hold || seq_credit > 0)) begin
         job_done_t result;
         job_t head;
+        if (seq_hold) begin
+          seq_credit--;
+        end
         head = seq[0].job;
         result.queue = head.queue;
         result.sq_index = head.sq_index;
@@ -815,6 +821,67 @@ module tb_mk_jobq
     seq_latency = 10;
   endtask
 
+  // The holder empties its ring at each acceptance while the job table is
+  // full and another queue waits, and gets one more job before a place frees.
+  // Its run ends each time it empties, so the waiting queue must be accepted
+  // within the holder's WEIGHT acceptances.
+  task automatic test_refill_holder();
+    localparam int unsigned Holder = 3;
+    localparam int unsigned Waiting = 0;
+    localparam int unsigned HolderWeight = 2;
+    localparam int unsigned Refills = 8;
+    int unsigned taken;
+    int unsigned holder_taken;
+    int unsigned cycles;
+    seq_latency = 3;
+    seq_hold = 1'b1;
+    seq_credit = 0;
+    setup_queue(Holder, 6, 10, HolderWeight);
+    setup_queue(Waiting, 6, 10, 1);
+    grants.delete();
+    submit(Holder, JobSlots);
+    cycles = 0;
+    while (grants.size() < JobSlots && cycles < 1000) begin
+      @(posedge clk);
+      cycles++;
+    end
+    check(grants.size() == JobSlots, "holder's jobs not all taken");
+    submit(Waiting, 4);
+
+    // One more job for the holder, then one place in the table
+    taken = JobSlots;
+    holder_taken = 0;
+    for (int unsigned refill = 0; refill < Refills; refill++) begin
+      submit(Holder, 1);
+      seq_credit = 1;
+      cycles = 0;
+      while (grants.size() == taken && cycles < 1000) begin
+        @(posedge clk);
+        cycles++;
+      end
+      if (grants.size() == taken || grants[taken] == Waiting) begin
+        break;
+      end
+      taken++;
+      holder_taken++;
+    end
+    check(grants.size() > taken && grants[taken] == Waiting, $sformatf(
+          "waiting queue not taken after %0d jobs of the refilling holder, grants %p",
+          holder_taken,
+          grants
+          ));
+    check(holder_taken <= HolderWeight, $sformatf(
+          "refilling holder took %0d jobs while another queue waited", holder_taken));
+
+    seq_hold = 1'b0;
+    drain(4'(1 << Holder) | 4'(1 << Waiting));
+    reg_write(qreg(Holder, QregControl), 32'h0);
+    reg_write(qreg(Waiting, QregControl), 32'h0);
+    wait_state(Holder, QueueIdle);
+    wait_state(Waiting, QueueIdle);
+    seq_latency = 10;
+  endtask
+
   task automatic test_abort();
     int unsigned q;
     int unsigned fetched_count;
@@ -1025,6 +1092,7 @@ module tb_mk_jobq
     test_single_queue();
     test_round_robin();
     test_grant_resume();
+    test_refill_holder();
     test_abort();
     test_record_error();
     test_desc_error();
