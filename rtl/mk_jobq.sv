@@ -483,9 +483,9 @@ module mk_jobq
   end
 
   // Record writes
-  // Rotating priority between the queues' slots: the order of records of
-  // different queues is free, and a queue waiting for its B response does
-  // not hold up the others.
+  // Rotating priority between the queues' slots: records of different queues
+  // go out in any order, and a queue waiting for its B response does not
+  // hold up the issue of other queues' records.
   queue_idx_t                     record_rr_q;
   queue_idx_t                     record_pick;
   logic                           record_take;
