@@ -222,7 +222,7 @@ module tb_mk_dma #(
   end
 
   // Read data, ID 0 and ID 1 interleaved
-  longint unsigned first_ar = 0, last_r = 0, r_beats = 0;
+  longint unsigned first_ar = 0, first_r = 0, last_r = 0, r_beats = 0;
   bit measuring = 0;
 
   always @(posedge clk) begin
@@ -231,6 +231,7 @@ module tb_mk_dma #(
     end else begin
       if (rvalid && rready) begin
         if (measuring && rid == 1) begin
+          if (r_beats == 0) first_r = cycle;
           r_beats++;
           last_r = cycle;
         end
@@ -986,6 +987,8 @@ module tb_mk_dma #(
   endtask
 
   int unsigned round_bits[4] = '{8, 13, 24, 28};
+  int unsigned point_offsets[8] = '{0, 8, 16, 24, 32, 40, 48, 56};
+  string bus_misses[$];
   int unsigned chunk_rs  [3] = '{64, 256, 1024};
   typedef struct {
     int unsigned r_points;
@@ -1322,18 +1325,35 @@ module tb_mk_dma #(
             "round hand-over b=%0d: %0d cycles between operand ARs", b, max_ar_gap));
     end
     run_store(64'h6300_0021, 196608, 1, 16, StOk, "int store 196608 bytes");
+    // One point operand at each point offset into its first line. The beats per cycle and the
+    // operand bytes per bus byte, from the first operand AR to the last R beat, must reach 90%.
+    // A miss is reported at the end, so that the cases after it still run.
     latency = 200;
-    fill_points(64'h8000_0000, 65536);
-    measuring = 1;
-    first_ar  = 0;
-    r_beats   = 0;
-    start_load(0, point_cmd(64'h8000_0000, 8 * 65536, 16));
-    wait_load(0, StOk, "point load N=65536, latency 200");
-    measuring = 0;
-    $display("dma: throughput %0d beats in %0d cycles (%0.1f%%)", r_beats, last_r - first_ar + 1,
-             100.0 * r_beats / (last_r - first_ar + 1));
-    check(r_beats * 10 >= (last_r - first_ar + 1) * 9, "throughput at least 90%");
-    if (r_beats * 10 >= (last_r - first_ar + 1) * 9) passed++;
+    foreach (point_offsets[i]) begin
+      longint unsigned a;
+      bit met;
+      a = 64'h8000_0000 + 64'h10_0000 * i + 64'(point_offsets[i]);
+      fill_points(a, 65536);
+      measuring = 1;
+      first_ar  = 0;
+      r_beats   = 0;
+      start_load(0, point_cmd(a, 8 * 65536, 16));
+      wait_load(0, StOk, $sformatf("point load N=65536 at line offset %0d, latency 200",
+                                   point_offsets[i]));
+      measuring = 0;
+      span = last_r - first_ar + 1;
+      $display(
+          "dma: throughput point load N=65536 at line offset %0d, latency 200 %0d beats in %0d cycles (%0.1f%%), operand bytes per bus byte %0.1f%%, from the first R beat %0.1f%% and %0.1f%%",
+          point_offsets[i], r_beats, span, 100.0 * r_beats / span, 100.0 * 8 * 65536 / (64 * span),
+          100.0 * r_beats / (last_r - first_r + 1), 100.0 * 8 * 65536 / (64 * (last_r - first_r + 1)));
+      met = r_beats * 10 >= span * 9 && 8 * 65536 * 10 >= 64 * span * 9;
+      if (met) passed++;
+      else begin
+        bus_misses.push_back($sformatf(
+                             "point load N=65536 at line offset %0d: %0d beats in %0d cycles, below 90%%",
+                             point_offsets[i], r_beats, span));
+      end
+    end
 
     // Two point operands off the beat grid, so every lane reads one beat more and a pair of
     // points can span two rounds. The bus figure must reach 90%.
@@ -1618,6 +1638,12 @@ module tb_mk_dma #(
     linear_short_loads();
     operand_lines(75);
 
+    if (bus_misses.size() != 0) begin
+      string all_misses;
+      all_misses = bus_misses[0];
+      for (int i = 1; i < bus_misses.size(); i++) all_misses = {all_misses, "; ", bus_misses[i]};
+      check(1'b0, all_misses);
+    end
     $display("dma: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "dma: failures");
     $finish;
