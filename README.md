@@ -101,7 +101,8 @@ map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 
 Top-level tests that fail as known issues are listed with their reasons in
 dv/tests/known_failures.txt; the runner reports them and does not count them.
-At present the list is empty.
+At present the list holds no top-level test, only the DMA's unit test
+(Known issues).
 
 CI runs `bash .ci/run`, which installs what it uses and then runs
 `make lint elab test coverage formal mutants`, with lint, elab and formal
@@ -124,6 +125,18 @@ cycles in the event simulator. Cycle counts are at the
 figure says so. Synthesis and layout figures name the commit whose RTL they
 were run on; syn/README.rst has the details.
 
+The NTT + INTT phase figures are counted inside the engine, where the ports do
+not show them. The testbench counts the cycles of the sequencer's compute
+phase for one `POLY_CYCLIC` job, from its first cycle, once both operands are
+loaded, to the cycle in which the address generator reports the last inverse
+pass done, after its last point is written back. Read bus use is R beats per
+cycle from the first operand AR handshake to the last operand R beat, so it
+includes one read latency, and write bus use is W beats per cycle from the
+first result AW handshake to the last result W beat. Each bus row gives where
+its operands or result start within their 64-byte lines. In `perf_ntt_65536`
+the memory model's write-response latency is its default of 0 cycles with up
+to 3 cycles of random delay.
+
 | figure | target | measured | make target |
 |---|---|---|---|
 | NTT + INTT phases, N = 65,536 | 33,152 cycles | 33,096 | `make test` (perf_ntt_65536) |
@@ -131,10 +144,10 @@ were run on; syn/README.rst has the details.
 | NTT + INTT phases, N = 512 / 1,024 / 2,048 / 8,192 / 16,384 / 32,768, the last stage counted as one stage at its radix, 2·⌈m/4⌉·(N/16 + 48) | 480 / 672 / 1,056 / 4,480 / 8,576 / 16,768 | 409 / 608 / 1,000 / 4,396 / 8,496 / 16,696 | `make perf-event` |
 | the same against the formula read literally, 2·(m/4)·(N/16 + 48) | 360 / 560 / 968 / 3,640 / 7,504 / 15,720 | missed at every mixed-radix size, see known issues | `make perf-event` |
 | 786,432-bit INT_MUL, doorbell to completion record, 200-cycle reads | 43,225 cycles | 41,425 (41,391 on 1e056b7) | `make test` (perf_mul_65536) |
-| operand read bus use, one point operand, N = 65,536, 200-cycle reads | 90 % | 97.6 % | `make unit-dma` |
-| operand read bus use, two point operands, N = 65,536, 200-cycle reads | 90 % | 94.8 % | `make test` (perf_ntt_65536), `make unit-dma` |
-| operand read bus use, two integer operands, b = 24, N = 65,536 | none given | 86.3 % | `make unit-dma` |
-| result write bus use, N = 65,536 points | 90 % | 100.0 % | `make test` (perf_ntt_65536) |
+| operand read bus use, one point operand, N = 65,536, 200-cycle reads | 90 % | missed with the operand 8, 24, 40 or 56 bytes into its first line: 88.5 % (88.3 % in operand bytes per bus byte, 90.4 to 90.5 % counted from the first R beat); 97.6 % at 0, 16, 32 and 48 bytes (97.4 % in operand bytes per bus byte off the line grid); RTL of 9f5000f, see known issues | `make unit-dma` |
+| operand read bus use, two point operands, N = 65,536, 200-cycle reads | 90 % | 94.8 %, A 8 and B 56 bytes into their lines in both tests | `make test` (perf_ntt_65536), `make unit-dma` |
+| operand read bus use, two integer operands, b = 24, N = 65,536 | none given | 86.3 %, A on the line grid and B 5 bytes into its line | `make unit-dma` |
+| result write bus use, N = 65,536 points | 90 % | 100.0 %, result 48 bytes into its line | `make test` (perf_ntt_65536) |
 | large jobs at 2^18, default build, first read to last write response, 200-cycle reads | none given (the plan's estimate for the multiply: about 345,000 cycles) | `INT_MUL` of two 1,179,648-bit operands 351,097 (all-ones at b = 23: 351,294), `POLY_NEGACYCLIC` 335,520, `NTT_FWD` 212,255, `NTT_INV` 216,831, RTL of 9f5000f (on aa857c8, before the registered unit borders, 350,968, 351,165, 335,024, 212,158 and 216,727) | `make perf-large` |
 | worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +102.0 ps (layout estimate +20 ps), commit 1e056b7 | `make synth BUILD_SEL=default`, flat (now `make synth-flat`) |
 | worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +38.5 ps (layout estimate +7 ps), commit 1e056b7 | `make synth BUILD_SEL=layout`, flat (now `make synth-flat`) |
@@ -284,6 +297,14 @@ What stands between main and release 1.1, which adds large jobs, is marked
 - Units synthesized alone against the new budgets miss by up to 140.3 ps
   where a registered output's port driver is left to layout. Their layout
   estimates, which count that buffer, meet, and their layouts meet.
+- One point operand of N = 65,536 points with 200-cycle reads misses the
+  90 % read bus target when it starts 8, 24, 40 or 56 bytes into its first
+  64-byte line: 88.5 % in beats per cycle and 88.3 % in operand bytes per bus
+  byte, against 97.6 % at 0, 16, 32 and 48 bytes (`make unit-dma`, RTL of
+  9f5000f). Counted from the first R beat instead of the first AR, the same
+  loads reach 90.4 to 90.5 %. Two point operands loaded together reach 94.8 %
+  at such offsets. `make unit-dma` fails on this check, and with it `make
+  test` and CI. The target is listed in dv/tests/known_failures.txt.
 - The offer proofs `seq_offers_full` and `seq_dp1_offers_full` are
   unbounded for ordinary jobs only, as they were on 1e056b7: their harness
   gives the sequencer no large job, and the chunk engine stands in as a
