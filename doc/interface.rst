@@ -407,6 +407,15 @@ Acceptance issues the descriptor read. ``SQ_HEAD`` advances when the
 descriptor has arrived, so the host can reuse a slot once ``SQ_HEAD`` has
 passed it.
 
+Descriptor reads go out on AR in acceptance order and ahead of every operand
+read that AR does not hold yet, so the descriptor reads on AR show the
+acceptances in order. A descriptor read waits while AR holds an earlier read
+without ARREADY, a descriptor or an operand read, and while 32 reads are
+outstanding. It waits first in a request register of the queues and then in a
+one-entry buffer of the DMA, and no job is accepted while the request register
+holds a read that the buffer cannot take. So besides the read that AR holds,
+at most two accepted jobs wait for the AR channel.
+
 Completion records
 ~~~~~~~~~~~~~~~~~~
 
