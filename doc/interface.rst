@@ -381,6 +381,15 @@ its response, the queue enters STOPPED, ENABLE reads zero, and
 ``SQ_HEAD``. An abort of an IDLE or STOPPED queue with no job in flight enters
 STOPPED at once.
 
+An aborted job stops issuing within a few cycles of the B handshake of the
+``ABORT`` write. No read or write burst of the queue's jobs, large jobs
+included, starts (its ARVALID or AWVALID rises) later than 8 cycles after that
+handshake. The one exception is a single read burst that the engine had taken
+from a job before the abort. It can wait longer for the AR channel, behind a
+read that AR holds without ARREADY, behind descriptor reads or while 32 reads
+are outstanding, and starts once the channel is free. Bursts that started
+before complete as usual, W beats included.
+
 Arbitration
 ~~~~~~~~~~~
 
@@ -695,6 +704,16 @@ undefined after any status but ``OK``.
      - ``ABORTED``
      - The queue was aborted before the job completed.
 
+A read error stops the load that got it as an abort does (Queue states),
+counted from the R beat that carries SLVERR or DECERR instead of the B
+handshake. The job's other operand load stops the same way once every read of
+the failing load has returned its data, counted from the last of those R
+beats. A write error stops the store the same way, counted from the B response
+that carries the error. A non-canonical point stops the load from the cycle in
+which the engine checks it, which the ports do not show, so no bound at the
+ports is given for it. The steps of a large job stop as given under Large
+jobs.
+
 
 Completion record
 -----------------
@@ -932,14 +951,18 @@ Each step can end with ``READ_ERROR``, ``NONCANONICAL``, ``ECC_ERROR`` or
 ``WRITE_ERROR``, found on its own reads, writes and scratchpad reads, except
 that the passes reading an ``INT_MUL`` operand find no ``NONCANONICAL``. The
 carry of an ``INT_MUL`` past its result is checked once, at the end of the
-carry pass. After the first error the running steps stop at their next safe
-point, as a failing ordinary job does, and the steps not yet started make no
-access. Until the running steps have stopped, their reads and writes go on
-within the job's operands, scratch area and result, and they can read scratch
-bytes that the job has not written. A pass writes its output chunk by chunk,
-so an error in the last step can follow result writes. The job then completes
-in its place. Its queue stays RUNNING, and the jobs waiting behind it run as
-usual.
+carry pass. After the first error the step that found it stops as a failing
+ordinary job does, and the steps not yet started make no access. Steps of the
+job that are ahead of the failing one in the engine run to their end, so the
+job can go on reading and writing its scratch area for the rest of a
+sub-product or sub-transform in progress, and the steps behind the failing one
+stop at their next safe point once those have ended. No cycle bound at the
+ports is given for this case. Until the running steps have stopped, their
+reads and writes go on within the job's operands, scratch area and result, and
+they can read scratch bytes that the job has not written. A pass writes its
+output chunk by chunk, so an error in the last step can follow result writes.
+The job then completes in its place. Its queue stays RUNNING, and the jobs
+waiting behind it run as usual.
 
 A single error with no abort is the status reported. Effects of that error on
 later steps, for example a non-canonical point read from scratch that was
