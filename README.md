@@ -303,8 +303,9 @@ What stands between main and release 1.1, which adds large jobs, is marked
   byte, against 97.6 % at 0, 16, 32 and 48 bytes (`make unit-dma`, RTL of
   9f5000f). Counted from the first R beat instead of the first AR, the same
   loads reach 90.4 to 90.5 %. Two point operands loaded together reach 94.8 %
-  at such offsets. `make unit-dma` fails on this check, and with it `make
-  test` and CI. The target is listed in dv/tests/known_failures.txt.
+  at such offsets. `make unit-dma`, which `make test` and CI run, and `make
+  unit-dma-macros` fail on this check. The target is listed in
+  dv/tests/known_failures.txt.
 - The offer proofs `seq_offers_full` and `seq_dp1_offers_full` are
   unbounded for ordinary jobs only, as they were on 1e056b7: their harness
   gives the sequencer no large job, and the chunk engine stands in as a
