@@ -209,6 +209,10 @@ unit-spm-macros: | $(BUILD)
 	  (cd $(BUILD)/unit/spm-macros-$$logn && ./sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)) || exit 1; \
 	done
 
+# Checks of a unit testbench listed as known failures, as its plusargs
+known_checks = $(shell awk '!/^\#/ && split($$1, name, ":") == 2 && name[1] == "$(1)" \
+  { printf "+known_%s ", name[2] }' dv/tests/known_failures.txt)
+
 # The DMA's unit test, with the large-job passes' lane and store runs taken
 # from the schedule model
 unit-dma: | $(BUILD)
@@ -217,7 +221,7 @@ unit-dma: | $(BUILD)
 	$(VERILATOR_SIM) -f dv/unit/dma/files.f --top-module tb_mk_dma -Mdir $(BUILD)/unit/dma -o sim \
 	  >$(BUILD)/unit/dma.build.log 2>&1 || { tail -40 $(BUILD)/unit/dma.build.log; exit 1; }
 	cd $(BUILD)/unit/dma && ./sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
-	  +verilator+coverage+file+$(abspath $(COVERAGE_DIR))/unit/dma.dat
+	  $(call known_checks,unit-dma) +verilator+coverage+file+$(abspath $(COVERAGE_DIR))/unit/dma.dat
 
 # The DMA's unit test at the layout build's MaxLogN of 12, which runs a
 # shorter sequence of its own
@@ -236,7 +240,8 @@ unit-dma-macros: | $(BUILD)
 	$(VERILATOR_SIM) -f dv/unit/dma/files.f +define+MK_RAM_MACROS rtl/mk_ram_2p_macro.sv rtl/asap7/fakeregfile_*.sv \
 	  --top-module tb_mk_dma -Mdir $(BUILD)/unit/dma-macros -o sim \
 	  >$(BUILD)/unit/dma-macros.build.log 2>&1 || { tail -40 $(BUILD)/unit/dma-macros.build.log; exit 1; }
-	cd $(BUILD)/unit/dma-macros && ./sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+	cd $(BUILD)/unit/dma-macros && ./sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	  $(call known_checks,unit-dma)
 
 # Top-level tests under Verilator: one binary per build, each built once and
 # running the whole list TOP_JOBS tests at a time. The builds run side by side

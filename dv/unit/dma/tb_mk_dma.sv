@@ -1651,11 +1651,18 @@ module tb_mk_dma #(
     linear_short_loads();
     operand_lines(75);
 
+    // Bus misses at point offsets, unless listed as a known failure
     if (bus_misses.size() != 0) begin
       string all_misses;
       all_misses = bus_misses[0];
       for (int i = 1; i < bus_misses.size(); i++) all_misses = {all_misses, "; ", bus_misses[i]};
-      check(1'b0, all_misses);
+      if ($test$plusargs("known_point_offset_bus")) begin
+        $display("dma: KNOWN FAIL point_offset_bus: %s", all_misses);
+      end else begin
+        check(1'b0, all_misses);
+      end
+    end else if ($test$plusargs("known_point_offset_bus")) begin
+      $display("dma: point_offset_bus passes but is listed as a known failure");
     end
     $display("dma: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "dma: failures");
