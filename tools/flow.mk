@@ -30,7 +30,7 @@ elab-fstep: | $(BUILD)
 test-poppy: $(addprefix poppy-unit-,$(UNITS))
 
 poppy-unit-%: | $(BUILD)
-	$(POPPY) sim -f dv/unit/$*/files.f --top tb_mk_$* --seed $(SEED) +seed=$(SEED)
+	$(POPPY) sim -f dv/unit/$*/files.f --top tb_mk_$* --seed $(SEED) +seed=$(SEED) $(call known_checks,unit-$*)
 
 # The twiddle generator's testbench takes its large-job vectors as under make unit-twg
 poppy-unit-twg: | $(BUILD)
