@@ -46,14 +46,18 @@ export SETUP_SLACK_MARGIN ?= 0
 # AXI handshake registers take their data straight from the ports. With the
 # stock cap the repair stopped at 7,655 buffers after the clock tree and
 # 9,186 after global routing and left hold short by 78 ps at WC.
-ifneq ($(filter $(PNR_TOP),mk_spm mk_dma_wr),)
+#
+# The DMA's read path reaches its registers after 570 ps on average at the
+# slow corner, down a tree among 96 macros. With the stock cap both repairs
+# stopped and left its input registers short of hold by 76 ps at WC.
+ifneq ($(filter $(PNR_TOP),mk_spm mk_dma_wr mk_dma_rd),)
 export HOLD_BUFFER_PERCENT = 100
 export HOLD_CTS_TCL = $(abspath $(SYN_DIR)hold_cts.tcl)
 export POST_GLOBAL_ROUTE_TCL = $(abspath $(SYN_DIR)hold_grt.tcl)
 endif
 
-# The late port delays follow the clock tree once it is built, and the
-# scratchpad's and write path's hold repair runs from the same step
+# The late port delays follow the clock tree once it is built, and the extra
+# hold repair above runs from the same step
 export POST_CTS_TCL = $(abspath $(SYN_DIR)io_latency.tcl)
 
 # Sign-off figures read by the report script
