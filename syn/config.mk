@@ -52,6 +52,19 @@ export HOLD_CTS_TCL = $(abspath $(SYN_DIR)hold_cts.tcl)
 export POST_GLOBAL_ROUTE_TCL = $(abspath $(SYN_DIR)hold_grt.tcl)
 endif
 
+# The twiddle generator's request, claim and pop inputs arrive 1,100 ps into
+# the cycle. The stock repair after the clock tree timed them against a port
+# clock still at zero latency, so it hung hold buffers on their long paths and
+# setup missed by 100.5 ps at WC. Its hold repair therefore runs only once
+# the port clock follows the tree, and setup is repaired with a margin for the
+# loss between global and detailed routing (104 ps on that path).
+ifeq ($(PNR_TOP),mk_twg)
+export SKIP_CTS_REPAIR_TIMING = 1
+export HOLD_BUFFER_PERCENT = 20
+export HOLD_CTS_TCL = $(abspath $(SYN_DIR)hold_cts.tcl)
+export SETUP_SLACK_MARGIN = 50
+endif
+
 # The late port delays follow the clock tree once it is built, and the
 # scratchpad's and write path's hold repair runs from the same step
 export POST_CTS_TCL = $(abspath $(SYN_DIR)io_latency.tcl)
