@@ -52,12 +52,10 @@ export HOLD_CTS_TCL = $(abspath $(SYN_DIR)hold_cts.tcl)
 export POST_GLOBAL_ROUTE_TCL = $(abspath $(SYN_DIR)hold_grt.tcl)
 endif
 
-# The twiddle generator's request, claim and pop inputs arrive 1,100 ps into
-# the cycle. The stock repair after the clock tree timed them against a port
-# clock still at zero latency, so it hung hold buffers on their long paths and
-# setup missed by 100.5 ps at WC. Its hold repair therefore runs only once
-# the port clock follows the tree, and setup is repaired with a margin for the
-# loss between global and detailed routing (104 ps on that path).
+# The twiddle generator repairs hold after the tree only once the port clock
+# follows it, or the route's late inputs look early and get hold buffers on
+# their long paths. The setup margin is for the slack that detailed routing
+# takes, which it does not fully cover on this unit.
 ifeq ($(PNR_TOP),mk_twg)
 export SKIP_CTS_REPAIR_TIMING = 1
 export HOLD_BUFFER_PERCENT = 20
