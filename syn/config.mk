@@ -56,6 +56,17 @@ export HOLD_CTS_TCL = $(abspath $(SYN_DIR)hold_cts.tcl)
 export POST_GLOBAL_ROUTE_TCL = $(abspath $(SYN_DIR)hold_grt.tcl)
 endif
 
+# The twiddle generator repairs hold after the tree only once the port clock
+# follows it, or the route's late inputs look early and get hold buffers on
+# their long paths. The setup margin is for the slack that detailed routing
+# takes, which it does not fully cover on this unit.
+ifeq ($(PNR_TOP),mk_twg)
+export SKIP_CTS_REPAIR_TIMING = 1
+export HOLD_BUFFER_PERCENT = 20
+export HOLD_CTS_TCL = $(abspath $(SYN_DIR)hold_cts.tcl)
+export SETUP_SLACK_MARGIN = 50
+endif
+
 # The late port delays follow the clock tree once it is built, and the extra
 # hold repair above runs from the same step
 export POST_CTS_TCL = $(abspath $(SYN_DIR)io_latency.tcl)
