@@ -101,8 +101,9 @@ map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 
 Top-level tests that fail as known issues are listed with their reasons in
 dv/tests/known_failures.txt; the runner reports them and does not count them.
-At present the list holds no top-level test, only the DMA's unit test
-(Known issues).
+At present the list holds no top-level test. It names one check of the
+DMA's unit test, which that test then reports as a known failure without
+failing (Known issues).
 
 CI runs `bash .ci/run`, which installs what it uses and then runs
 `make lint elab test coverage formal mutants`, with lint, elab and formal
@@ -147,7 +148,7 @@ to 3 cycles of random delay.
 | operand read bus use, one point operand, N = 65,536, 200-cycle reads | 90 % | missed with the operand 8, 24, 40 or 56 bytes into its first line: 88.5 % (88.3 % in operand bytes per bus byte, 90.4 to 90.5 % counted from the first R beat); 97.6 % at 0, 16, 32 and 48 bytes (97.4 % in operand bytes per bus byte off the line grid); RTL of 9f5000f, see known issues | `make unit-dma` |
 | operand read bus use, two point operands, N = 65,536, 200-cycle reads | 90 % | 94.8 %, A 8 and B 56 bytes into their lines in both tests | `make test` (perf_ntt_65536), `make unit-dma` |
 | operand read bus use, two integer operands, b = 24, N = 65,536 | none given | 86.3 %, A on the line grid and B 5 bytes into its line | `make unit-dma` |
-| result write bus use, N = 65,536 points | 90 % | 100.0 %, result 48 bytes into its line | `make test` (perf_ntt_65536) |
+| result write bus use, N = 65,536 points | 90 % | 100.0 %, result 48 bytes into its line (perf_ntt_65536), and 100.0 % for a point store on the line grid with 100-cycle write responses (`make unit-dma`), RTL of 9f5000f | `make test` (perf_ntt_65536), `make unit-dma` |
 | large jobs at 2^18, default build, first read to last write response, 200-cycle reads | none given (the plan's estimate for the multiply: about 345,000 cycles) | `INT_MUL` of two 1,179,648-bit operands 351,097 (all-ones at b = 23: 351,294), `POLY_NEGACYCLIC` 335,520, `NTT_FWD` 212,255, `NTT_INV` 216,831, RTL of 9f5000f (on aa857c8, before the registered unit borders, 350,968, 351,165, 335,024, 212,158 and 216,727) | `make perf-large` |
 | worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +102.0 ps (layout estimate +20 ps), commit 1e056b7 | `make synth BUILD_SEL=default`, flat (now `make synth-flat`) |
 | worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +38.5 ps (layout estimate +7 ps), commit 1e056b7 | `make synth BUILD_SEL=layout`, flat (now `make synth-flat`) |
@@ -156,39 +157,40 @@ to 3 cycles of random delay.
 | worst setup slack of each unit on its own | ≥ 0 ps | against the registered-border budgets, on 73f80af: `mk_bu`, `mk_mulmod`, `mk_twg` and `mk_dma_unpack` meet; eight units miss by 0.5 to 140.3 ps on registered outputs whose port driver synthesis leaves to layout (their estimates meet); `mk_swr` (−1,292.5 ps), `mk_dma_rd` (−351.7 ps) and `mk_dma_issue` (−268.5 ps) miss on border logic (syn/README.rst, section "Builds from units built alone") | `make synth-units` |
 | units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | all 13 runs meet every check, nine units and the DMA's four sub-units, each on a commit whose RTL of that unit is the final RTL (table below); the whole engine and the DMA's own top were not laid out | `make pnr-unit-<unit>` |
 | units laid out again on the RTL of large jobs and of the border registers, 2,500 ps, every net routed, no DRC, no negative setup or hold at WC and BC, and proved equal | every changed unit | met by every unit on its RTL of that time, before the registered unit borders: `mk_swr`, `mk_bu`, `mk_twg`, `mk_spm`, `mk_mulmod` on f19a332, `mk_crr` and `mk_dma_wr` on c0cd792, `mk_seq`, `mk_jobq`, `mk_fstep` and `mk_dma_rd` on a47195c, `mk_agu`, `mk_dma_issue` and `mk_dma_unpack` on aa857c8 (syn/README.rst, sections "Units changed for large jobs" and "Units changed for the border registers") | `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
-| units laid out again on the RTL of the registered unit borders (73f80af, RTL of 9f5000f), 2,500 ps, every net routed, no DRC, no negative setup or hold at WC and BC, and proved equal | every changed unit | 13 units laid out, all routed with no DRC and proved equal; ten meet setup and hold at WC and BC, and `mk_dma_issue` (−73.0 ps), `mk_dma_rd` (−332.3 ps) and `mk_swr` (−1,279.3 ps, and −1,049.8 ps at BC) miss setup at WC on border logic; `mk_twg` was not laid out again (syn/README.rst, section "Layouts on the final border RTL") | `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
-| routed netlists equal to their RTL | every laid-out unit | all 13 proved equal; mk_twg by parts, because its flat proof had no answer: its synthesized netlist keeps four submodules, proved in six proofs of its modules with a cover check, and its routed netlist against that netlist (syn/README.rst, section Equivalence) | `make equiv-unit-<unit>` (`equiv-syn-unit-<unit>`, `equiv-route-unit-<unit>`) |
+| units laid out again on the hold budgets (unit outputs held 100 ps after the clock edge), 2,500 ps, every net routed, no DRC, no negative setup or hold at WC and BC, and proved equal | every unit | all 14 runs routed with no DRC, hold met at WC and BC, and proved equal, on the RTL of main (the job queue's on ab10276, the others' on 9f5000f); ten meet setup, and `mk_dma_issue` (−68.7 ps), `mk_dma_rd` (−359.2 ps), `mk_swr` (−1,282.5 ps, and −1,054.7 ps at BC) and `mk_twg` (−46.9 ps) miss setup at WC (table below, known issues) | `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
+| routed netlists equal to their RTL | every laid-out unit | all 14 layouts on the hold budgets proved equal; mk_twg by parts, because its flat proof had no answer: its synthesized netlist keeps four submodules, proved in six proofs of its modules with a cover check, and its routed netlist against that netlist (syn/README.rst, section Equivalence) | `make equiv-unit-<unit>` (`equiv-syn-unit-<unit>`, `equiv-route-unit-<unit>`) |
 | top-level test and reset from X on the synthesized layout build | pass | not run on the registered unit borders; passed on the netlist of `make synth BUILD_SEL=layout` of commit aa857c8, with the units kept apart (`gate-top`: 21 checks in 57 s on eight simulator threads; `gate-reset` passes); likewise on the flat netlist of 1e056b7 | `make gate-top`, `make gate-reset` |
 | line and branch coverage of rtl/ | 90 % / 90 % | 98.3 % (2,202 of 2,239) / 98.8 % (1,354 of 1,370), every unit at 90 % or more (lowest: the lines of `mk_twg`, 92.9 %, and the branches of the two FIFOs, 90.0 %), with the exclusions of dv/coverage/exclusions.txt, on the data of the `.ci/run` of commit b6075a8, whose RTL is that of main; 99.3 % / 99.2 % on 1e056b7 | `make coverage` |
 | cover points of the test plan | all hit | 183 of 183 hit on the same data, among them every large job type at both sizes; 166 of 166 on 1e056b7 | `make coverage` |
 | mutation table, 45 rows | every survivor killed, proved or waived (two waivers at most) | run whole in a `.ci/run` on a clean clone of dc48196 (RTL and table of main), eight rows at once, in 752 s: 35 killed, 8 survivors proved equivalent (18, 23, 24, 25, 32, 39, 46, 58), 2 waived (17, 55) (dv/mutants/README.rst) | `make mutants` |
 | CI, `bash .ci/run` on a clean clone with an empty HOME | half an hour aimed at | passed in 2,003 s on commit dc48196, whose RTL, tests and tables are those of main (test 1,246 s, formal 23 of 23 in 1,084 s beside it, mutants 752 s), with the long test lists running beside it; on b6075a8 the same RTL failed only its mutation run (rows 18, 55 and 58, since settled) | `.ci/run` |
 
-Layout of each unit of the layout build for release 1.0 (`make
+Layout of each unit of the layout build on the hold budgets (`make
 pnr-unit-<unit>`, then `make equiv-unit-<unit>`), at 2,500 ps at the WC and
-BC corners. Every row has every net routed and no DRC violation. The commit
-is the one each run used. Between 11c4df5 and 1e056b7 only the sequencer and
-the job queue changed, and both were laid out again, so every row was run on
-its unit's RTL of 1e056b7. The runs on the RTL of large jobs are in
-syn/README.rst, section "Units changed for large jobs". The DMA is laid out as its four sub-units, the read
-path, the write path with the point packer, and one of its two alike load
-controls and unpackers (syn/README.rst, section The DMA).
+BC corners, with the constraints of commit 753fe54 and the layout settings
+of the commit given. Every row has every net routed, no DRC violation, hold
+met at both corners and a passing equivalence proof. The RTL of every unit
+is that of main. The DMA is laid out as its four sub-units, the read path,
+the write path with the point packer, and one of its two alike load
+controls and unpackers (syn/README.rst, section The DMA). The release 1.0
+layouts and each later round are in syn/README.rst.
 
 | unit | commit | cells (macros) | area (um²) | setup WC / BC (ps) | hold WC / BC (ps) | equivalence |
 |---|---|---|---|---|---|---|
-| mk_agu | 11c4df5 | 20,845 | 2,506 | +763.0 / +880.4 | +39.1 / +25.4 | proved |
-| mk_jobq | 807357a | 15,230 | 2,038 | +541.4 / +891.5 | +47.8 / +34.0 | proved |
-| mk_seq | 1e056b7 | 21,339 | 2,889 | +354.3 / +806.2 | +43.0 / +33.3 | proved |
-| mk_mulmod | aa943bc | 18,586 | 2,423 | +774.8 / +1,287.5 | +53.3 / +23.9 | proved |
-| mk_crr | 11c4df5 | 53,534 (12) | 8,275 | +92.2 / +569.8 | +52.9 / +18.5 | proved |
-| mk_spm | aa943bc | 56,647 (36) | 19,401 | +559.8 / +1,275.6 | +77.9 / +19.6 | proved |
-| mk_swr | 11c4df5 | 44,713 (80) | 13,458 | +188.1 / +622.2 | +87.8 / +23.9 | proved |
-| mk_bu | aa943bc | 134,457 | 18,847 | +788.0 / +1,347.3 | +45.8 / +19.3 | proved |
-| mk_twg | 11c4df5 | 567,768 (62) | 82,471 | +276.6 / +1,072.2 | +44.6 / +22.9 | proved, by parts |
-| mk_dma_rd | 11c4df5 | 27,470 (96) | 25,146 | +295.4 / +657.6 | +35.0 / +34.9 | proved |
-| mk_dma_wr | 11c4df5 | 55,750 (36) | 10,066 | +263.2 / +646.8 | +36.8 / +24.3 | proved |
-| mk_dma_issue | 11c4df5 | 5,998 | 892 | +916.7 / +958.2 | +29.8 / +34.2 | proved |
-| mk_dma_unpack | 11c4df5 | 100,574 | 14,138 | +166.1 / +601.0 | +56.1 / +30.3 | proved |
+| mk_agu | 2a0daa9 | 25,000 | 3,146 | +101.1 / +273.6 | +42.3 / +25.5 | proved |
+| mk_jobq | ab10276 | 17,005 | 2,328 | +133.3 / +287.0 | +44.6 / +33.9 | proved |
+| mk_seq | 2a0daa9 | 28,303 | 3,903 | +97.4 / +272.7 | +43.3 / +33.6 | proved |
+| mk_fstep | 2a0daa9 | 19,204 | 2,640 | +141.3 / +291.6 | +35.4 / +31.8 | proved |
+| mk_mulmod | 2a0daa9 | 18,564 | 2,428 | +149.3 / +277.1 | +54.5 / +22.1 | proved |
+| mk_crr | 753fe54 | 64,335 (12) | 9,688 | +124.0 / +311.6 | +65.3 / +17.8 | proved |
+| mk_spm | 753fe54 | 56,016 (36) | 19,078 | +100.5 / +323.2 | +70.7 / +20.9 | proved |
+| mk_swr | 753fe54 | 47,448 (80) | 13,934 | −1,282.5 / −1,054.7 | +84.6 / +33.5 | proved |
+| mk_bu | 753fe54 | 133,234 | 18,808 | +153.7 / +354.6 | +45.3 / +18.8 | proved |
+| mk_twg | f8267ed | 585,648 (62) | 84,107 | −46.9 / +419.4 | +9.9 / +3.9 | proved, by parts |
+| mk_dma_rd | 2a0daa9 | 32,046 (96) | 25,711 | −359.2 / +192.0 | +78.5 / +24.1 | proved |
+| mk_dma_wr | 753fe54 | 50,298 (36) | 9,755 | +71.9 / +291.8 | +70.1 / +14.6 | proved |
+| mk_dma_issue | 753fe54 | 7,181 | 1,036 | −68.7 / +160.9 | +28.8 / +30.2 | proved |
+| mk_dma_unpack | 753fe54 | 125,944 | 16,916 | +132.3 / +322.7 | +40.9 / +33.8 | proved |
 
 ## Proofs
 
@@ -262,7 +264,7 @@ What stands between main and release 1.1, which adds large jobs, is marked
   passed 141 of 141, `edge_long.txt` 19 of 19 and `large_long.txt` 4 of 4
   on each of the default, one-datapath and no-carry builds. On this RTL we
   have not run `make formal-deep`, `make synth-flat`, `make gate-top` or
-  `make gate-reset`, and `mk_twg` was not laid out again.
+  `make gate-reset`.
 - (1.1) The four builds do not meet 2,500 ps with the registered unit
   borders, in the first set of runs on their final RTL (9f5000f, with the
   exception list of 73f80af). With ideal clocks the one-datapath build
@@ -293,7 +295,17 @@ What stands between main and release 1.1, which adds large jobs, is marked
   route's selects and the engine's store and datapath-1 selects are
   exceptions with split budgets (syn/README.rst, section "Unit borders").
   The twiddle generator's `avail_o` drives both address generators from one
-  register. `make pnr` fails on the three units that miss setup.
+  register. `make pnr` fails on the three units that miss setup on these
+  groups, and on `mk_twg` (next item).
+- (1.1) `mk_twg` misses setup at WC in its layout by 46.9 ps, in the better
+  of two attempts (−100.5 ps in the first), on 13 endpoints fed by the
+  route's `req_i`, `pop_i`, `req_valid_i` and `ld_flush_i`, whose split
+  budget leaves the unit 1,400 ps. Hold buffers that the repair put on these
+  inputs before detailed routing leave them over 100 ps more hold slack than
+  they need (syn/README.rst, section "Layouts on the hold budgets"). Behind
+  the worst figures of two other units, the read path's `round_active_i[1]`
+  reaches `alloc_tag_q[1]` 55.0 ps late through hold buffers, and the
+  switcher's `empty_o` misses by 16.9 ps.
 - Units synthesized alone against the new budgets miss by up to 140.3 ps
   where a registered output's port driver is left to layout. Their layout
   estimates, which count that buffer, meet, and their layouts meet.
@@ -306,6 +318,17 @@ What stands between main and release 1.1, which adds large jobs, is marked
   at such offsets. `make unit-dma`, which `make test` and CI run, and `make
   unit-dma-macros` fail on this check. The target is listed in
   dv/tests/known_failures.txt.
+- The weighted round robin of the job queues is checked in simulation only:
+  by its assertions, the job queue's unit test and the top-level tests
+  `wrr_weights`, `wrr_sole` and `wrr_refill`. The job queue proofs cover
+  completions, not the arbitration bound.
+- The interface specification bounds how late an aborted job, or a job
+  with a read or write error, can start a burst (8 cycles, with one read
+  burst that may wait longer for the AR channel). The bound was measured
+  with a monitor that is not part of the testbench (3 cycles for reads and
+  4 for writes at worst in the abort and error tests), and the abort tests
+  check a looser margin of 32 cycles. For a large job with an error, and for
+  a non-canonical point, the specification gives no cycle bound.
 - The offer proofs `seq_offers_full` and `seq_dp1_offers_full` are
   unbounded for ordinary jobs only, as they were on 1e056b7: their harness
   gives the sequencer no large job, and the chunk engine stands in as a
@@ -362,15 +385,25 @@ What stands between main and release 1.1, which adds large jobs, is marked
   been laid out; `make pnr` lays out its units one at a time, and the DMA
   as its four sub-units, whose own top wiring is not laid out either.
 - The DMA's sub-units are laid out alone, and their own top wiring is not.
-  Hold between the sub-units rests on the 100 ps early input delay that each
-  was repaired against.
-- Layout needed many hold buffers in the larger units: about 25,400 in
-  `mk_spm` and 21,931 in the DMA's write path (their hold repair runs with
-  the flow's cap lifted, with the reasons in syn/config.mk), 22,278 in
-  `mk_bu` and 41,559 in `mk_twg`, because their clock trees are far slower
-  than those of the small units. Hold at BC is met but below the flow's
-  20 ps repair margin in the layouts of 73f80af in `mk_spm` (+15.3 ps),
-  `mk_dma_wr` (+17.0 ps), `mk_crr` (+17.8 ps) and `mk_bu` (+18.8 ps).
+  Hold between the sub-units, as between the units, rests on the split of
+  the early budget: each input is repaired against 100 ps and each output
+  held 100 ps after the clock edge at its own unit's clock port. The skew
+  between the clock ports is left to the engine's tree, which is not laid
+  out.
+- Before the clock tree is built, a registered output reaches its port in
+  less than the 100 ps that its early budget asks, so the hold repair at the
+  floorplan adds buffers that the tree would make unneeded (3,295 in
+  `mk_swr`, 524 in `mk_dma_rd`, 10 or fewer elsewhere). They stay in the
+  layouts.
+- Layout needed many hold buffers in the larger units: 24,183 in `mk_spm`,
+  12,228 in the DMA's write path and 14,266 in its read path (their hold
+  repair runs with the flow's cap lifted, with the reasons in
+  syn/config.mk), 18,207 in `mk_bu` and 45,329 in `mk_twg`, because their
+  clock trees are far slower than those of the small units. Hold at BC is
+  met but below the flow's 20 ps repair margin in `mk_dma_wr` (+14.6 ps),
+  `mk_crr` (+17.8 ps), `mk_bu` (+18.8 ps) and `mk_twg` (+3.9 ps). The write
+  path met every check without its extra repairs in a trial run on 2a0daa9,
+  which the table does not show.
 - The builds' margins in synthesis move from one small change to the next,
   each time on another path: the default build had +99.8 ps on 207ef25,
   +29.2 ps on fc8bc5e, +116.5 ps on aa943bc and +102.0 ps on the final RTL,
@@ -386,9 +419,9 @@ What stands between main and release 1.1, which adds large jobs, is marked
   be proved module by module. Nothing is optimized across their borders, and
   its own run meets by 12.0 ps with ideal clocks but misses by 6.2 ps by
   the estimate, from a lane's `u_base` into its `u_shift` (73f80af). After
-  any change of its RTL the unit has to be laid out again whole (39 minutes
-  in its last run, on the RTL before the registered unit borders); the six
-  part proofs take about eight minutes.
+  any change of its RTL the unit has to be laid out again whole (7 to 19
+  minutes in its runs on f8267ed and 753fe54); the six part proofs take
+  under a minute.
 - The random job mix runs seeds 1 to 3 and the chained mix seeds 1 and 2 in
   CI. The longer list (dv/tests/random_long.txt, 133 entries: seeds 4 to 83
   of the mix, 3 to 32 of the chained mix, 1 to 12 of the stress mix,
