@@ -242,7 +242,7 @@ no bank FIFO is written when full, which the backlog proofs show.
 | seq_offers_full, seq_dp1_offers_full | sequencer: a pass offer not taken stays the same, and every offer is a legal pass, for ordinary jobs, with the chunk engine replaced by a free stand-in (dv/formal/seq/chunk_free.sv, read by these two proofs alone) that keeps only the rule of seq_chunk_quiet_full | `MaxLogN` = 8, two datapaths and one | abc pdr | unbounded | PASS on 3701498, 61 s and 44 s in `make formal` (25 s each alone); undecided at 3,000 s on bcb8988 with the whole chunk engine in place |
 | agu_n64_full | address generator, as above, with a read bitmap and the backlog bound of 4 | N = 64 | abc pdr | unbounded | undecided: timed out at its limit of 3,600 s on 3701498, whose address generator is that of main (3,840 s on 1e056b7); its checks are proved by agu_n64_ind and backlog_n64, see known issues |
 | agu_n64_bmc40, agu_n64_cover40 | as above, with the backlog bound of 4; reachability of a whole stage and store pass | N = 64 | smtbmc bitwuzla | 40 cycles | PASS on 3701498, whose address generator is that of main, 99 s and 50 s (on bcb8988 881 s and 443 s under more load); both passes reached |
-| jobq_bmc24 | job queues, as above | four queues, rings of up to 4 entries | smtbmc yices | 24 cycles | PASS on 3701498, whose job queue is that of main, 312 s (on bcb8988 966 s) |
+| jobq_bmc24 | job queues, as above | four queues, rings of up to 4 entries | smtbmc yices | 24 cycles | PASS on 1f5ca4e, whose job queue is that of main, 354 s (on 3701498, before the round robin's grant fix, 312 s) |
 | seq_bmc17, seq_dp1_bmc17 | sequencer: completions in acceptance order across aborts and load, store and ECC errors, scratchpad owners, the offer checks, offers taken at once and lockstep stages together | `MaxLogN` = 8, two datapaths and one | abc bmc3 | 17 cycles | PASS on 0e270a5 and bcb8988, 107 s and 87 s (on 1e056b7 517 s and 549 s); the first good completion needs 30 cycles, so only failed and aborted jobs complete |
 | seq_cover16 | reachability of an aborted job after its load, completions in consecutive cycles and a job failed by a read error | `MaxLogN` = 8, two datapaths | smtbmc yices | 16 cycles | PASS on 0e270a5, 43 s (on 1e056b7 95 s; reached at cycles 12, 9 and 14 on 0226e67) |
 | seq_cover56 | reachability of good completions in a directed environment: one, two in a row, one after an aborted job | `MaxLogN` = 8, two datapaths | smtbmc bitwuzla | 56 cycles | PASS on bcb8988, 807 s (on 1e056b7 1,408 s; reached at cycles 31, 53 and 32 on 0226e67) |
