@@ -125,7 +125,7 @@ with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
         print(f"{test}: {verdict} ({summary}, {seconds:.0f} s)", flush=True)
         if ok and test in known:
             print(f"  {test} passes but is listed in {args.known}")
-        for line in re.findall(r"^perf: .*$", result.stdout, re.M):
+        for line in re.findall(r"^perf: .*$|^\S+: stop check after .*$", result.stdout, re.M):
             print(f"  {line}")
         if not ok:
             (known_failed if test in known else failed).append(test)

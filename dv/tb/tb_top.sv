@@ -100,7 +100,11 @@ module tb_top
     CmdWatchTally = 8'd66,
     CmdOverlap = 8'd67,
     CmdFetchWait = 8'd68,
-    CmdFetchWithin = 8'd69
+    CmdFetchWithin = 8'd69,
+    CmdStopClear = 8'd70,
+    CmdStopRange = 8'd71,
+    CmdStopAbort = 8'd72,
+    CmdStopCheck = 8'd73
   } cmd_e;
 
   // Operations of CmdSweep
@@ -348,6 +352,33 @@ module tb_top
       .rready_i(axi_rready)
   );
 
+  mk_tb_stop_check #(
+      .AddrWidth(AxiAddrWidth),
+      .IdWidth  (AxiIdWidth)
+  ) u_stop (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .axil_bvalid_i(axil_bvalid),
+      .axil_bready_i(axil_bready),
+      .awid_i(axi_awid),
+      .awaddr_i(axi_awaddr),
+      .awvalid_i(axi_awvalid),
+      .awready_i(axi_awready),
+      .bid_i(axi_bid),
+      .bresp_i(axi_bresp),
+      .bvalid_i(axi_bvalid),
+      .bready_i(axi_bready),
+      .arid_i(axi_arid),
+      .araddr_i(axi_araddr),
+      .arvalid_i(axi_arvalid),
+      .arready_i(axi_arready),
+      .rid_i(axi_rid),
+      .rresp_i(axi_rresp),
+      .rlast_i(axi_rlast),
+      .rvalid_i(axi_rvalid),
+      .rready_i(axi_rready)
+  );
+
   mk_tb_watchdog u_watchdog (
       .clk_i(clk),
       .budget_i(budget),
@@ -426,6 +457,7 @@ module tb_top
   function automatic void summary();
     int total_failed;
     if (passed == 0) report(1'b0, "the test made no checks");
+    u_stop.summary(test_name);
     total_failed = failed + u_mem.errors + u_axil.errors + u_monitor.errors;
     $display("top: %0d passed, %0d failed", passed, total_failed);
     if (total_failed > 0) $fatal(1);
@@ -779,7 +811,6 @@ module tb_top
   longint anchor_record = -1;
   int watch_class_steps[WatchClasses];
   int watch_class_aborted[WatchClasses];
-  longint watch_latest_burst = -1;
 
   // Operand beats while a result write is open, which only another job's
   // load can give, because a job's own operand reads end before its store
@@ -822,13 +853,12 @@ module tb_top
   endfunction
 
   // Result bursts of the watched job: the AW cycle of the first, the last W
-  // beat, the count, and the AW cycle of the latest
+  // beat and the count
   function automatic void watch_result(output longint first, output longint last,
-                                       output int bursts, output longint latest_aw);
-    first = -1;
-    last = -1;
+                                       output int bursts);
+    first  = -1;
+    last   = -1;
     bursts = 0;
-    latest_aw = -1;
     for (int i = 0; i < watch_aws.size() && i < watch_ws.size(); i++) begin
       if (watch_aws[i].id != AxiIdWidth'(WrIdResult) || watch_aws[i].addr + 64 <= watch_lo ||
           watch_aws[i].addr >= watch_hi) begin
@@ -836,7 +866,6 @@ module tb_top
       end
       if (first < 0) first = longint'(watch_aws[i].cycle);
       last = longint'(watch_ws[i].last);
-      latest_aw = longint'(watch_aws[i].cycle);
       bursts++;
     end
   endfunction
@@ -852,10 +881,10 @@ module tb_top
   endfunction
 
   function automatic void watch_anchor();
-    longint first, last, latest_aw, record;
+    longint first, last, record;
     int bursts;
     watching = 1'b0;
-    watch_result(first, last, bursts, latest_aw);
+    watch_result(first, last, bursts);
     record = watch_record();
     report(first >= 0 && record > first, $sformatf(
            "run without an abort: first result burst at %0d, record AW at %0d", first, record));
@@ -865,7 +894,6 @@ module tb_top
       watch_class_steps[i]   = 0;
       watch_class_aborted[i] = 0;
     end
-    watch_latest_burst = -1;
     $display("%s: from the doorbell, first result burst at %0d, last beat at %0d, record AW at %0d",
              test_name, anchor_first, last - longint'(sweep_origin), anchor_record);
   endfunction
@@ -884,12 +912,10 @@ module tb_top
   endtask
 
   // The record must be OK where it was issued before the abort, and ABORTED
-  // where the abort came more than status_margin cycles before it. No result
-  // burst may start more than burst_margin cycles after the abort. The step
+  // where the abort came more than status_margin cycles before it. The step
   // is counted by where the abort met the store.
-  function automatic void watch_check(input logic [63:0] status_margin,
-                                      input logic [63:0] burst_margin);
-    longint first, last, latest_aw, record, abort_at;
+  function automatic void watch_check(input logic [63:0] status_margin);
+    longint first, last, record, abort_at;
     int bursts, kind;
     logic [7:0] status;
     string where;
@@ -897,7 +923,7 @@ module tb_top
     abort_at = longint'(watch_abort_cycle);
     report(watch_aws.size() == watch_ws.size(), $sformatf(
            "%0d write addresses and %0d W bursts in the step", watch_aws.size(), watch_ws.size()));
-    watch_result(first, last, bursts, latest_aw);
+    watch_result(first, last, bursts);
     record = watch_record();
     status = u_mem.read_byte(watch_slot + 6);
     if (record < 0) begin
@@ -910,11 +936,6 @@ module tb_top
     end else if (abort_at + longint'(status_margin) < record) begin
       report(status == RecordAborted, $sformatf(
              "record issued %0d cycles after the abort has status %0d", record - abort_at, status));
-    end
-    if (latest_aw >= 0) begin
-      report(latest_aw <= abort_at + longint'(burst_margin), $sformatf(
-             "result burst started %0d cycles after the abort", latest_aw - abort_at));
-      if (latest_aw - abort_at > watch_latest_burst) watch_latest_burst = latest_aw - abort_at;
     end
     if (bursts == 0) kind = 0;
     else if (abort_at < first) kind = 1;
@@ -944,9 +965,6 @@ module tb_top
       if (mask[i]) begin
         report(watch_class_steps[i] > 0, $sformatf("no abort landed %s", names[i]));
       end
-    end
-    if (watch_latest_burst >= 0) begin
-      $display("%s: latest result burst %0d cycles after its abort", test_name, watch_latest_burst);
     end
   endfunction
 
@@ -1765,8 +1783,17 @@ module tb_top
         CmdWatchAbort: watch_abort_cycle = lite_aw_cycle;
         CmdWatchAnchor: watch_anchor();
         CmdWaitAnchor: wait_anchor(a);
-        CmdWatchCheck: watch_check(a, b);
+        CmdWatchCheck: watch_check(a);
         CmdWatchTally: watch_tally(a);
+        CmdStopClear: u_stop.clear();
+        CmdStopRange: u_stop.add_range(a, b, c, d, e);
+        CmdStopAbort: u_stop.arm_abort();
+        CmdStopCheck: begin
+          int errors_before;
+          errors_before = u_stop.errors;
+          u_stop.check(a, test_name);
+          report(u_stop.errors == errors_before, "bursts after the stop within the bound");
+        end
         CmdOverlap: begin
           if (a[0]) begin
             report(overlap_beats >= b, $sformatf(
