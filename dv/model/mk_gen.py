@@ -32,6 +32,10 @@ ORDER_MARK, SWEEP_ORDER, SKIP_UNLESS_STEP, ACCESS_SAME = range(50, 54)
 SKIP_UNLESS_REG, SWEEP, STEP, BUS_IDLE, PERF_REGION, WAIT_REGION, READ_ALLOW = range(54, 61)
 WATCH, WATCH_ABORT, WATCH_ANCHOR, WAIT_ANCHOR, WATCH_CHECK, WATCH_TALLY, OVERLAP = range(61, 68)
 FETCH_WAIT, FETCH_WITHIN = range(68, 70)
+STOP_CLEAR, STOP_RANGE, STOP_ABORT, STOP_CHECK = range(70, 74)
+
+# Modes of STOP_CHECK, as a mask
+STOP_ABORTED, STOP_READ_ERROR, STOP_WRITE_ERROR = 1, 2, 4
 
 # Operations of SWEEP
 SWEEP_START, SWEEP_ORIGIN, SWEEP_MARK, SWEEP_OUTCOME, SWEEP_COUNT, SWEEP_FIXED = range(6)
@@ -653,9 +657,12 @@ def test_op_errors(s, case):
     point_read_bad = s.point_job(m.POLY_NEGACYCLIC, 8, s.points(16), s.points(16), 0x85)
     s.error_range(point_read_bad.a_addr // 64 * 64, 64, RD_DECERR)
     good = [s.random_int_mul(8, 16, 0x90 + i) for i in range(5)]
-    s.submit(0, [read_bad, good[0], write_bad, good[1], noncanonical, good[2], noncanonical_b,
-                 good[3], point_read_bad, good[4]])
+    jobs = [read_bad, good[0], write_bad, good[1], noncanonical, good[2], noncanonical_b, good[3], point_read_bad,
+            good[4]]
+    stop_watch(s, jobs)
+    s.submit(0, jobs)
     s.wait_done(0)
+    s.cmd(STOP_CHECK, STOP_READ_ERROR | STOP_WRITE_ERROR)
     s.rd32(qreg(0, STATUS), 1, 0x703)
 
 
@@ -799,14 +806,16 @@ def test_abort_running(s, case):
     s.setup_queue(1, irq_enable=1)
     job = s.product(12, 26, 0xAB00)
     s.cmd(ARM)
+    stop_watch(s, [job])
     s.submit(0, [job])
     s.submit(1, [s.random_int_mul(10, 24, 0xAB01, flags=1)])
     s.expect_status(0, [m.ABORTED])
     s.cmd(WAIT_BEATS, s.operand_beats(job), 100_000, int(case.get("abort_delay", ["300"])[0]))
     s.cmd(IN_COMPUTE, 1)
-    s.wr32(qreg(0, ABORT), 1)
+    abort_queue(s, 0)
     s.cmd(NO_STORE)
     s.poll(qreg(0, STATUS), 2, 0x703)
+    s.cmd(STOP_CHECK, STOP_ABORTED)
     s.rd32(qreg(0, CONTROL), 0, 1)
     s.rd32(qreg(0, IRQ_STATUS), 2, 2)
     s.rd32(qreg(0, CQ_TAIL), s.cq_tail_value(0))
@@ -839,6 +848,7 @@ def test_abort_inverse(s, case):
     log_n = 12
     job = s.product(log_n, 26, 0xAC00)
     s.cmd(ARM)
+    stop_watch(s, [job])
     s.submit(0, [job])
     s.submit(1, [s.product(10, 24, 0xAC01, flags=1, full_size=False)])
     s.expect_status(0, [m.ABORTED])
@@ -846,9 +856,10 @@ def test_abort_inverse(s, case):
     forward = -(-log_n // 4) * per_pass * (2 if s.build.num_datapaths == 1 else 1)
     s.cmd(WAIT_COMPUTE, forward + per_pass // 2, 200_000)
     s.cmd(IN_COMPUTE, forward + per_pass // 2)
-    s.wr32(qreg(0, ABORT), 1)
+    abort_queue(s, 0)
     s.cmd(NO_STORE)
     s.poll(qreg(0, STATUS), 2, 0x703)
+    s.cmd(STOP_CHECK, STOP_ABORTED)
     s.rd32(qreg(0, CONTROL), 0, 1)
     s.rd32(qreg(0, IRQ_STATUS), 2)
     s.rd32(qreg(0, CQ_TAIL), s.cq_tail_value(0))
@@ -1020,6 +1031,29 @@ class RandomJob:
         self.status, self.result, self.tag = status, result, tag
 
 
+def stop_watch(s, descs):
+    """Logs the bursts of the given jobs, each operand its own load, for a
+    STOP_CHECK. Raw descriptors take no part."""
+    s.cmd(STOP_CLEAR)
+    for job, desc in enumerate(descs):
+        if not isinstance(desc, m.Desc):
+            continue
+        for load, (addr, length) in enumerate(m.operand_ranges(desc)):
+            if length:
+                lo, hi = m.lines_of(addr, length)
+                s.cmd(STOP_RANGE, lo, hi - lo, 1, job, load)
+        lo, hi = m.lines_of(*m.result_range(desc))
+        s.cmd(STOP_RANGE, lo, hi - lo, 2, job, 2)
+        if desc.log_n > s.build.max_log_n:
+            s.cmd(STOP_RANGE, desc.scratch_addr, m.scratch_size(desc), 3, job, 3)
+
+
+def abort_queue(s, q):
+    """ABORT write whose B handshake starts the bound of STOP_CHECK."""
+    s.cmd(STOP_ABORT)
+    s.wr32(qreg(q, ABORT), 1)
+
+
 def submit_tracked(s, q, desc):
     """Submits one descriptor without a doorbell and returns what its record must hold."""
     queue = s.queues[q]
@@ -1066,11 +1100,14 @@ def test_abort_phases(s, case):
     s.cfg(rd_latency=30, lite_delay=0)
     s.setup_queue(0, sq_log=3, cq_log=3, irq_enable=2)
     for delay in range(0, 1400, 37):
-        job = submit_tracked(s, 0, s.product(10, 27, 0xAD000 + delay))
+        desc = s.product(10, 27, 0xAD000 + delay)
+        job = submit_tracked(s, 0, desc)
+        stop_watch(s, [desc])
         s.wr32(qreg(0, SQ_TAIL), s.queues[0].sq_tail)
         s.cmd(WAIT, delay)
-        s.wr32(qreg(0, ABORT), 1)
+        abort_queue(s, 0)
         s.poll(qreg(0, STATUS), 2, 0x703)
+        s.cmd(STOP_CHECK, STOP_ABORTED)
         s.rd32(qreg(0, IRQ_STATUS), 2, 2)
         s.cmd(IRQ_EXPECT, 1)
         s.rd32(qreg(0, CQ_TAIL), s.cq_tail_value(0))
@@ -1095,13 +1132,16 @@ def test_abort_compute(s, case):
     for log_n in [int(size) for size in case.get("sizes", ["11", "12", "13", "14"])]:
         per_pass = (1 << log_n) // 16 + 48
         for delay in range(per_pass - 52, per_pass + 40, step):
-            job = submit_tracked(s, 0, s.product(log_n, m.b_max(log_n), (log_n << 12) + delay))
+            desc = s.product(log_n, m.b_max(log_n), (log_n << 12) + delay)
+            job = submit_tracked(s, 0, desc)
             s.cmd(ARM)
+            stop_watch(s, [desc])
             s.wr32(qreg(0, SQ_TAIL), s.queues[0].sq_tail)
             s.cmd(WAIT_COMPUTE, delay, 200_000)
-            s.wr32(qreg(0, ABORT), 1)
+            abort_queue(s, 0)
             s.cmd(NO_STORE)
             s.poll(qreg(0, STATUS), 2, 0x703)
+            s.cmd(STOP_CHECK, STOP_ABORTED)
             s.rd32(qreg(0, IRQ_STATUS), 2, 2)
             s.cmd(IRQ_EXPECT, 1)
             check_abortable(s, 0, [job])
@@ -1148,8 +1188,10 @@ def test_load_errors(s, case):
             s.error_range(desc.a_addr // 64 * 64 + 64 * (n * 8 // 64 * quarter // 4), 64, RD_DECERR)
             jobs.append(desc)
             jobs.append(s.point_job(m.NTT_FWD, log_n, s.points(n), b"", 0x5400 + quarter))
+    stop_watch(s, jobs)
     s.submit(0, jobs)
     s.wait_done(0)
+    s.cmd(STOP_CHECK, STOP_READ_ERROR)
 
 
 # A result write fails while the store still has reads to issue. The DMA drops
@@ -1169,8 +1211,10 @@ def test_store_error_late(s, case):
             desc = s.point_job(m.NTT_FWD, log_n, s.points(n), b"", tag)
             s.error_range(desc.r_addr // 64 * 64 + 1024 * burst, 64, WR_SLVERR)
             jobs += [desc, s.random_int_mul(8, 16, tag | 0x100)]
+        stop_watch(s, jobs)
         s.submit(0, jobs)
         s.wait_done(0)
+        s.cmd(STOP_CHECK, STOP_WRITE_ERROR)
 
 
 def canonical_result(s, desc):
@@ -1205,6 +1249,7 @@ def test_abort_store_wait(s, case):
         first = s.point_job(m.POLY_CYCLIC, log_n, s.points(n), s.points(n), 0xA5000 + index)
         old = canonical_result(s, first)
         s.cmd(ARM)
+        stop_watch(s, [first])
         s.submit(0, [first])
         new = s.mem.read(first.r_addr, 8 * n)
         s.expect_status(0, [m.ABORTED])
@@ -1222,8 +1267,9 @@ def test_abort_store_wait(s, case):
 
         s.cmd(WAIT_STORE, 1, 200_000)
         s.cmd(WAIT, delay)
-        s.wr32(qreg(0, ABORT), 1)
+        abort_queue(s, 0)
         s.poll(qreg(0, STATUS), 2, 0x703)
+        s.cmd(STOP_CHECK, STOP_ABORTED)
         s.rd32(qreg(0, IRQ_STATUS), 2, 2)
         s.rd32(qreg(0, CQ_TAIL), s.cq_tail_value(0))
         s.check_deferred(0)
@@ -1293,8 +1339,11 @@ def test_store_write_error(s, case):
                         offsets=(0, 0, 7 * index))
         lo, hi = m.lines_of(*m.result_range(big))
         s.error_range(hi - 64 * (from_end + 1), 64, kind)
-        s.submit(0, [big, s.random_int_mul(8, 24, 0x5E100 + index), s.random_int_mul(10, 20, 0x5E200 + index)])
+        jobs = [big, s.random_int_mul(8, 24, 0x5E100 + index), s.random_int_mul(10, 20, 0x5E200 + index)]
+        stop_watch(s, jobs)
+        s.submit(0, jobs)
         s.wait_done(0)
+        s.cmd(STOP_CHECK, STOP_WRITE_ERROR)
         s.cmd(ERR_CLEAR)
         s.write_errors = []
     s.rd32(qreg(0, STATUS), 1, 0x703)
@@ -1319,8 +1368,10 @@ def test_twist_read_errors(s, case):
             s.error_range(base // 64 * 64 + 64 * line, 64, kind)
             jobs.append(desc)
             jobs.append(s.point_job(m.POLY_NEGACYCLIC, log_n, s.points(n), s.points(n - 5), tag | 0x100))
+    stop_watch(s, jobs)
     s.submit(0, jobs)
     s.wait_done(0)
+    s.cmd(STOP_CHECK, STOP_READ_ERROR)
     s.rd32(qreg(0, STATUS), 1, 0x703)
 
 
@@ -1357,11 +1408,14 @@ def test_cq_head_past_tail(s, case):
 def test_abort_record(s, case):
     s.cfg(rd_latency=20, b_latency=600, lite_delay=0)
     s.setup_queue(0, irq_enable=2)
-    s.submit(0, [s.random_int_mul(8, 16, 0xAE00), s.product(12, 26, 0xAE01)])
+    jobs = [s.random_int_mul(8, 16, 0xAE00), s.product(12, 26, 0xAE01)]
+    stop_watch(s, jobs)
+    s.submit(0, jobs)
     s.expect_status(0, [m.ABORTED])
     s.cmd(WAIT_RECORD, 200_000)
-    s.wr32(qreg(0, ABORT), 1)
+    abort_queue(s, 0)
     s.poll(qreg(0, STATUS), 2, 0x703)
+    s.cmd(STOP_CHECK, STOP_ABORTED)
     s.rd32(qreg(0, IRQ_STATUS), 2, 2)
     s.rd32(qreg(0, CQ_TAIL), s.cq_tail_value(0))
     s.check_queue(0)
@@ -1384,12 +1438,15 @@ def test_abort_table_stall(s, case):
     s.setup_queue(1, irq_enable=1)
     s.submit(0, [s.point_job(m.NTT_FWD, 8, s.points(256), b"", 0xDB00)])
     s.cmd(WAIT_RECORD, 200_000)
-    jobs = [submit_tracked(s, 0, s.product(12, 26, 0xDB01 + i)) for i in range(4)]
+    descs = [s.product(12, 26, 0xDB01 + i) for i in range(4)]
+    jobs = [submit_tracked(s, 0, desc) for desc in descs]
+    stop_watch(s, descs)
     s.wr32(qreg(0, SQ_TAIL), s.queues[0].sq_tail)
     s.submit(1, [s.random_int_mul(8, 16, 0xDB10, flags=1)])
     s.cmd(WAIT, 150)
-    s.wr32(qreg(0, ABORT), 1)
+    abort_queue(s, 0)
     s.poll(qreg(0, STATUS), 2, 0x703)
+    s.cmd(STOP_CHECK, STOP_ABORTED)
     s.rd32(qreg(0, IRQ_STATUS), 2, 2)
     s.rd32(qreg(0, CQ_TAIL), s.cq_tail_value(0))
     check_abortable(s, 0, jobs)
@@ -2183,6 +2240,8 @@ def test_error_abort(s, case):
         s.error_range(slots[0], 16, rng.choice([WR_SLVERR, WR_DECERR]))
         later = [s.product(10, 27, 0xE1A0) if later_long else mix.bad_job(rng.randrange(1 << 32), 1)]
         later += [mix.bad_job(rng.randrange(1 << 32), 1) for _ in range(2)]
+        if later_long:
+            stop_watch(s, later[:1])
         s.submit(0, [failing] + later)
         queue.unchecked, queue.cq_tail, queue.phase = [], cq_tail, phase
         for slot, data in zip(slots, old):
@@ -2192,8 +2251,9 @@ def test_error_abort(s, case):
         s.poll(qreg(0, STATUS), 3, 0x3)
         s.rd32(qreg(0, CONTROL), 0, 1)
         if later_long:
-            s.wr32(qreg(0, ABORT), 1)
+            abort_queue(s, 0)
             s.poll(qreg(0, STATUS), 2, 0x703)
+            s.cmd(STOP_CHECK, STOP_ABORTED)
             s.rd32(qreg(0, CPL_ERROR), first | status << 16, 0xFF_FFFF)
         else:
             s.poll(qreg(0, STATUS), 3, 0x703)
@@ -3281,18 +3341,20 @@ def abort_step(s, jobs, other, wait, other_after, flags, label, deadline):
     first_sq, first_cq = q0.sq_tail, q0.cq_tail
     entries = [sweep_submit(s, 0, job, sweep_tag(label, index), flags) for index, job in enumerate(jobs)]
     behind = sweep_submit(s, 1, other, sweep_tag(label, 3), 0)
+    stop_watch(s, [job.desc for job in jobs])
     s.wr32(qreg(0, SQ_TAIL), q0.sq_tail)
     s.cmd(SWEEP, SWEEP_ORIGIN)
     if not other_after:
         s.wr32(qreg(1, SQ_TAIL), q1.sq_tail)
     s.cmd(WAIT, wait)
-    s.wr32(qreg(0, ABORT), 1)
+    abort_queue(s, 0)
     s.cmd(SWEEP, SWEEP_MARK, 0)
     if other_after:
         s.wr32(qreg(1, SQ_TAIL), q1.sq_tail)
 
     # STOPPED with no job left
     s.poll(qreg(0, STATUS), 2, 0x703)
+    s.cmd(STOP_CHECK, STOP_ABORTED)
     s.rd32(qreg(0, CONTROL), 0, 1)
     s.rd32(qreg(0, CPL_ERROR), 0)
     count = len(entries)
@@ -3413,6 +3475,7 @@ def held_record_step(s, table, others, settings, wait, label):
     entries = [sweep_submit(s, 0, job, sweep_tag(label, index), 1) for index, job in enumerate(table)]
     behind = [sweep_submit(s, 1, job, sweep_tag(label, 4 + index), 0) for index, job in enumerate(others)]
     s.cfg(**settings)
+    stop_watch(s, [job.desc for job in table])
     s.wr32(qreg(0, SQ_TAIL), q0.sq_tail)
     s.cmd(SWEEP, SWEEP_ORIGIN)
     s.poll(qreg(0, SQ_HEAD), q0.sq_tail, 0xFFFF)
@@ -3425,9 +3488,10 @@ def held_record_step(s, table, others, settings, wait, label):
         s.rd32(qreg(0, IRQ_STATUS), 1)
     else:
         s.cmd(WAIT, wait)
-        s.wr32(qreg(0, ABORT), 1)
+        abort_queue(s, 0)
         s.cmd(SWEEP, SWEEP_MARK, 0)
         s.poll(qreg(0, STATUS), 2, 0x703)
+        s.cmd(STOP_CHECK, STOP_ABORTED)
         s.rd32(qreg(0, CONTROL), 0, 1)
         s.rd32(qreg(0, CPL_ERROR), 0)
         s.rd32(qreg(0, CQ_TAIL), q0.cq_tail | 1 << 16)
@@ -3719,11 +3783,6 @@ STORE_SWEEP_BASE = {**STORE_BASE, "b_jitter": 0, "b_latency": 10, "rd_latency": 
 # cycles in between leave the register write time to reach the queue.
 STATUS_MARGIN = 16
 
-# An aborted store may not start a result burst more than BURST_MARGIN cycles
-# after the abort. The interface gives no figure for the next safe point, so
-# we allow the time of one 16-beat burst under alternating W backpressure.
-BURST_MARGIN = 32
-
 # Where an abort must have met the store in some step of every sweep: before
 # any result write, during the store and after the record (classes 0, 2 and 4
 # of tb_top's watch)
@@ -3765,7 +3824,7 @@ def store_step_allow(s, job, other):
 # One step: queue 0's job with queue 1's behind it, and the abort the given
 # number of cycles after the first result burst of the run without one. With no
 # offset the step is that run, and it sets the anchors.
-def store_abort_step(s, job, other, settings, offset, label, burst_margin=BURST_MARGIN):
+def store_abort_step(s, job, other, settings, offset, label):
     q0, q1 = s.queues[0], s.queues[1]
     s.cmd(STEP, label, 400_000)
     job.refill()
@@ -3775,6 +3834,7 @@ def store_abort_step(s, job, other, settings, offset, label, burst_margin=BURST_
     behind = sweep_submit(s, 1, other, sweep_tag(label, 3), 0)
     s.cfg(**settings)
     s.cmd(WATCH, job.r_addr, job.length, entry.slot)
+    stop_watch(s, [job.desc])
     s.wr32(qreg(0, SQ_TAIL), q0.sq_tail)
     s.cmd(SWEEP, SWEEP_ORIGIN)
     s.wr32(qreg(1, SQ_TAIL), q1.sq_tail)
@@ -3785,10 +3845,11 @@ def store_abort_step(s, job, other, settings, offset, label, burst_margin=BURST_
         s.rd32(qreg(0, IRQ_STATUS), 1)
     else:
         s.cmd(WAIT_ANCHOR, offset % (1 << 64))
-        s.wr32(qreg(0, ABORT), 1)
+        abort_queue(s, 0)
         s.cmd(WATCH_ABORT)
         s.cmd(SWEEP, SWEEP_MARK, 0)
         s.poll(qreg(0, STATUS), 2, 0x703)
+        s.cmd(STOP_CHECK, STOP_ABORTED)
         s.rd32(qreg(0, CONTROL), 0, 1)
         s.rd32(qreg(0, CQ_TAIL), q0.cq_tail | 1 << 16)
         s.rd32(qreg(0, SQ_HEAD), q0.sq_tail, 0xFFFF)
@@ -3805,7 +3866,7 @@ def store_abort_step(s, job, other, settings, offset, label, burst_margin=BURST_
     other.check_result()
     s.rd32(qreg(1, STATUS), 1, 0x703)
     s.rd32(qreg(0, STATUS), 1, 0x703)
-    s.cmd(WATCH_ANCHOR if offset is None else WATCH_CHECK, STATUS_MARGIN, burst_margin)
+    s.cmd(WATCH_ANCHOR if offset is None else WATCH_CHECK, STATUS_MARGIN)
     for queue in (q0, q1):
         s.check_bytes(queue.cq_base + 16 * queue.cq_tail, RECORD_FILL)
         s.wr32(qreg(queue.q, CQ_HEAD), queue.cq_tail)
@@ -3852,12 +3913,6 @@ class LargeSweepJob(SweepJob):
         self.s.cmd(ALLOW, self.desc.scratch_addr, m.scratch_size(self.desc))
 
 
-# A large job's chunk bursts may still be under way when the abort reaches
-# the write path, so we allow up to four 16-beat bursts under alternating W
-# backpressure rather than one
-LARGE_BURST_MARGIN = 128
-
-
 # Abort sweeps over the last pass of a large product at 2^(MaxLogN + 1), from
 # before its first result burst to past its record: the carry pass of an
 # INT_MUL, the inverse cross pass of a cyclic product without carry
@@ -3886,15 +3941,15 @@ def large_store_abort_sweep_test(step, dense=(-16, 8)):
         other = SweepJob(s, s.product(8, 24, 0, full_size=False))
         settings = {**STORE_SWEEP_BASE, **STORE_PATTERNS["w_alternate"]}
         label = 0
-        store_abort_step(s, job, other, settings, None, label, LARGE_BURST_MARGIN)
+        store_abort_step(s, job, other, settings, None, label)
         label += 1
         s.cmd(SWEEP, SWEEP_START, step)
         for offset in sorted(set(range(first, last, step)) | set(range(*dense))):
-            store_abort_step(s, job, other, settings, offset, label, LARGE_BURST_MARGIN)
+            store_abort_step(s, job, other, settings, offset, label)
             label += 1
         s.cmd(SWEEP, SWEEP_COUNT)
         s.cmd(WATCH_TALLY, SWEEP_CLASSES)
-        store_abort_step(s, job, other, settings, None, label, LARGE_BURST_MARGIN)
+        store_abort_step(s, job, other, settings, None, label)
         s.cmd(STEP, NO_STEP, 400_000)
         s.cfg(**STORE_BASE)
     return run
@@ -4460,12 +4515,14 @@ def test_large_abort(s, case):
     for label, desc, beats, statuses in rounds:
         s.log.append(f"abort in the {label} after {beats} operand beats\n")
         s.cmd(ARM)
+        stop_watch(s, [desc])
         s.submit(0, [desc])
         s.submit(1, [s.product(8, 16, desc.tag + 1, flags=1, full_size=False)])
         s.expect_status(0, statuses)
         s.cmd(WAIT_BEATS, beats, 400_000, 10)
-        s.wr32(qreg(0, ABORT), 1)
+        abort_queue(s, 0)
         s.poll(qreg(0, STATUS), 2, 0x703)
+        s.cmd(STOP_CHECK, STOP_ABORTED)
         s.rd32(qreg(0, IRQ_STATUS), 2, 2)
         s.rd32(qreg(0, CQ_TAIL), s.cq_tail_value(0))
         s.check_deferred(0)
