@@ -322,13 +322,14 @@ What stands between main and release 1.1, which adds large jobs, is marked
   by its assertions, the job queue's unit test and the top-level tests
   `wrr_weights`, `wrr_sole` and `wrr_refill`. The job queue proofs cover
   completions, not the arbitration bound.
-- The interface specification bounds how late an aborted job, or a job
-  with a read or write error, can start a burst (8 cycles, with one read
-  burst that may wait longer for the AR channel). The bound was measured
-  with a monitor that is not part of the testbench (3 cycles for reads and
-  4 for writes at worst in the abort and error tests), and the abort tests
-  check a looser margin of 32 cycles. For a large job with an error, and for
-  a non-canonical point, the specification gives no cycle bound.
+- The stop bound of the interface specification (no burst of an aborted or
+  failed job starts more than 8 cycles after the abort's B handshake or the
+  error, but one read per operand load that waits for a busy AR channel) is
+  checked in the directed abort and error tests and the abort sweeps
+  (dv/tests/README.rst, section "Stop bound"), not in the aborts of the
+  random and stress mixes. For a large job with an error, and for a
+  non-canonical point, the specification gives no cycle bound, so
+  `large_bus_errors` checks none.
 - The offer proofs `seq_offers_full` and `seq_dp1_offers_full` are
   unbounded for ordinary jobs only, as they were on 1e056b7: their harness
   gives the sequencer no large job, and the chunk engine stands in as a
