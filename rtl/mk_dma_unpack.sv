@@ -4,6 +4,9 @@
 // buffer. Once every lane holds the bits of words j and j+1 (j even), we take one b-bit digit
 // or 64-bit point per lane and word, and hand both words to the scratchpad in one cycle, word j
 // on the slot of its bank parity. Lanes past the operand's end are filled with zero beats.
+// A step whose bits span two beats would hold both window slots until it is taken, and the
+// lane could not read ahead meanwhile, so one step earlier the lane keeps the rest of its head
+// beat, the top 64 bits, in a carry register and frees the head slot.
 // A linear load reads its beats in memory order and shifts each pair of neighbours by the
 // operand's offset in its first beat, one register stage, so that realigned beat r holds bytes
 // 64r to 64r + 63 of the operand, cleared past its length. Beats past the operand's last one are
@@ -84,11 +87,15 @@ module mk_dma_unpack
   logic [Lanes-1:0][BeatCountWidth-1:0] requested_q, arrived_q;
   logic [Lanes-1:0][1:0] inflight_q;
   logic [Lanes-1:0] fetch_left_q;
+  logic [Lanes-1:0] carry_q;
+  logic [Lanes-1:0][ChunkBits-1:0] carry_data_q;
 
   logic [Lanes-1:0] active;
   logic [Lanes-1:0] eligible, eligible_on_pop;
   logic [Lanes-1:0] zero_fill;
   logic [Lanes-1:0] lane_ready;
+  logic [Lanes-1:0][PosWidth:0] reach, reach_ahead;
+  logic [Lanes-1:0] frees, frees_early;
   logic [Lanes-1:0] pop;
   logic [Lanes-1:0][PosWidth-1:0] pos_next;
 
@@ -178,12 +185,22 @@ module mk_dma_unpack
     return 2'(fill[0]) + 2'(fill[1]);
   endfunction
 
+  // Head slot release. A step frees the head slot once it leaves the head beat, or early, once
+  // the step after it would span into the next beat. A lane in carry has freed its slot already.
+  always_comb begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      reach[l] = (PosWidth + 1)'(pos_q[l]) + step_bits_q;
+      reach_ahead[l] = (PosWidth + 1)'(pos_q[l]) + (step_bits_q << 1);
+      frees[l] = !carry_q[l] && (reach_ahead[l] > (PosWidth + 1)'(BeatBits));
+      frees_early[l] = frees[l] && !reach[l][PosWidth];
+    end
+  end
+
   // Lane state. A linear lane keeps nothing in its window and is read every cycle: with one
   // request waiting and one returning it never has more than two beats in flight.
   always_comb begin
     for (int unsigned l = 0; l < Lanes; l++) begin
       logic [1:0] held;
-      logic [PosWidth:0] reach;
       held = fill_count(fill_q[l]);
       active[l] = !narrow_q || (l < Lanes / 2);
       eligible[l] = run_q && active[l] && (linear_q || (held + inflight_q[l] < 2'd2)) &&
@@ -191,20 +208,17 @@ module mk_dma_unpack
           (!linear_q || linear_pick[l]);
       zero_fill[l] = run_q && active[l] && !fetch_left_q[l] && (inflight_q[l] == '0) &&
           (held < 2'd2) && !linear_q;
-      reach = (PosWidth + 1)'(pos_q[l]) + step_bits_q;
       eligible_on_pop[l] = run_q && active[l] && !linear_q && (held + inflight_q[l] == 2'd2) &&
-          reach[PosWidth] && fetch_left_q[l] && (requested_q[l] < arrived_q[l]);
+          frees[l] && fetch_left_q[l] && (requested_q[l] < arrived_q[l]);
       lane_ready[l] = !active[l] || (fill_q[l][head_q[l]] &&
-          (reach <= (PosWidth + 1)'(BeatBits) || fill_q[l][!head_q[l]]));
+          (carry_q[l] || reach[l] <= (PosWidth + 1)'(BeatBits) || fill_q[l][!head_q[l]]));
     end
   end
 
   always_comb begin
     for (int unsigned l = 0; l < Lanes; l++) begin
-      logic [PosWidth:0] reach;
-      reach = (PosWidth + 1)'(pos_q[l]) + step_bits_q;
-      pop[l] = step && active[l] && reach[PosWidth];
-      pos_next[l] = reach[PosWidth-1:0];
+      pop[l] = step && active[l] && frees[l];
+      pos_next[l] = reach[l][PosWidth-1:0];
     end
   end
 
@@ -382,6 +396,7 @@ module mk_dma_unpack
       requested_q <= '0;
       arrived_q <= '0;
       inflight_q <= '0;
+      carry_q <= '0;
       rr_q <= '0;
     end else if (plan_clear_i) begin
       fill_q <= '0;
@@ -390,6 +405,7 @@ module mk_dma_unpack
       requested_q <= '0;
       arrived_q <= '0;
       inflight_q <= '0;
+      carry_q <= '0;
       rr_q <= '0;
     end else begin
       if (plan_start_i) begin
@@ -413,7 +429,8 @@ module mk_dma_unpack
         end
         inflight_q[l] <= inflight_q[l] + 2'(taken) - 2'(returned);
         if (step && active[l]) begin
-          pos_q[l] <= pos_next[l];
+          pos_q[l]   <= pos_next[l];
+          carry_q[l] <= frees_early[l];
         end
         if (pushed) begin
           fill_q[l][tail_q[l]] <= 1'b1;
@@ -423,6 +440,15 @@ module mk_dma_unpack
           fill_q[l][head_q[l]] <= 1'b0;
           head_q[l] <= !head_q[l];
         end
+      end
+    end
+  end
+
+  // Top chunk of the head beat, held while the lane is in carry
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      if (!carry_q[l]) begin
+        carry_data_q[l] <= window_q[l][head_q[l]][BeatBits-ChunkBits+:ChunkBits];
       end
     end
   end
@@ -586,11 +612,12 @@ module mk_dma_unpack
 
   always_comb begin
     for (int unsigned l = 0; l < Lanes; l++) begin
-      logic [LaneIdxWidth-1:0] chunk;
+      logic [LaneIdxWidth-1:0] chunk, next_chunk;
       logic [Chunks-1:0][ChunkBits-1:0] chunks;
       chunks = window_q[l];
       chunk = {head_q[l], pos_q[l][PosWidth-1:6]};
-      lane_bits[l] = {chunks[chunk+1'b1], chunks[chunk]};
+      next_chunk = carry_q[l] ? {head_q[l], (PosWidth - 6)'(0)} : chunk + 1'b1;
+      lane_bits[l] = {chunks[next_chunk], carry_q[l] ? carry_data_q[l] : chunks[chunk]};
       lane_shift[l] = pos_q[l][5:0];
       unique case (spread_q)
         2'd1: begin
@@ -806,6 +833,11 @@ module mk_dma_unpack
     `MK_ASSERT(RequestedWithinArrived, requested_q[l] <= arrived_q[l], clk_i, rst_ni)
     `MK_ASSERT(FetchLeftTracks, run_q |-> fetch_left_q[l] == (requested_q[l] < plan_fetch_i[l]),
                clk_i, rst_ni)
+    // A carry holds the rest of the head beat, which lies in its top chunk, and the next step
+    // leaves it
+    `MK_ASSERT(CarryTopChunk, pop[l] && frees_early[l] |-> &reach[l][PosWidth-1:6], clk_i, rst_ni)
+    `MK_ASSERT(CarryCrosses, run_q && carry_q[l] |-> reach[l][PosWidth] && !frees[l], clk_i, rst_ni)
+    `MK_ASSERT(CarryOneStep, step && carry_q[l] |=> !carry_q[l], clk_i, rst_ni)
   end
   // A halted load withdraws the words on offer, and the load path drops them with the load
   `MK_ASSERT(LoadWordsHold, ld_valid_o[0] && !ld_ready_i |=> $past(halt_i)
