@@ -281,8 +281,13 @@ module mk_dma_unpack
   logic [RoundTagWidth-1:0] req_round_q;
   logic [SlotAddrWidth-1:0] req_addr_q;
 
-  assign req_load = pick_valid && (!linear_q || linear_room) && !halt_i &&
-      ((credits_q != '0) || gather_valid_i);
+  logic req_credit, linear_load;
+
+  assign req_credit = !halt_i && ((credits_q != '0) || gather_valid_i);
+  assign req_load = pick_valid && (!linear_q || linear_room) && req_credit;
+  // A linear load never steps, so its read count takes the plain pick alone and keeps the lanes'
+  // step out of its cone
+  assign linear_load = linear_q && plain_valid && linear_room && req_credit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -780,7 +785,7 @@ module mk_dma_unpack
       if (step || linear_land) begin
         pairs_issued_q <= pairs_issued_q + 1'b1;
       end
-      if ((linear_q && req_load) || linear_zero) begin
+      if (linear_load || linear_zero) begin
         linear_requested_q <= linear_requested_q + 1'b1;
       end
       if (linear_return) begin
@@ -869,6 +874,7 @@ module mk_dma_unpack
   `MK_ASSERT(LinearReturnsOne, !(gather_valid_i && zero_return_q), clk_i, rst_ni)
   `MK_ASSERT(LinearWithinTotal, linear_q |-> linear_requested_q <= linear_total_q, clk_i, rst_ni)
   `MK_ASSERT(LinearInOrder, plan_linear_i && req_load |-> pick == linear_lane, clk_i, rst_ni)
+  `MK_ASSERT(LinearLoadIsRequest, linear_q |-> linear_load == req_load, clk_i, rst_ni)
   // Gather credits: every request sent returns exactly one gather valid, and the credits, the
   // request register and the requests awaiting their beat always add up to the pool
   `MK_ASSERT(GatherCreditsKept,
