@@ -778,7 +778,8 @@ _shapes = {}
 def unpack_load(lanes, lane_beats, round_beats, step_bits, steps, hold=0):
     """Cycle simulation of one load in mk_dma_unpack's rules: each lane a window of two
     beats, one lane read a cycle from the gather buffer (round robin, data the next cycle), a
-    step once every lane holds its next bits, and a round's slot released when every lane has
+    step once every lane holds its next bits, a head beat freed one step before a step that
+    spans two beats (its rest kept in a carry), and a round's slot released when every lane has
     read its beats of it. Rounds take a slot before their reads issue and their beats arrive
     one a cycle, lane by lane, READ_LATENCY after issue. The unpacker starts `hold` cycles
     after the first beat is due."""
@@ -787,6 +788,7 @@ def unpack_load(lanes, lane_beats, round_beats, step_bits, steps, hold=0):
         return _shapes[key]
     rounds = -(-lane_beats // round_beats)
     held, inflight, requested, arrived, pos = ([0] * lanes for _ in range(5))
+    carry = [False] * lanes
     pending = []
     head = issued = released = 0
     releases = []
@@ -804,8 +806,8 @@ def unpack_load(lanes, lane_beats, round_beats, step_bits, steps, hold=0):
             first = t if first is None else first
             last = t
         run = t >= READ_LATENCY + hold
-        ready = run and all(held[l] and (pos[l] + step_bits <= BEAT_BITS or held[l] == 2)
-                            for l in range(lanes))
+        ready = run and all(held[l] and (carry[l] or pos[l] + step_bits <= BEAT_BITS
+                                         or held[l] == 2) for l in range(lanes))
         pick = None
         for k in range(lanes if run else 0):
             l = (rr + k) % lanes
@@ -825,9 +827,15 @@ def unpack_load(lanes, lane_beats, round_beats, step_bits, steps, hold=0):
             last_step = t
             for l in range(lanes):
                 pos[l] += step_bits
-                if pos[l] >= BEAT_BITS:
+                if carry[l]:
+                    pos[l] -= BEAT_BITS
+                    carry[l] = False
+                elif pos[l] >= BEAT_BITS:
                     pos[l] -= BEAT_BITS
                     held[l] -= 1
+                elif pos[l] + step_bits > BEAT_BITS:
+                    held[l] -= 1
+                    carry[l] = True
         if released < issued:
             need = min((released + 1) * round_beats, lane_beats)
             if min(requested) >= need:
