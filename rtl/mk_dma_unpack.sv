@@ -449,7 +449,7 @@ module mk_dma_unpack
     end
   end
 
-  // Top chunk of the head beat, held while the lane is in carry
+  // Head beat's top chunk, loaded whenever out of carry so that its enable is a register
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < Lanes; l++) begin
       if (!carry_q[l]) begin
