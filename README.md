@@ -157,7 +157,7 @@ to 3 cycles of random delay.
 | worst setup slack of each unit on its own | ≥ 0 ps | against the registered-border budgets, on 73f80af: `mk_bu`, `mk_mulmod`, `mk_twg` and `mk_dma_unpack` meet; eight units miss by 0.5 to 140.3 ps on registered outputs whose port driver synthesis leaves to layout (their estimates meet); `mk_swr` (−1,292.5 ps), `mk_dma_rd` (−351.7 ps) and `mk_dma_issue` (−268.5 ps) miss on border logic (syn/README.rst, section "Builds from units built alone") | `make synth-units` |
 | units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | all 13 runs meet every check, nine units and the DMA's four sub-units, each on a commit whose RTL of that unit is the final RTL (table below); the whole engine and the DMA's own top were not laid out | `make pnr-unit-<unit>` |
 | units laid out again on the RTL of large jobs and of the border registers, 2,500 ps, every net routed, no DRC, no negative setup or hold at WC and BC, and proved equal | every changed unit | met by every unit on its RTL of that time, before the registered unit borders: `mk_swr`, `mk_bu`, `mk_twg`, `mk_spm`, `mk_mulmod` on f19a332, `mk_crr` and `mk_dma_wr` on c0cd792, `mk_seq`, `mk_jobq`, `mk_fstep` and `mk_dma_rd` on a47195c, `mk_agu`, `mk_dma_issue` and `mk_dma_unpack` on aa857c8 (syn/README.rst, sections "Units changed for large jobs" and "Units changed for the border registers") | `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
-| units laid out again on the hold budgets (unit outputs held 100 ps after the clock edge), 2,500 ps, every net routed, no DRC, no negative setup or hold at WC and BC, and proved equal | every unit | all 14 runs routed with no DRC, hold met at WC and BC, and proved equal, on the RTL of main (the job queue's on ab10276, the others' on 9f5000f); ten meet setup, and `mk_dma_issue` (−68.7 ps), `mk_dma_rd` (−359.2 ps), `mk_swr` (−1,282.5 ps, and −1,054.7 ps at BC) and `mk_twg` (−46.9 ps) miss setup at WC (table below, known issues) | `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
+| units laid out again on the hold budgets (unit outputs held 100 ps after the clock edge), 2,500 ps, every net routed, no DRC, no negative setup or hold at WC and BC, and proved equal | every unit | all 14 runs routed with no DRC, hold met at WC and BC, and proved equal, on the RTL of main (the job queue's on ab10276, the unpacker's on 836c0d6, the others' on 9f5000f); ten meet setup, and `mk_dma_issue` (−68.7 ps), `mk_dma_rd` (−359.2 ps), `mk_swr` (−1,282.5 ps, and −1,054.7 ps at BC) and `mk_twg` (−46.9 ps) miss setup at WC (table below, known issues) | `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
 | routed netlists equal to their RTL | every laid-out unit | all 14 layouts on the hold budgets proved equal; mk_twg by parts, because its flat proof had no answer: its synthesized netlist keeps four submodules, proved in six proofs of its modules with a cover check, and its routed netlist against that netlist (syn/README.rst, section Equivalence) | `make equiv-unit-<unit>` (`equiv-syn-unit-<unit>`, `equiv-route-unit-<unit>`) |
 | top-level test and reset from X on the synthesized layout build | pass | not run on the registered unit borders; passed on the netlist of `make synth BUILD_SEL=layout` of commit aa857c8, with the units kept apart (`gate-top`: 21 checks in 57 s on eight simulator threads; `gate-reset` passes); likewise on the flat netlist of 1e056b7 | `make gate-top`, `make gate-reset` |
 | line and branch coverage of rtl/ | 90 % / 90 % | 98.3 % (2,202 of 2,239) / 98.8 % (1,354 of 1,370), every unit at 90 % or more (lowest: the lines of `mk_twg`, 92.9 %, and the branches of the two FIFOs, 90.0 %), with the exclusions of dv/coverage/exclusions.txt, on the data of the `.ci/run` of commit b6075a8, whose RTL is that of main; 99.3 % / 99.2 % on 1e056b7 | `make coverage` |
@@ -190,7 +190,7 @@ layouts and each later round are in syn/README.rst.
 | mk_dma_rd | 2a0daa9 | 32,046 (96) | 25,711 | −359.2 / +192.0 | +78.5 / +24.1 | proved |
 | mk_dma_wr | 753fe54 | 50,298 (36) | 9,755 | +71.9 / +291.8 | +70.1 / +14.6 | proved |
 | mk_dma_issue | 753fe54 | 7,181 | 1,036 | −68.7 / +160.9 | +28.8 / +30.2 | proved |
-| mk_dma_unpack | 753fe54 | 125,944 | 16,916 | +132.3 / +322.7 | +40.9 / +33.8 | proved |
+| mk_dma_unpack | 836c0d6 | 133,183 | 17,835 | +126.9 / +315.5 | +70.3 / +29.8 | proved |
 
 ## Proofs
 
