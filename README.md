@@ -101,9 +101,9 @@ map from [sw/mk_ntt_regs.h](sw/mk_ntt_regs.h).
 
 Top-level tests that fail as known issues are listed with their reasons in
 dv/tests/known_failures.txt; the runner reports them and does not count them.
-At present the list holds no top-level test. It names one check of the
-DMA's unit test, which that test then reports as a known failure without
-failing (Known issues).
+A check of a unit testbench can be listed there too, as
+`TARGET:CHECK`, and that testbench then reports it as a known failure. At
+present the list is empty.
 
 CI runs `bash .ci/run`, which installs what it uses and then runs
 `make lint elab test coverage formal mutants`, with lint, elab and formal
@@ -309,15 +309,6 @@ What stands between main and release 1.1, which adds large jobs, is marked
 - Units synthesized alone against the new budgets miss by up to 140.3 ps
   where a registered output's port driver is left to layout. Their layout
   estimates, which count that buffer, meet, and their layouts meet.
-- One point operand of N = 65,536 points with 200-cycle reads misses the
-  90 % read bus target when it starts 8, 24, 40 or 56 bytes into its first
-  64-byte line: 88.5 % in beats per cycle and 88.3 % in operand bytes per bus
-  byte, against 97.6 % at 0, 16, 32 and 48 bytes (`make unit-dma`, RTL of
-  9f5000f). Counted from the first R beat instead of the first AR, the same
-  loads reach 90.4 to 90.5 %. Two point operands loaded together reach 94.8 %
-  at such offsets. `make unit-dma`, which `make test` and CI run, and `make
-  unit-dma-macros` fail on this check. The target is listed in
-  dv/tests/known_failures.txt.
 - The weighted round robin of the job queues is checked in simulation only:
   by its assertions, the job queue's unit test and the top-level tests
   `wrr_weights`, `wrr_sole` and `wrr_refill`. The job queue proofs cover
