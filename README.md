@@ -116,7 +116,7 @@ Only figures that a make target measured are listed. Release 1.0's
 sign-off runs were made on the RTL of commit 1e056b7, before large jobs were
 connected; the rows of large jobs and of the connected engine name their own
 commits. The cycle and bus figures of ordinary jobs are from a `.ci/run` on
-a clean clone of commit b6075a8, whose RTL is that of 9f5000f and of main:
+a clean clone of commit 28dee20, whose RTL is that of main:
 the performance tests up to N = 8,192 ran in the event simulator (`make
 perf-event`), and those at 16,384 to 65,536 under Verilator in `make test`.
 Before the registered unit borders (commit 3fb3489) they were 224, 1,777 and
@@ -144,11 +144,11 @@ to 3 cycles of random delay.
 | NTT + INTT phases, N = 256 / 4,096 | 256 / 1,824 | 228 / 1,784 | `make perf-event` |
 | NTT + INTT phases, N = 512 / 1,024 / 2,048 / 8,192 / 16,384 / 32,768, the last stage counted as one stage at its radix, 2·⌈m/4⌉·(N/16 + 48) | 480 / 672 / 1,056 / 4,480 / 8,576 / 16,768 | 409 / 608 / 1,000 / 4,396 / 8,496 / 16,696 | `make perf-event` |
 | the same against the formula read literally, 2·(m/4)·(N/16 + 48) | 360 / 560 / 968 / 3,640 / 7,504 / 15,720 | missed at every mixed-radix size, see known issues | `make perf-event` |
-| 786,432-bit INT_MUL, doorbell to completion record, 200-cycle reads | 43,225 cycles | 41,425 (41,391 on 1e056b7) | `make test` (perf_mul_65536) |
-| operand read bus use, one point operand, N = 65,536, 200-cycle reads | 90 % | missed with the operand 8, 24, 40 or 56 bytes into its first line: 88.5 % (88.3 % in operand bytes per bus byte, 90.4 to 90.5 % counted from the first R beat); 97.6 % at 0, 16, 32 and 48 bytes (97.4 % in operand bytes per bus byte off the line grid); RTL of 9f5000f, see known issues | `make unit-dma` |
-| operand read bus use, two point operands, N = 65,536, 200-cycle reads | 90 % | 94.8 %, A 8 and B 56 bytes into their lines in both tests | `make test` (perf_ntt_65536), `make unit-dma` |
-| operand read bus use, two integer operands, b = 24, N = 65,536 | none given | 86.3 %, A on the line grid and B 5 bytes into its line | `make unit-dma` |
-| result write bus use, N = 65,536 points | 90 % | 100.0 %, result 48 bytes into its line (perf_ntt_65536), and 100.0 % for a point store on the line grid with 100-cycle write responses (`make unit-dma`), RTL of 9f5000f | `make test` (perf_ntt_65536), `make unit-dma` |
+| 786,432-bit INT_MUL, doorbell to completion record, 200-cycle reads | 43,225 cycles | 41,379 (41,425 on 9f5000f, before the unpacker's carry register, and 41,391 on 1e056b7) | `make test` (perf_mul_65536) |
+| operand read bus use, one point operand, N = 65,536, 200-cycle reads | 90 % | 97.6 % at each point offset from 0 to 56 bytes into its first line (97.4 % in operand bytes per bus byte off the line grid); on 9f5000f, before the unpacker's carry register, 88.5 % at 8, 24, 40 and 56 bytes | `make unit-dma` |
+| operand read bus use, two point operands, N = 65,536, 200-cycle reads | 90 % | 97.8 %, A 8 and B 56 bytes into their lines in both tests (94.8 % on 9f5000f) | `make test` (perf_ntt_65536), `make unit-dma` |
+| operand read bus use, two integer operands, b = 24, N = 65,536 | none given | 87.3 %, A on the line grid and B 5 bytes into its line (86.3 % on 9f5000f) | `make unit-dma` |
+| result write bus use, N = 65,536 points | 90 % | 100.0 %, result 48 bytes into its line (perf_ntt_65536), and 100.0 % for a point store on the line grid with 100-cycle write responses (`make unit-dma`) | `make test` (perf_ntt_65536), `make unit-dma` |
 | large jobs at 2^18, default build, first read to last write response, 200-cycle reads | none given (the plan's estimate for the multiply: about 345,000 cycles) | `INT_MUL` of two 1,179,648-bit operands 351,097 (all-ones at b = 23: 351,294), `POLY_NEGACYCLIC` 335,520, `NTT_FWD` 212,255, `NTT_INV` 216,831, RTL of 9f5000f (on aa857c8, before the registered unit borders, 350,968, 351,165, 335,024, 212,158 and 216,727) | `make perf-large` |
 | worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +102.0 ps (layout estimate +20 ps), commit 1e056b7 | `make synth BUILD_SEL=default`, flat (now `make synth-flat`) |
 | worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +38.5 ps (layout estimate +7 ps), commit 1e056b7 | `make synth BUILD_SEL=layout`, flat (now `make synth-flat`) |
@@ -160,10 +160,10 @@ to 3 cycles of random delay.
 | units laid out again on the hold budgets (unit outputs held 100 ps after the clock edge), 2,500 ps, every net routed, no DRC, no negative setup or hold at WC and BC, and proved equal | every unit | all 14 runs routed with no DRC, hold met at WC and BC, and proved equal, on the RTL of main (the job queue's on ab10276, the unpacker's on 836c0d6, the others' on 9f5000f); ten meet setup, and `mk_dma_issue` (−68.7 ps), `mk_dma_rd` (−359.2 ps), `mk_swr` (−1,282.5 ps, and −1,054.7 ps at BC) and `mk_twg` (−46.9 ps) miss setup at WC (table below, known issues) | `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
 | routed netlists equal to their RTL | every laid-out unit | all 14 layouts on the hold budgets proved equal; mk_twg by parts, because its flat proof had no answer: its synthesized netlist keeps four submodules, proved in six proofs of its modules with a cover check, and its routed netlist against that netlist (syn/README.rst, section Equivalence) | `make equiv-unit-<unit>` (`equiv-syn-unit-<unit>`, `equiv-route-unit-<unit>`) |
 | top-level test and reset from X on the synthesized layout build | pass | not run on the registered unit borders; passed on the netlist of `make synth BUILD_SEL=layout` of commit aa857c8, with the units kept apart (`gate-top`: 21 checks in 57 s on eight simulator threads; `gate-reset` passes); likewise on the flat netlist of 1e056b7 | `make gate-top`, `make gate-reset` |
-| line and branch coverage of rtl/ | 90 % / 90 % | 98.3 % (2,202 of 2,239) / 98.8 % (1,354 of 1,370), every unit at 90 % or more (lowest: the lines of `mk_twg`, 92.9 %, and the branches of the two FIFOs, 90.0 %), with the exclusions of dv/coverage/exclusions.txt, on the data of the `.ci/run` of commit b6075a8, whose RTL is that of main; 99.3 % / 99.2 % on 1e056b7 | `make coverage` |
+| line and branch coverage of rtl/ | 90 % / 90 % | 98.4 % (2,209 of 2,246) / 98.8 % (1,358 of 1,374), every unit at 90 % or more (lowest: the lines of `mk_twg`, 92.9 %, and the branches of the two FIFOs, 90.0 %), with the exclusions of dv/coverage/exclusions.txt, on the data of the `.ci/run` of commit 28dee20, whose RTL is that of main; 99.3 % / 99.2 % on 1e056b7 | `make coverage` |
 | cover points of the test plan | all hit | 183 of 183 hit on the same data, among them every large job type at both sizes; 166 of 166 on 1e056b7 | `make coverage` |
-| mutation table, 45 rows | every survivor killed, proved or waived (two waivers at most) | run whole in a `.ci/run` on a clean clone of dc48196 (RTL and table of main), eight rows at once, in 752 s: 35 killed, 8 survivors proved equivalent (18, 23, 24, 25, 32, 39, 46, 58), 2 waived (17, 55) (dv/mutants/README.rst) | `make mutants` |
-| CI, `bash .ci/run` on a clean clone with an empty HOME | half an hour aimed at | passed in 2,003 s on commit dc48196, whose RTL, tests and tables are those of main (test 1,246 s, formal 23 of 23 in 1,084 s beside it, mutants 752 s), with the long test lists running beside it; on b6075a8 the same RTL failed only its mutation run (rows 18, 55 and 58, since settled) | `.ci/run` |
+| mutation table, 45 rows | every survivor killed, proved or waived (two waivers at most) | run whole in a `.ci/run` on a clean clone of 28dee20 (RTL and table of main), eight rows at once, in 813 s: 35 killed, 8 survivors proved equivalent (18, 23, 24, 25, 32, 39, 46, 58), 2 waived (17, 55); rows 23, 25 and 58, whose units changed, were proved again on the new RTL (dv/mutants/README.rst) | `make mutants` |
+| CI, `bash .ci/run` on a clean clone with an empty HOME | half an hour aimed at | passed in 1,883 s on commit 28dee20, whose RTL, tests and tables are those of main (test 1,064 s, formal 23 of 23 in 945 s beside it, mutants 813 s), with the long test lists running beside it | `.ci/run` |
 
 Layout of each unit of the layout build on the hold budgets (`make
 pnr-unit-<unit>`, then `make equiv-unit-<unit>`), at 2,500 ps at the WC and
@@ -360,10 +360,10 @@ What stands between main and release 1.1, which adds large jobs, is marked
   and bit flips by counting operand read beats, which assumes that scratch
   reads use the operand read ID and that each pass reads each line about
   once.
-- CI took 2,003 s in a run of `.ci/run` on a clean clone of commit dc48196,
+- CI took 1,883 s in a run of `.ci/run` on a clean clone of commit 28dee20,
   with other simulations beside it, past the half hour it aims at and under
-  the hour. The top-level tests (1,246 s) and the mutation run after them
-  (752 s) set its length; the proofs (1,084 s) run beside the tests.
+  the hour. The top-level tests (1,064 s) and the mutation run after them
+  (813 s) set its length; the proofs (945 s) run beside the tests.
 - The deep proof `agu_n64_full` (the address generator at N = 64 with a
   read bitmap and the backlog bound of 4, by PDR, unbounded, with a limit of
   3,600 s) has no answer, so `make formal-deep` fails on it. It timed out at
