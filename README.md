@@ -149,7 +149,7 @@ to 3 cycles of random delay.
 | operand read bus use, two point operands, N = 65,536, 200-cycle reads | 90 % | 97.8 %, A 8 and B 56 bytes into their lines in both tests (94.8 % on 9f5000f) | `make test` (perf_ntt_65536), `make unit-dma` |
 | operand read bus use, two integer operands, b = 24, N = 65,536 | none given | 87.3 %, A on the line grid and B 5 bytes into its line (86.3 % on 9f5000f) | `make unit-dma` |
 | result write bus use, N = 65,536 points | 90 % | 100.0 %, result 48 bytes into its line (perf_ntt_65536), and 100.0 % for a point store on the line grid with 100-cycle write responses (`make unit-dma`) | `make test` (perf_ntt_65536), `make unit-dma` |
-| large jobs at 2^18, default build, first read to last write response, 200-cycle reads | none given (the plan's estimate for the multiply: about 345,000 cycles) | `INT_MUL` of two 1,179,648-bit operands 351,097 (all-ones at b = 23: 351,294), `POLY_NEGACYCLIC` 335,520, `NTT_FWD` 212,255, `NTT_INV` 216,831, RTL of 9f5000f (on aa857c8, before the registered unit borders, 350,968, 351,165, 335,024, 212,158 and 216,727) | `make perf-large` |
+| large jobs at 2^18, default build, first read to last write response, 200-cycle reads | none given (the plan's estimate for the multiply: about 345,000 cycles) | `INT_MUL` of two 1,179,648-bit operands 351,097 (all-ones at b = 23: 351,294), `POLY_NEGACYCLIC` 332,107, `NTT_FWD` 212,255, `NTT_INV` 216,831, RTL of 28dee20 (on 9f5000f, before the unpacker's carry register, the same but `POLY_NEGACYCLIC` 335,520; on aa857c8, before the registered unit borders, 350,968, 351,165, 335,024, 212,158 and 216,727) | `make perf-large` |
 | worst setup slack, whole default build, ASAP7 slow corner, 2,500 ps | ≥ 0 ps | +102.0 ps (layout estimate +20 ps), commit 1e056b7 | `make synth BUILD_SEL=default`, flat (now `make synth-flat`) |
 | worst setup slack, whole layout build (N ≤ 4,096) | ≥ 0 ps | +38.5 ps (layout estimate +7 ps), commit 1e056b7 | `make synth BUILD_SEL=layout`, flat (now `make synth-flat`) |
 | worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | one-datapath +62.2 ps (layout estimate +9 ps), no-carry +143.6 ps (layout estimate +6 ps), commit 1e056b7 | `make synth BUILD_SEL=dp1`, `nocarry`, flat (now `make synth-flat`) |
@@ -332,11 +332,11 @@ What stands between main and release 1.1, which adds large jobs, is marked
 - (1.1) An `INT_MUL` of two 1,179,648-bit operands at 2^18 takes 351,097
   cycles from its first read to its last write response in the default build
   (351,294 with all-ones operands at b = 23, `make perf-large`, RTL of
-  9f5000f), 1.5 % above the schedule model's 345,899 and 1.8 % above the
+  28dee20), 1.5 % above the schedule model's 345,899 and 1.8 % above the
   plan's estimate of about 345,000. A chunk step waits until the step before
   it has retired, where the model lets a pass start while the previous one
   drains. `NTT_FWD`, `NTT_INV` and `POLY_NEGACYCLIC` at 2^18 take 212,255,
-  216,831 and 335,520 cycles against the model's 211,284, 209,366 and
+  216,831 and 332,107 cycles against the model's 211,284, 209,366 and
   323,067.
 - The sequencer's split into `mk_seq` and `mk_seq_table` (commit b18ceea)
   is carried by the tests: its eqy proof against the sequencer before it
