@@ -255,16 +255,18 @@ no bank FIFO is written when full, which the backlog proofs show.
 What stands between main and release 1.1, which adds large jobs, is marked
 (1.1).
 
-- (1.1) Large jobs run on the RTL with registered unit borders (commit
-  9f5000f), but the closure runs of release 1.1 are not complete on it.
-  Every job type passes at both large sizes on the layout build
-  (dv/tests/fstep_tests.txt, in `make test` in the event simulator and under
-  Verilator) and at 2^18 on the default build (`make perf-large`). In the
-  event simulator `random_long.txt` (with the abort and reset sweeps)
-  passed 141 of 141, `edge_long.txt` 19 of 19 and `large_long.txt` 4 of 4
-  on each of the default, one-datapath and no-carry builds. On this RTL we
-  have not run `make formal-deep`, `make synth-flat`, `make gate-top` or
-  `make gate-reset`.
+- (1.1) Large jobs run on the RTL with registered unit borders, but the
+  closure runs of release 1.1 are not complete on it. Every job type passes
+  at both large sizes on the layout build (dv/tests/fstep_tests.txt, in
+  `make test` in the event simulator and under Verilator) and at 2^18 on the
+  default build (`make perf-large`, on 28dee20). In the event simulator
+  `random_long.txt` (with the abort and reset sweeps) passed 141 of 141 and
+  `edge_long.txt` 19 of 19 on each of the default, one-datapath and no-carry
+  builds on 28dee20, whose RTL is that of main. `large_long.txt` passed 4 of
+  4 on each build on 9f5000f, before the job queue's grant fix and the
+  unpacker's carry register, and was not run since. On the RTL of main we
+  have not run `make formal-deep` (beyond `jobq_bmc24`), `make synth`, `make
+  synth-flat`, `make gate-top` or `make gate-reset`.
 - (1.1) The four builds do not meet 2,500 ps with the registered unit
   borders, in the first set of runs on their final RTL (9f5000f, with the
   exception list of 73f80af). With ideal clocks the one-datapath build
@@ -419,14 +421,14 @@ What stands between main and release 1.1, which adds large jobs, is marked
   of the mix, 3 to 32 of the chained mix, 1 to 12 of the stress mix,
   `abort_compute`, the abort and reset sweeps and the full register map,
   ring and round robin tests) runs outside CI in the event simulator only,
-  so it adds no coverage. On the RTL of main (9f5000f) `make random-long`,
+  so it adds no coverage. On the RTL of main (28dee20) `make random-long`,
   `make random-long-dp1` and `make random-long-nocarry` each passed 141 of
   141. `random_47`, which once took 2,753 s of wall time on the
   one-datapath build (cause not found, the test passed and its cycle
   watchdog did not fire), has not been slow since.
 - The arithmetic edge tests at every N (`make edge-long`, `make
   edge-long-dp1`, `make edge-long-nocarry`, outside CI) passed 19 of 19 on
-  each build on the RTL of main (9f5000f).
+  each build on the RTL of main (28dee20).
 - The mixed-radix cycle figure read literally, 2·log16 N·(N/16 + 48) with
   log16 N = m/4, is missed at every mixed-radix size. At N = 8,192, 16,384
   and 32,768 it is below the time needed to stream N points through
