@@ -260,11 +260,10 @@ What stands between main and release 1.1, which adds large jobs, is marked
   at both large sizes on the layout build (dv/tests/fstep_tests.txt, in
   `make test` in the event simulator and under Verilator) and at 2^18 on the
   default build (`make perf-large`, on 28dee20). In the event simulator
-  `random_long.txt` (with the abort and reset sweeps) passed 141 of 141 and
-  `edge_long.txt` 19 of 19 on each of the default, one-datapath and no-carry
-  builds on 28dee20, whose RTL is that of main. `large_long.txt` passed 4 of
-  4 on each build on 9f5000f, before the job queue's grant fix and the
-  unpacker's carry register, and was not run since. On the RTL of main we
+  `random_long.txt` (with the abort and reset sweeps) passed 141 of 141,
+  `edge_long.txt` 19 of 19 and `large_long.txt` 4 of 4 on each of the
+  default, one-datapath and no-carry builds on 28dee20, whose RTL is that of
+  main. On the RTL of main we
   have not run `make formal-deep` (beyond `jobq_bmc24`), `make synth`, `make
   synth-flat`, `make gate-top` or `make gate-reset`.
 - (1.1) The four builds do not meet 2,500 ps with the registered unit
