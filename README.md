@@ -267,7 +267,7 @@ What stands between main and release 1.1, which adds large jobs, is marked
   have not run `make formal-deep` (beyond `jobq_bmc24`), `make synth`, `make
   synth-flat`, `make gate-top` or `make gate-reset`.
 - (1.1) The four builds do not meet 2,500 ps with the registered unit
-  borders, in the first set of runs on their final RTL (9f5000f, with the
+  borders, in the first set of runs on the RTL of 9f5000f (with the
   exception list of 73f80af). With ideal clocks the one-datapath build
   meets by +4.2 ps, and the layout, no-carry and default builds miss by
   −4.6, −19.7 and −154.1 ps inside the sequencer (`u_table.head_q` to
@@ -286,11 +286,11 @@ What stands between main and release 1.1, which adds large jobs, is marked
 - (1.1) Not every border group leaves a register yet. Four still leave
   logic: the switcher's write port into the route, whose pick among the bank
   heads depends in the cycle on `flush_i`, `rd_valid_i` and `rd_bank_i`
-  (−1,292.5 ps in its own run, −1,279.3 ps at WC in its layout); the load
+  (−1,292.5 ps in its own run, −1,282.5 ps at WC in its layout); the load
   control's `chunk_open_o`, `plan_rounds_o`, `plan_spread_o` and
-  `burst_addr_o` (−268.5 ps alone, −73.0 ps at WC in its layout); the read
+  `burst_addr_o` (−268.5 ps alone, −68.7 ps at WC in its layout); the read
   path's `gather_data_o`, the gather RAM's output through the slot select
-  (−351.7 ps alone, −332.3 ps at WC in its layout); and carry resolution's
+  (−351.7 ps alone, −359.2 ps at WC in its layout); and carry resolution's
   `out_valid_o` with the write path's `res_ready_o`. The sequencer's store
   command, valid and runs leave one cell after their registers, and the
   route's selects and the engine's store and datapath-1 selects are
