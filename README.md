@@ -155,7 +155,7 @@ to 3 cycles of random delay.
 | worst setup slack, one-datapath and no-carry builds | ≥ 0 ps | one-datapath +62.2 ps (layout estimate +9 ps), no-carry +143.6 ps (layout estimate +6 ps), commit 1e056b7 | `make synth BUILD_SEL=dp1`, `nocarry`, flat (now `make synth-flat`) |
 | worst setup slack, whole builds with the registered unit borders, units kept apart | ≥ 0 ps in every build on one commit | missed: on the RTL of 9f5000f with the exception list of 73f80af (main's constraints), layout −4.6 ps, default −154.1 ps, one-datapath +4.2 ps, no-carry −19.7 ps with ideal clocks, each miss inside the sequencer and none between units; by the layout estimate −132.2 to −155.1 ps on two exceptions (store select, store command). The layout build met by +97.0 ps with the exception list of 9f5000f. See known issues | `make synth BUILD_SEL=<build>` |
 | worst setup slack of each unit on its own | ≥ 0 ps | against the registered-border budgets, on 73f80af: `mk_bu`, `mk_mulmod`, `mk_twg` and `mk_dma_unpack` meet; eight units miss by 0.5 to 140.3 ps on registered outputs whose port driver synthesis leaves to layout (their estimates meet); `mk_swr` (−1,292.5 ps), `mk_dma_rd` (−351.7 ps) and `mk_dma_issue` (−268.5 ps) miss on border logic (syn/README.rst, section "Builds from units built alone") | `make synth-units` |
-| units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | all 13 runs meet every check, nine units and the DMA's four sub-units, each on a commit whose RTL of that unit is the final RTL (table below); the whole engine and the DMA's own top were not laid out | `make pnr-unit-<unit>` |
+| units of the layout build laid out at 2,500 ps: every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | all 13 runs of release 1.0 meet every check, nine units and the DMA's four sub-units, each on a commit whose RTL of that unit is that of 1e056b7 (syn/README.rst, section Unit results); the whole engine and the DMA's own top were not laid out | `make pnr-unit-<unit>` |
 | units laid out again on the RTL of large jobs and of the border registers, 2,500 ps, every net routed, no DRC, no negative setup or hold at WC and BC, and proved equal | every changed unit | met by every unit on its RTL of that time, before the registered unit borders: `mk_swr`, `mk_bu`, `mk_twg`, `mk_spm`, `mk_mulmod` on f19a332, `mk_crr` and `mk_dma_wr` on c0cd792, `mk_seq`, `mk_jobq`, `mk_fstep` and `mk_dma_rd` on a47195c, `mk_agu`, `mk_dma_issue` and `mk_dma_unpack` on aa857c8 (syn/README.rst, sections "Units changed for large jobs" and "Units changed for the border registers") | `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
 | units laid out again on the hold budgets (unit outputs held 100 ps after the clock edge), 2,500 ps, every net routed, no DRC, no negative setup or hold at WC and BC, and proved equal | every unit | all 14 runs routed with no DRC, hold met at WC and BC, and proved equal, on the RTL of main (the job queue's on ab10276, the unpacker's on 836c0d6, the others' on 9f5000f); ten meet setup, and `mk_dma_issue` (−68.7 ps), `mk_dma_rd` (−359.2 ps), `mk_swr` (−1,282.5 ps, and −1,054.7 ps at BC) and `mk_twg` (−46.9 ps) miss setup at WC (table below, known issues) | `make pnr-unit-<unit>`, `make equiv-unit-<unit>` |
 | routed netlists equal to their RTL | every laid-out unit | all 14 layouts on the hold budgets proved equal; mk_twg by parts, because its flat proof had no answer: its synthesized netlist keeps four submodules, proved in six proofs of its modules with a cover check, and its routed netlist against that netlist (syn/README.rst, section Equivalence) | `make equiv-unit-<unit>` (`equiv-syn-unit-<unit>`, `equiv-route-unit-<unit>`) |
@@ -399,12 +399,12 @@ What stands between main and release 1.1, which adds large jobs, is marked
   which the table does not show.
 - The builds' margins in synthesis move from one small change to the next,
   each time on another path: the default build had +99.8 ps on 207ef25,
-  +29.2 ps on fc8bc5e, +116.5 ps on aa943bc and +102.0 ps on the final RTL,
+  +29.2 ps on fc8bc5e, +116.5 ps on aa943bc and +102.0 ps on 1e056b7,
   and the one-datapath build missed by 10.8 ps after the job queue's ENABLE
   fix until the transform control's end of job was taken off the pass
   registers' room (syn/README.rst, section Builds). The layout estimates of
-  the final RTL are +6 to +20 ps, so the whole engine has little margin
-  once wires and clock tree are in. Those were flat runs. With the units
+  the runs on 1e056b7 are +6 to +20 ps, so the whole engine has little
+  margin once wires and clock tree are in. Those were flat runs. With the units
   kept apart the figures now follow the RTL alone (the (1.1) item on the
   four builds).
 - `mk_twg` is synthesized for layout with `mk_twg_base`, `mk_twg_shift`,
