@@ -351,6 +351,7 @@ module mk_dma_issue
   logic [IssuedWidth-1:0] out_issued_q;
   logic [BeatCountWidth-1:0] out_left_q;
   logic out_lane_end_q, out_round_end_q, out_page_end_q, out_jump_q;
+  logic [SlotAddrWidth-1:0] out_addr_q;
   logic burst_fire;
   logic round_reset;
   logic round_end;
@@ -447,11 +448,14 @@ module mk_dma_issue
       out_round_end_q <= lane_end && last_lane;
       out_page_end_q <= (PagePosWidth'(len) == to_page_end);
       out_jump_q <= layout_q.linear && (RoundPosWidth'(len) == to_round_end);
+      out_addr_q <= narrow ? {issue_lane_q[LaneIdxWidth-2:0], lane_issued[IssuedWidth-1:0]}
+                           : {issue_lane_q, lane_issued[PointIssuedWidth-1:0]};
     end
   end
 
   // Output stage. The burst valid is a copy of the state, output and stop flags taken from their
-  // next values, so it leaves a register on the same cycle as the decode it replaces.
+  // next values, so it leaves a register on the same cycle as the decode it replaces. The slot
+  // address is packed by the narrow flag in the select stage for the same reason.
   logic burst_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -463,12 +467,11 @@ module mk_dma_issue
   end
 
   assign burst_valid_o = burst_valid_q;
-  assign burst_last_o = out_round_end_q;
-  assign burst_beat_o = out_beat_q;
-  assign burst_len_o = out_len_q;
-  assign burst_lane_o = out_lane_q;
-  assign burst_addr_o = narrow ? {out_lane_q[LaneIdxWidth-2:0], out_issued_q[IssuedWidth-1:0]}
-                               : {out_lane_q, out_issued_q[PointIssuedWidth-1:0]};
+  assign burst_last_o  = out_round_end_q;
+  assign burst_beat_o  = out_beat_q;
+  assign burst_len_o   = out_len_q;
+  assign burst_lane_o  = out_lane_q;
+  assign burst_addr_o  = out_addr_q;
 
   // Lane updates: bursts never cross 4 KiB, so the page number only steps at a page's end. A
   // linear lane that ends its round jumps to its part of the next round, 256 beats past the
@@ -490,19 +493,33 @@ module mk_dma_issue
       {out_beat_q[BeatAddrWidth-1:PageBeatWidth],
        out_beat_q[PageBeatWidth-1:0] + PageBeatWidth'(out_len_q)};
 
+  // Round count of the longest lane, kept beside the longest lane's beat count so that the
+  // unpacker and the chunk order take it from a register
+  function automatic logic [RoundCountWidth-1:0] round_count(input logic [BeatCountWidth-1:0] beats,
+                                                             input logic is_narrow);
+    return is_narrow ?
+        RoundCountWidth'((beats + BeatCountWidth'(IntRoundBeats - 1)) >> IssuedWidth) :
+        RoundCountWidth'((beats + BeatCountWidth'(PointRoundBeats - 1)) >> PointIssuedWidth);
+  endfunction
+
+  logic [RoundCountWidth-1:0] rounds_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       max_fetch_q <= '0;
+      rounds_q <= '0;
       remaining_q <= '0;
       issued_q <= '0;
     end else begin
       if (accept) begin
         max_fetch_q <= '0;
+        rounds_q <= '0;
         remaining_q <= '0;
         issued_q <= '0;
       end else if (plan_b_valid_q) begin
         if (plan_b_fetch > max_fetch_q) begin
           max_fetch_q <= plan_b_fetch;
+          rounds_q <= round_count(plan_b_fetch, narrow);
         end
         remaining_q <= remaining_q + TotalWidth'(plan_b_fetch);
       end else if (burst_fire) begin
@@ -640,23 +657,38 @@ module mk_dma_issue
   // Chunk order. A chunk or linear load stays open until its last round has been granted, and
   // the other channel's holds its requests meanwhile. Counting the grants rather than waiting
   // for the issue to end lets the next chunk take a slot while the last round is still sent.
-  logic chunk_q;
-  logic [RoundCountWidth-1:0] granted_q;
+  // The open flag is loaded from the next state, status and grant count, but from the round count
+  // as it stands. That count only moves during the plan walk, never in a cycle that leads to a
+  // round or issue state.
+  logic chunk_q, chunk_d;
+  logic [RoundCountWidth-1:0] granted_q, granted_d;
+  logic chunk_open_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chunk_q   <= 1'b0;
-      granted_q <= '0;
-    end else if (accept) begin
-      chunk_q   <= (load_plan_i.chunk.split_log != '0) || load_plan_i.linear;
-      granted_q <= '0;
+  always_comb begin
+    chunk_d   = chunk_q;
+    granted_d = granted_q;
+    if (accept) begin
+      chunk_d   = (load_plan_i.chunk.split_log != '0) || load_plan_i.linear;
+      granted_d = '0;
     end else if (round_gnt_i) begin
-      granted_q <= granted_q + 1'b1;
+      granted_d = granted_q + 1'b1;
     end
   end
 
-  assign chunk_open_o = chunk_q && !stop && ((state_q == LoadPlan) ||
-      ((state_q == LoadRound || state_q == LoadIssue) && granted_q != plan_rounds_o));
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chunk_q <= 1'b0;
+      granted_q <= '0;
+      chunk_open_q <= 1'b0;
+    end else begin
+      chunk_q <= chunk_d;
+      granted_q <= granted_d;
+      chunk_open_q <= chunk_d && (status_d == StOk) && ((state_d == LoadPlan) ||
+          ((state_d == LoadRound || state_d == LoadIssue) && granted_d != rounds_q));
+    end
+  end
+
+  assign chunk_open_o = chunk_open_q;
 
   // Plan start and clear
   // The start is set in the cycle of the last lane's second stage, which is the cycle before the
@@ -673,6 +705,17 @@ module mk_dma_issue
     end
   end
 
+  // Chunk split for the unpacker, kept only for a wide integer load
+  logic [SplitLogWidth-1:0] spread_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spread_q <= '0;
+    end else if (accept) begin
+      spread_q <= (chunk_load && load_cmd_i.is_int) ? load_plan_i.chunk.split_log : '0;
+    end
+  end
+
   // Plan outputs
   assign plan_clear_o = plan_clear_q;
   assign plan_start_o = plan_start_q;
@@ -680,13 +723,12 @@ module mk_dma_issue
   assign plan_narrow_o = narrow;
   assign plan_linear_o = layout_q.linear;
   assign plan_datapath_o = layout_q.datapath;
-  assign plan_spread_o = (wide && cmd_q.is_int) ? layout_q.chunk.split_log : '0;
+  assign plan_spread_o = spread_q;
   assign plan_linear_beats_o = linear_beats_q;
   assign plan_linear_bytes_o = LinearByteWidth'(cmd_q.len);
   assign plan_digit_bits_o = cmd_q.digit_bits;
   assign plan_log_n_o = cmd_q.log_n;
-  assign plan_rounds_o = narrow ? RoundCountWidth'((max_fetch_q + BeatCountWidth'(31)) >> 5)
-                                : RoundCountWidth'((max_fetch_q + BeatCountWidth'(15)) >> 4);
+  assign plan_rounds_o = rounds_q;
   assign plan_offset_o = offset_q;
   assign plan_end_offset_o = end_offset_q;
   assign plan_fetch_o = fetch_q;
@@ -761,5 +803,38 @@ module mk_dma_issue
   `MK_ASSERT(NoValidWithAbort, !(load_valid_i && load_abort_i), clk_i, rst_ni)
   `MK_ASSERT_KNOWN(LoadValidKnown, load_valid_i, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(AbortKnown, load_abort_i, clk_i, rst_ni)
+
+`ifdef MK_ASSERT_ON
+  // Registered border outputs
+  // Each copy must equal the decode it replaced. The split holds from the first command on, and
+  // the slot address whenever a burst is offered.
+  logic taken_q;
+  logic [SplitLogWidth-1:0] spread_decode;
+  logic [RoundCountWidth-1:0] rounds_decode;
+  logic chunk_open_decode;
+  logic [SlotAddrWidth-1:0] burst_addr_decode;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= 1'b0;
+    end else if (accept) begin
+      taken_q <= 1'b1;
+    end
+  end
+
+  assign spread_decode = (wide && cmd_q.is_int) ? layout_q.chunk.split_log : '0;
+  assign rounds_decode = narrow ? RoundCountWidth'((max_fetch_q + BeatCountWidth'(31)) >> 5)
+                                : RoundCountWidth'((max_fetch_q + BeatCountWidth'(15)) >> 4);
+  assign chunk_open_decode = chunk_q && !stop && ((state_q == LoadPlan) ||
+      ((state_q == LoadRound || state_q == LoadIssue) && granted_q != rounds_decode));
+  assign burst_addr_decode = narrow ?
+      {out_lane_q[LaneIdxWidth-2:0], out_issued_q[IssuedWidth-1:0]} :
+      {out_lane_q, out_issued_q[PointIssuedWidth-1:0]};
+
+  `MK_ASSERT(SpreadIsDecode, taken_q |-> plan_spread_o == spread_decode, clk_i, rst_ni)
+  `MK_ASSERT(RoundsIsDecode, plan_rounds_o == rounds_decode, clk_i, rst_ni)
+  `MK_ASSERT(ChunkOpenIsDecode, chunk_open_o == chunk_open_decode, clk_i, rst_ni)
+  `MK_ASSERT(BurstAddrIsDecode, burst_valid_o |-> burst_addr_o == burst_addr_decode, clk_i, rst_ni)
+`endif
 
 endmodule
