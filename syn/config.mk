@@ -1,9 +1,10 @@
-# Layout settings for every unit run: the make target sets PNR_TOP,
-# PNR_NETLIST and PNR_MACROS and calls the flow with this file.
+# Layout settings for every unit run: the make target sets PNR_TOP (the RTL
+# module), PNR_NAME (the run's name), PNR_NETLIST and PNR_MACROS and calls the
+# flow with this file.
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(PNR_TOP)
-export DESIGN_NICKNAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(or $(PNR_NAME),$(PNR_TOP))
 
 SYN_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 export VERILOG_FILES = $(PNR_NETLIST)
