@@ -79,4 +79,25 @@ if {[file exists $drc_file]} {
   close $drc_fh
 }
 puts $fh "drc $drc"
+
+# Ports without an early or a late delay, as the timer's check lists them, one
+# indented line each (a message with no list counts once a line)
+set ports_file $::env(REPORTS_DIR)/6_port_delays.rpt
+check_setup -verbose -no_input_delay -no_output_delay > $ports_file
+set unconstrained missing
+if {[file exists $ports_file]} {
+  set listed 0
+  set other 0
+  set ports_fh [open $ports_file]
+  foreach line [split [read $ports_fh] "\n"] {
+    if {[regexp {^\s+\S} $line]} {
+      incr listed
+    } elseif {[string trim $line] ne ""} {
+      incr other
+    }
+  }
+  close $ports_fh
+  set unconstrained [expr {$listed > 0 ? $listed : $other}]
+}
+puts $fh "unconstrained_ports $unconstrained"
 close $fh
