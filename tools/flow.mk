@@ -246,13 +246,25 @@ synth-unit-%: | $(BUILD)
 # Layout of single units of the layout build: synthesis with its steps kept for
 # the equivalence checker, then the stock flow on the router with syn/config.mk.
 LAYPNR ?= laypnr
+comma := ,
+empty :=
+space := $(empty) $(empty)
 EQCHECK ?= eqcheck
 # The DMA is laid out as its sub-units: the read path with its slot RAMs, the
 # write path with the point packer, and one load control and one unpacker,
-# each of the two alike.
-PNR_UNITS ?= agu jobq seq mulmod spm crr swr bu twg dma_issue dma_unpack dma_rd dma_wr fstep
+# each of the two alike. The two address generators differ by Index, so the
+# second is a unit of its own (agu1), and the route of datapath 0 takes
+# NumDatapaths from the engine, whose default differs from its own.
+PNR_UNITS ?= agu agu1 jobq seq mulmod spm crr swr bu twg dma_issue dma_unpack dma_rd dma_wr fstep dp_route
 PNR_JOBS ?= $(JOBS)
 PNR_DIR = $(abspath $(BUILD))/pnr/mk_$*
+# RTL module of a unit not named mk_<unit>, and the parameters that the layout
+# build gives a unit beyond those of its file list, as NAME=VALUE words
+PNR_MODULE_agu1 := mk_agu
+PNR_PARAMS_agu1 := Index=1
+PNR_PARAMS_dp_route := NumDatapaths=2
+pnr_module = $(or $(PNR_MODULE_$(1)),mk_$(1))
+PNR_MODULE = $(call pnr_module,$*)
 # The flow up to its final report; PNR_TARGET=finish also merges the GDS
 PNR_TARGET ?= $(PNR_DIR)/logs/asap7/mk_$*/base/6_report.log
 # Units with RAMs take their wrappers on the PDK's macros, and these macros
@@ -265,8 +277,9 @@ PNR_MACROS_dma_wr := fakeregfile_32x46
 PNR_MACROS_dma_pack := fakeregfile_32x46
 PNR_MACRO_LIBS = $(foreach m,$(PNR_MACROS_$*),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 # Units without the MaxLogN parameter read the sources without the build's setting
-PNR_PLAIN_UNITS := mulmod bu crr swr twg dma_rd dma_wr dma_pack
-PNR_FILES = $(or $(PNR_FILES_$*),$(if $(filter $*,$(PNR_PLAIN_UNITS)),rtl/mk_engine,rtl/build_layout)$(if $(PNR_MACROS_$*),_macros).f)
+PNR_PLAIN_UNITS := mulmod bu crr swr twg dma_rd dma_wr dma_pack dp_route
+pnr_files = $(or $(PNR_FILES_$(1)),$(if $(filter $(1),$(PNR_PLAIN_UNITS)),rtl/mk_engine,rtl/build_layout)$(if $(PNR_MACROS_$(1)),_macros).f)
+PNR_FILES = $(call pnr_files,$*)
 # The step expander is in no build yet, so it reads its own list at the layout build's MaxLogN
 PNR_FILES_fstep := syn/mk_fstep_layout.f
 # Units synthesized with these modules kept apart, each built once with the
@@ -274,20 +287,48 @@ PNR_FILES_fstep := syn/mk_fstep_layout.f
 SYN_KEEP_twg := mk_twg_base mk_twg_shift mk_twg_queue mk_twg_load
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(PNR_DIR) OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_JOBS) \
-  PNR_TOP=mk_$* PNR_NETLIST=$(PNR_DIR)/syn/mk_$*.v PNR_MACROS='$(PNR_MACROS_$*)'
+  PNR_TOP=$(PNR_MODULE) PNR_NAME=mk_$* PNR_NETLIST=$(PNR_DIR)/syn/$(PNR_MODULE).v PNR_MACROS='$(PNR_MACROS_$*)'
 
-.PHONY: pnr pnr-summary
-pnr: $(addprefix pnr-unit-,$(PNR_UNITS))
-	@bash tools/pnr_summary.sh $(addprefix $(abspath $(BUILD))/pnr/mk_,$(PNR_UNITS))
+# Every unit in turn, one at a time for memory, on past a unit that fails, and
+# then the summary of all. A unit fails on a failed or timed-out flow, and the
+# summary on a missing report or a missed check. PNR_UNIT_TIMEOUT_S bounds
+# each unit's synthesis and flow together, against a hung run.
+PNR_UNIT_TIMEOUT_S ?= 14400
+PNR_CHECK_DIR = $(abspath $(BUILD))/pnr/units
+
+.PHONY: pnr pnr-summary pnr-check-units
+pnr: | $(BUILD)
+	@failed=; \
+	$(MAKE) --no-print-directory pnr-check-units || failed="$$failed unit-list"; \
+	for unit in $(PNR_UNITS); do \
+	  start=$$(date +%s); \
+	  timeout $(PNR_UNIT_TIMEOUT_S) $(MAKE) --no-print-directory pnr-unit-$$unit; status=$$?; \
+	  echo "mk_$$unit: exit $$status after $$(( $$(date +%s) - start )) s"; \
+	  if [ $$status -eq 124 ]; then echo "mk_$$unit: timed out after $(PNR_UNIT_TIMEOUT_S) s"; fi; \
+	  if [ $$status -ne 0 ]; then failed="$$failed mk_$$unit"; fi; \
+	done; \
+	bash tools/pnr_summary.sh $(addprefix $(abspath $(BUILD))/pnr/mk_,$(PNR_UNITS)) || failed="$$failed summary"; \
+	if [ -n "$$failed" ]; then echo "make pnr failed:$$failed"; exit 1; fi
 
 pnr-summary:
 	@bash tools/pnr_summary.sh $(addprefix $(abspath $(BUILD))/pnr/mk_,$(PNR_UNITS))
+
+# The units of PNR_UNITS against the unit runs of the layout build, each
+# module with the parameters that the build gives it
+pnr-check-units: | $(BUILD)
+	rm -rf $(PNR_CHECK_DIR) && mkdir -p $(PNR_CHECK_DIR)
+	$(GATESYN) ref --top mk_engine $(addprefix --blackbox ,$(SYN_BUILD_KEEP) mk_ram_sp mk_ram_2p) --boxes-by-parameters \
+	  --ignore-assertions -f rtl/build_layout.f -o $(PNR_CHECK_DIR)/ref.v \
+	  >$(PNR_CHECK_DIR)/ref.log 2>&1 || { tail -20 $(PNR_CHECK_DIR)/ref.log; exit 1; }
+	$(PYTHON) syn/unit_wrappers.py runs $(PNR_CHECK_DIR)/ref.v.boxes $(SYN_BUILD_KEEP) >$(PNR_CHECK_DIR)/layout.txt
+	$(PYTHON) syn/layout_units.py $(PNR_CHECK_DIR)/layout.txt --files rtl/build_layout.f \
+	  $(foreach unit,$(PNR_UNITS),--unit $(unit):$(call pnr_module,$(unit)):$(call pnr_files,$(unit)):$(subst $(space),$(comma),$(PNR_PARAMS_$(unit))))
 
 pnr-unit-%: | $(BUILD)
 	rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)/syn
 	$(SYN_TIME) -o $(PNR_DIR)/syn/time.txt env SYN_STAGES=$(PNR_DIR)/syn/stages SYN_MACRO_LIBS='$(PNR_MACRO_LIBS)' \
 	  SYN_KEEP='$(SYN_KEEP_$*)' \
-	  $(SYN_RUN) mk_$* $(PNR_DIR)/syn $(SYN_SDC) $(PNR_FILES) \
+	  $(SYN_RUN) $(PNR_MODULE) $(PNR_DIR)/syn $(SYN_SDC) $(PNR_FILES) $(PNR_PARAMS_$*) \
 	  >$(PNR_DIR)/syn/synth.log 2>&1 || { tail -20 $(PNR_DIR)/syn/synth.log; exit 1; }
 	$(SYN_TIME) -o $(PNR_DIR)/time.txt $(PNR_FLOW) $(PNR_TARGET) >$(PNR_DIR)/flow.log 2>&1 \
 	  || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
@@ -314,9 +355,6 @@ pnr-resume-%: | $(BUILD)
 EQ_BUDGET_S ?= 1800
 EQ_ROUTE_BUDGET_S ?= $(EQ_BUDGET_S)
 EQ_THREADS ?= $(JOBS)
-comma := ,
-empty :=
-space := $(empty) $(empty)
 EQ_DIR = $(abspath $(BUILD))/pnr/mk_$*/eq
 EQ_ROUTE_DIR = $(abspath $(BUILD))/pnr/mk_$*/eq_route
 EQ_LIBS = [$(subst $(space),$(comma)$(space),$(patsubst %,'%',$(SYN_LIBS) $(PNR_MACRO_LIBS)))]
@@ -333,13 +371,13 @@ equiv-unit-%:
 # The reference and the synthesized netlist
 equiv-syn-unit-%: | $(BUILD)
 	rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
-	cp $(PNR_DIR)/syn/mk_$*.v $(EQ_DIR)/in/net.v
+	cp $(PNR_DIR)/syn/$(PNR_MODULE).v $(EQ_DIR)/in/net.v
 	cp -r $(PNR_DIR)/syn/stages $(EQ_DIR)/in/stages
-	$(GATESYN) ref --top mk_$* $(addprefix --lib ,$(SYN_LIBS) $(PNR_MACRO_LIBS)) \
+	$(GATESYN) ref --top $(PNR_MODULE) $(addprefix -G ,$(PNR_PARAMS_$*)) $(addprefix --lib ,$(SYN_LIBS) $(PNR_MACRO_LIBS)) \
 	  --ignore-assertions --findings $(EQ_DIR)/in/findings.txt \
 	  -f $(PNR_FILES) -o $(EQ_DIR)/in/ref.v >$(EQ_DIR)/ref.log 2>&1 || { tail -20 $(EQ_DIR)/ref.log; exit 1; }
 	printf '%s\n' "input_paths:" "  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/net.v', 'in/ref.v.boxes']" \
-	  "verilog_design1_top: 'mk_$*'" "verilog_design2_top: 'mk_$*'" "liberty_files: $(EQ_LIBS)" \
+	  "verilog_design1_top: '$(PNR_MODULE)'" "verilog_design2_top: '$(PNR_MODULE)'" "liberty_files: $(EQ_LIBS)" \
 	  "mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['clk_i']" "hints: ['in/stages']" \
 	  "threads: $(EQ_THREADS)" "budget_wall_s: $(EQ_BUDGET_S)" "report_json: report.json" >$(EQ_DIR)/job.yaml
 	cd $(EQ_DIR) && $(EQ_RUN)
@@ -384,11 +422,11 @@ equiv-syn-unit-twg: equiv-parts-twg
 equiv-route-unit-%: | $(BUILD)
 	test -s $(EQ_DIR)/in/ref.v.boxes || { echo "no reference in $(EQ_DIR): run make equiv-syn-unit-$*"; exit 1; }
 	rm -rf $(EQ_ROUTE_DIR) && mkdir -p $(EQ_ROUTE_DIR)/in
-	cp $(PNR_DIR)/syn/mk_$*.v $(EQ_ROUTE_DIR)/in/syn.v
+	cp $(PNR_DIR)/syn/$(PNR_MODULE).v $(EQ_ROUTE_DIR)/in/syn.v
 	cp $(PNR_DIR)/results/asap7/mk_$*/base/6_final.v $(EQ_ROUTE_DIR)/in/net.v
 	cp $(EQ_DIR)/in/ref.v.boxes $(EQ_ROUTE_DIR)/in/boxes
 	printf '%s\n' "input_paths:" "  - ['in/syn.v', 'in/boxes']" "  - ['in/net.v', 'in/boxes']" \
-	  "verilog_design1_top: 'mk_$*'" "verilog_design2_top: 'mk_$*'" "liberty_files: $(EQ_LIBS)" \
+	  "verilog_design1_top: '$(PNR_MODULE)'" "verilog_design2_top: '$(PNR_MODULE)'" "liberty_files: $(EQ_LIBS)" \
 	  "mode: replace" "golden_x: free" "clock: ['clk_i']" \
 	  "threads: $(EQ_THREADS)" "budget_wall_s: $(EQ_ROUTE_BUDGET_S)" "report_json: report.json" >$(EQ_ROUTE_DIR)/job.yaml
 	cd $(EQ_ROUTE_DIR) && $(EQ_RUN)
