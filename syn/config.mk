@@ -31,6 +31,17 @@ export PLACE_DENSITY ?= 0.60
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 
+# The route of datapath 0 is mostly selects between its 21,927 ports and has
+# 2,102 um2 of cells. At 30 % its die offers 7,188 pin places on M4 and M5.
+# With those two layers alone its die needed 3 % and a side of 269 um, and
+# the select trees of the route copies that crossed it missed setup by
+# 4.5 ps at WC. Pins on M6 and M7 as well let it take 8 %.
+ifeq ($(PNR_TOP),mk_dp_route)
+export CORE_UTILIZATION = 8
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+endif
+
 # The margin keeps hold met at the fast corner after extraction
 export HOLD_SLACK_MARGIN ?= 20
 export SETUP_SLACK_MARGIN ?= 0
@@ -51,7 +62,13 @@ export SETUP_SLACK_MARGIN ?= 0
 # The DMA's read path reaches its registers after 570 ps on average at the
 # slow corner, down a tree among 96 macros. With the stock cap both repairs
 # stopped and left its input registers short of hold by 76 ps at WC.
-ifneq ($(filter $(PNR_TOP),mk_spm mk_dma_wr mk_dma_rd),)
+#
+# The route of datapath 0 registers 4,168 bits straight from its ports, and
+# its tree crosses the die that its pins need, reaching them after 264 to
+# 269 ps at the slow corner. With the stock cap the repair after the tree
+# stopped at 7,650 buffers with hold 159 ps short, and a layout on the larger
+# die with the stock repairs alone ended 180 ps short at WC and 72 ps at BC.
+ifneq ($(filter $(PNR_TOP),mk_spm mk_dma_wr mk_dma_rd mk_dp_route),)
 export HOLD_BUFFER_PERCENT = 100
 export HOLD_CTS_TCL = $(abspath $(SYN_DIR)hold_cts.tcl)
 export POST_GLOBAL_ROUTE_TCL = $(abspath $(SYN_DIR)hold_grt.tcl)
