@@ -292,7 +292,9 @@ PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.m
 # Every unit in turn, one at a time for memory, on past a unit that fails, and
 # then the summary of all. A unit fails on a failed or timed-out flow, and the
 # summary on a missing report or a missed check. PNR_UNIT_TIMEOUT_S bounds
-# each unit's synthesis and flow together, against a hung run.
+# each unit's synthesis and flow together, against a hung run. timeout puts
+# the unit's run in a process group of its own, which an interrupt at the
+# terminal does not reach, so the loop passes it on.
 PNR_UNIT_TIMEOUT_S ?= 14400
 PNR_CHECK_DIR = $(abspath $(BUILD))/pnr/units
 
@@ -302,7 +304,10 @@ pnr: | $(BUILD)
 	$(MAKE) --no-print-directory pnr-check-units || failed="$$failed unit-list"; \
 	for unit in $(PNR_UNITS); do \
 	  start=$$(date +%s); \
-	  timeout $(PNR_UNIT_TIMEOUT_S) $(MAKE) --no-print-directory pnr-unit-$$unit; status=$$?; \
+	  timeout $(PNR_UNIT_TIMEOUT_S) $(MAKE) --no-print-directory pnr-unit-$$unit & run=$$!; \
+	  trap 'kill -TERM $$run 2>/dev/null; wait $$run; exit 130' INT TERM; \
+	  wait $$run; status=$$?; \
+	  trap - INT TERM; \
 	  echo "mk_$$unit: exit $$status after $$(( $$(date +%s) - start )) s"; \
 	  if [ $$status -eq 124 ]; then echo "mk_$$unit: timed out after $(PNR_UNIT_TIMEOUT_S) s"; fi; \
 	  if [ $$status -ne 0 ]; then failed="$$failed mk_$$unit"; fi; \
