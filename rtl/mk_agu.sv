@@ -74,9 +74,9 @@ module mk_agu
 );
 
   localparam int unsigned CountWidth = LocWidth + 1;
-  localparam int unsigned TagStages = SpmReadLatency + BuStages + MulModStages;
-  localparam int unsigned LoadTap = SpmReadLatency;
-  localparam int unsigned PopStages = SpmReadLatency + BuStages;
+  localparam int unsigned TagStages = SpmStageReadLatency + BuStages + MulModStages;
+  localparam int unsigned LoadTap = SpmStageReadLatency;
+  localparam int unsigned PopStages = SpmStageReadLatency + BuStages;
   localparam int unsigned AbortDrainCycles = 32;
   localparam int unsigned DrainWidth = $clog2(AbortDrainCycles + 1);
   localparam logic Leader = (Index == 0);

@@ -327,7 +327,7 @@ module mk_dp_route
   // multipliers and on to the switcher. Where two paths meet, the tags must
   // name the same word: the butterfly word and its partner or side word, the
   // product and the generator's tag, and the word and its factor pop.
-  localparam int unsigned ReadToMultiplier = SpmReadLatency + BuStages + 1;
+  localparam int unsigned ReadToMultiplier = SpmStageReadLatency + BuStages + 1;
 
   typedef struct packed {
     logic     valid;

@@ -41,8 +41,11 @@ package mk_pkg;
   // k of a twiddle request, one radix-16 digit of the loc
   localparam int unsigned TwDigitWidth = 4;
 
-  // Pipeline depths that neighbouring units rely on
+  // Pipeline depths that neighbouring units rely on. A stage read takes one
+  // cycle more than a store read, so that it meets the switcher's registered
+  // write at the banks.
   localparam int unsigned SpmReadLatency = 3;
+  localparam int unsigned SpmStageReadLatency = 4;
   localparam int unsigned BuStages = 8;
   localparam int unsigned MulModStages = 7;
 

@@ -3,10 +3,13 @@
 `include "mk_assert.svh"
 
 // Every point is stored as a Hsiao (72,64) code word. Every input is
-// registered first, so a bank is accessed one cycle after its port and all
-// accesses keep their order. Reads take three cycles: the port register, the
-// RAM, and decode with correction into the output register. Stage and store
-// reads share one pipeline, since they are never valid together.
+// registered first, so a bank is accessed one cycle after its port. Stage
+// reads wait one cycle more, because the switcher picks each write against
+// the stage read of the cycle it is issued in and then registers it, so both
+// reach the banks together. Store reads take three cycles (the port register,
+// the RAM, and decode with correction into the output register) and stage
+// reads four. The two share one pipeline after the stage read's extra
+// register, since they are never valid together there.
 module mk_spm
   import mk_pkg::*;
 #(
@@ -52,6 +55,8 @@ module mk_spm
   // short paths inside the block.
   logic                  rd_valid_q;
   spm_loc_t              rd_loc_q;
+  logic                  rd_align_valid_q;
+  spm_loc_t              rd_align_loc_q;
   logic                  st_valid_q;
   spm_loc_t              st_loc_q;
   logic                  wr_valid_q;
@@ -63,21 +68,26 @@ module mk_spm
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_valid_q <= 1'b0;
-      st_valid_q <= 1'b0;
-      wr_valid_q <= 1'b0;
-      ld_valid_q <= '0;
+      rd_valid_q       <= 1'b0;
+      rd_align_valid_q <= 1'b0;
+      st_valid_q       <= 1'b0;
+      wr_valid_q       <= 1'b0;
+      ld_valid_q       <= '0;
     end else begin
-      rd_valid_q <= rd_valid_i;
-      st_valid_q <= st_valid_i;
-      wr_valid_q <= wr_valid_i;
-      ld_valid_q <= ld_valid_i;
+      rd_valid_q       <= rd_valid_i;
+      rd_align_valid_q <= rd_valid_q;
+      st_valid_q       <= st_valid_i;
+      wr_valid_q       <= wr_valid_i;
+      ld_valid_q       <= ld_valid_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (rd_valid_i) begin
       rd_loc_q <= rd_loc_i;
+    end
+    if (rd_valid_q) begin
+      rd_align_loc_q <= rd_loc_q;
     end
     if (st_valid_i) begin
       st_loc_q <= st_loc_i;
@@ -100,7 +110,7 @@ module mk_spm
   logic [Banks-1:0] wr_hit;
 
   for (genvar b = 0; b < Banks; b++) begin : g_hit
-    assign rd_hit[b] = rd_valid_q && (rd_loc_q.bank == 1'(b));
+    assign rd_hit[b] = rd_align_valid_q && (rd_align_loc_q.bank == 1'(b));
     assign st_hit[b] = st_valid_q && (st_loc_q.bank == 1'(b));
     assign wr_hit[b] = wr_valid_q && (wr_loc_q.bank == 1'(b));
   end
@@ -119,7 +129,7 @@ module mk_spm
     assign we = wr_hit[b] || ld_valid_q[b];
 
     // At most one source is selected, so an AND-OR mux is enough
-    assign addr = ({BankAddrWidth{rd_hit[b]}} & bank_addr_t'(rd_loc_q.addr))
+    assign addr = ({BankAddrWidth{rd_hit[b]}} & bank_addr_t'(rd_align_loc_q.addr))
                 | ({BankAddrWidth{st_hit[b]}} & bank_addr_t'(st_loc_q.addr))
                 | ({BankAddrWidth{wr_hit[b]}} & bank_addr_t'(wr_loc_q.addr))
                 | ({BankAddrWidth{ld_valid_q[b]}} & bank_addr_t'(ld_addr_q[b]));
@@ -163,9 +173,9 @@ module mk_spm
       rd_out_valid_q <= 1'b0;
       st_out_valid_q <= 1'b0;
     end else begin
-      ram_valid_q    <= rd_valid_q || st_valid_q;
+      ram_valid_q    <= rd_align_valid_q || st_valid_q;
       ram_store_q    <= st_valid_q;
-      ram_bank_q     <= st_valid_q ? st_loc_q.bank : rd_loc_q.bank;
+      ram_bank_q     <= st_valid_q ? st_loc_q.bank : rd_align_loc_q.bank;
       rd_out_valid_q <= ram_valid_q && !ram_store_q;
       st_out_valid_q <= ram_valid_q && ram_store_q;
     end
@@ -231,10 +241,10 @@ module mk_spm
 
 `ifndef SYNTHESIS
   // Testbench backdoor
-  // The flip is immediate, while the banks take each access one cycle after
-  // the ports, so a testbench that models the word as the ports see it flips
-  // one cycle later. Generate blocks take only constant indices, so each bank
-  // is named here.
+  // The flip is immediate, while the banks take a write one cycle after its
+  // port and a stage read two, so a testbench that models the word as the
+  // ports see it flips one cycle later. Generate blocks take only constant
+  // indices, so each bank is named here.
   function automatic void flip_bit(input int bank, input int addr, input int lane,
                                    input int bit_idx);
     int unsigned position;
@@ -269,9 +279,11 @@ module mk_spm
                rst_ni)
   end
 
-  `MK_ASSERT(StageWriteOtherBank, rd_valid_i && wr_valid_i |-> rd_loc_i.bank != wr_loc_i.bank,
-             clk_i, rst_ni)
+  // A stage write is one cycle behind the stage read that it was picked against
+  `MK_ASSERT(StageWriteOtherBank,
+             rd_valid_i |=> !wr_valid_i || wr_loc_i.bank != $past(rd_loc_i.bank), clk_i, rst_ni)
   `MK_ASSERT(OneReadPort, !(rd_valid_i && st_valid_i), clk_i, rst_ni)
+  `MK_ASSERT(OneReadInPipeline, !(rd_align_valid_q && st_valid_q), clk_i, rst_ni)
 
   // Addresses inside the configured bank
   `MK_ASSERT(RdAddrInRange, rd_valid_i |-> addr_in_range(rd_loc_i.addr), clk_i, rst_ni)

@@ -10,11 +10,14 @@
 // across the rows, set by the mode and the drain counter, and the skew lets
 // it read one point from each RAM. Each output word then waits in the FIFO of
 // its destination bank, and every cycle the older head whose bank is not
-// being read is written. The backlog in the FIFOs grows only in a cycle in
-// which a stage read keeps the only waiting bank from being written, so
-// room_o tells the address generator to hold its reads while the backlog is
-// within RoomLead words of the depth. A packed transpose drains only the odd
-// rows of a group and packs them into half as many locations.
+// being read is popped into the write register, which drives the write port
+// in the next cycle. The scratchpad delays its stage reads by one more cycle
+// than the writes, so the two still meet at the banks as the pick saw them.
+// The backlog in the FIFOs grows only in a cycle in which a stage read keeps
+// the only waiting bank from being written, so room_o tells the address
+// generator to hold its reads while the backlog is within RoomLead words of
+// the depth. A packed transpose drains only the odd rows of a group and packs
+// them into half as many locations.
 module mk_swr
   import mk_pkg::*;
 #(
@@ -44,14 +47,15 @@ module mk_swr
   localparam int unsigned Banks = 2;
   localparam int unsigned FieldWidthBits = 3;
   localparam int unsigned FifoCapacity = FifoDepth + 2;
-  localparam int unsigned Capacity = Buffers * Rows + 1 + Banks * FifoCapacity;
+  // Group buffers, read stage, bank FIFOs and write register
+  localparam int unsigned Capacity = Buffers * Rows + 1 + Banks * FifoCapacity + 1;
   // Order stamps must cover every word held in both FIFOs
   localparam int unsigned SeqWidth = $clog2(Banks * FifoCapacity) + 1;
   localparam int unsigned TagWidth = SeqWidth + SpmAddrWidth;
   localparam int unsigned LevelWidth = $clog2(FifoCapacity + 1);
   localparam int unsigned BacklogWidth = LevelWidth + 1;
-  // Cycles from a backlog sample to the last write that a read issued on it
-  // can block: room_o register, read issue register, the blocked write
+  // Cycles from a backlog sample to the last pick that a read issued on it
+  // can block: room_o register, read issue register, the blocked pick
   localparam int unsigned RoomLead = 3;
   localparam int unsigned RoomLimit = FifoDepth - RoomLead;
 
@@ -348,15 +352,59 @@ module mk_swr
   assign fifo_pop[0] = candidate[0] && !pick;
   assign fifo_pop[1] = pick;
 
-  assign wr_valid_o = |candidate;
-  assign wr_loc_o = '{bank: pick, addr: head_tag[pick].addr};
-  assign wr_data_o = head_data[pick];
+  // Write register
+  // The word picked in a cycle leaves in the next, so a flush stops the
+  // picks at once but not a word already in the register. That word is one
+  // of the aborted pass and lands in the scratchpad in the flush cycle, long
+  // before the pass's completion, which waits for 32 quiet cycles.
+  logic wr_valid_q;
+  spm_loc_t wr_loc_q;
+  word_t wr_data_q;
 
-  assign empty_o = (fill_count_q == '0) && (ready_q == '0) && !out_valid_q && (&fifo_empty);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_valid_q <= 1'b0;
+    end else begin
+      wr_valid_q <= |candidate;
+    end
+  end
+
+  // The enable is early, so the late pick only steers the data select
+  always_ff @(posedge clk_i) begin
+    if (|head_valid) begin
+      wr_loc_q  <= '{bank: pick, addr: head_tag[pick].addr};
+      wr_data_q <= head_data[pick];
+    end
+  end
+
+  assign wr_valid_o = wr_valid_q;
+  assign wr_loc_o   = wr_loc_q;
+  assign wr_data_o  = wr_data_q;
+
+  // Idle flag
+  // It leaves a register and lags the last write by one cycle, so it never
+  // reports empty while a word is held.
+  logic held_none;
+  logic empty_q;
+
+  assign held_none = (fill_count_q == '0) && (ready_q == '0) && !out_valid_q && (&fifo_empty)
+                   && !wr_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      empty_q <= 1'b1;
+    end else if (flush_i) begin
+      empty_q <= 1'b1;
+    end else begin
+      empty_q <= held_none && !in_valid_i;
+    end
+  end
+
+  assign empty_o = empty_q;
 
   // Write-back room
   // Both FIFOs count, because a word that loses the pick to the other bank
-  // waits without any read. A stage read issued on room_o can block writes
+  // waits without any read. A stage read issued on room_o can block picks
   // RoomLead cycles after the sample, so the backlog stays within FifoDepth.
   logic [BacklogWidth-1:0] backlog;
   logic room_q;
@@ -374,7 +422,8 @@ module mk_swr
   assign room_o = room_q;
 
   // Protocol checks
-  `MK_ASSERT(BankRule, wr_valid_o && rd_valid_i |-> wr_loc_o.bank != rd_bank_i, clk_i, rst_ni)
+  `MK_ASSERT(BankRule, rd_valid_i |=> !wr_valid_o || wr_loc_o.bank != $past(rd_bank_i), clk_i,
+             rst_ni)
   `MK_ASSERT(NoGroupOverrun, in_valid_i |-> !ready_q[fill_sel_q], clk_i, rst_ni)
   `MK_ASSERT(LastEndsGroup, in_valid_i && in_tag_i.last |-> group_done, clk_i, rst_ni)
   `MK_ASSERT(ModeStable, !empty_o || in_valid_i |=> $stable(mode_i), clk_i, rst_ni)
@@ -491,11 +540,14 @@ module mk_swr
 
   logic [HeldWidth-1:0] formal_held_q;
   logic [HeldWidth-1:0] formal_occupancy;
+  logic formal_rd_valid_q;
+  logic formal_rd_bank_q;
 
   // Words held, counted from the control state
   always_comb begin
     formal_occupancy = HeldWidth'(fill_count_q) + HeldWidth'(out_valid_q)
-                     + HeldWidth'(fifo_level[0]) + HeldWidth'(fifo_level[1]);
+                     + HeldWidth'(fifo_level[0]) + HeldWidth'(fifo_level[1])
+                     + HeldWidth'(wr_valid_q);
     for (int b = 0; b < Buffers; b++) begin
       if (ready_q[b]) begin
         formal_occupancy += pack_odd ? HeldWidth'(Rows / 2) : HeldWidth'(last_row) + 1'b1;
@@ -503,6 +555,16 @@ module mk_swr
           formal_occupancy -= pack_odd ? HeldWidth'(drain_row_q >> 1) : HeldWidth'(drain_row_q);
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      formal_rd_valid_q <= 1'b0;
+      formal_rd_bank_q  <= 1'b0;
+    end else begin
+      formal_rd_valid_q <= rd_valid_i;
+      formal_rd_bank_q  <= rd_bank_i;
     end
   end
 
@@ -519,7 +581,7 @@ module mk_swr
 
   always @(posedge clk_i) begin
     if (rst_ni && !flush_i) begin
-      assert (!(wr_valid_o && rd_valid_i && (wr_loc_o.bank == rd_bank_i)));
+      assert (!(wr_valid_o && formal_rd_valid_q && (wr_loc_o.bank == formal_rd_bank_q)));
       assert (formal_held_q == formal_occupancy);
       assert (32'(formal_held_q) <= Capacity);
       assert (drain_row_q <= last_row && fill_count_q <= last_row);
@@ -528,6 +590,7 @@ module mk_swr
       assert (ready_q == '0 || fill_count_q <= drain_row_q);
       assert (ready_q[drain_sel_q] || (!ready_q[!drain_sel_q] && drain_row_q <= drain_first));
       assert (!empty_o || (formal_held_q == '0));
+      assert (!empty_q || held_none);
       assert (!in_valid_i || !ready_q[fill_sel_q]);
       assert (32'(fifo_level[0]) <= FifoCapacity && 32'(fifo_level[1]) <= FifoCapacity);
     end
