@@ -47,8 +47,8 @@ module fv_mk_agu_chunk
   // Load words of the negacyclic cross, the most of any pass
   localparam int unsigned MaxLoadWords = 2 * Words;
   localparam int unsigned CountWidth = Width + 3;
-  localparam int unsigned TagStages = SpmReadLatency + BuStages + MulModStages;
-  localparam int unsigned LoadTap = SpmReadLatency;
+  localparam int unsigned TagStages = SpmStageReadLatency + BuStages + MulModStages;
+  localparam int unsigned LoadTap = SpmStageReadLatency;
 
   typedef logic [CountWidth-1:0] count_t;
 

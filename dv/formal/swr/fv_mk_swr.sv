@@ -115,11 +115,25 @@ module fv_mk_swr
   assign legal_mode = (mode_i.op inside {SwrBypass, SwrTranspose} || mode_i.radix != Radix16)
                     && 32'(mode_i.field) + 32'(width) <= LocWidth && !mode_i.pack_odd;
 
+  // The read of the cycle before, which the write leaving now was picked against
+  logic last_rd_valid_q;
+  logic last_rd_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_rd_valid_q <= 1'b0;
+      last_rd_bank_q  <= 1'b0;
+    end else begin
+      last_rd_valid_q <= rd_valid_i;
+      last_rd_bank_q  <= rd_bank_i;
+    end
+  end
+
   // Checks as plain expressions
   logic bank_rule;
   logic quiet_when_empty;
 
-  assign bank_rule = !(wr_valid && rd_valid_i && (wr_loc.bank == rd_bank_i));
+  assign bank_rule = !(wr_valid && last_rd_valid_q && (wr_loc.bank == last_rd_bank_q));
   assign quiet_when_empty = !(empty && wr_valid);
 
 `ifdef FORMAL
@@ -183,7 +197,8 @@ module fv_mk_swr
 
   // Strengthening invariants: where the probed location waits. It is in the
   // group being filled once its row came in, in a full buffer until the
-  // drain passes its row, in the read stage, or in the FIFO of its bank.
+  // drain passes its row, in the read stage, in the FIFO of its bank, or in
+  // the write register.
   logic      [3:0]      probe_row;
   logic                 probe_bank;
   spm_addr_t            probe_addr;
@@ -245,8 +260,14 @@ module fv_mk_swr
   assign held_out = dut.out_valid_q && dut.out_bank_q == probe_bank
                   && dut.out_tag_q[SpmAddrWidth-1:0] == probe_addr;
 
+  // The write register, which takes the head of one bank FIFO
+  logic held_write;
+
+  assign held_write = dut.wr_valid_q && dut.wr_loc_q.bank == probe_bank
+                    && dut.wr_loc_q.addr == probe_addr;
+
   assign held = 8'(held_fill) + 8'(held_ready[0]) + 8'(held_ready[1]) + 8'(held_out)
-              + bank_held[probe_bank];
+              + bank_held[probe_bank] + 8'(held_write);
 
   InvGroup :
   assert property (@(posedge clk_i) !rst_ni || (group_count_q == dut.fill_count_q && $countones(
@@ -300,8 +321,8 @@ module fv_mk_swr
   end
 
   BankRuleSva :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> !wr_valid
-      || wr_loc.bank != rd_bank_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |=> !wr_valid
+      || wr_loc.bank != $past(rd_bank_i))
   else begin
     failures++;
     $error("%m: write-back on bank %0d while it is read", wr_loc.bank);

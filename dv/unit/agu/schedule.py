@@ -16,8 +16,8 @@ P = (1 << 64) - (1 << 32) + 1
 PSI = pow(7, (P - 1) >> 17, P)
 PSI_ORDER = 1 << 17
 
-# Read to switcher input: SpmReadLatency + BuStages + MulModStages
-READ_TO_SWR = 3 + 8 + 7
+# Read to switcher input: SpmStageReadLatency + BuStages + MulModStages
+READ_TO_SWR = 4 + 8 + 7
 LOAD_TO_SWR = 8 + 7
 SWR_LATENCY = 1
 

@@ -9,9 +9,9 @@ module tb_mk_agu;
   localparam int unsigned MaxWords = 4096;
   localparam int unsigned TwLatency = 37;
   localparam int unsigned TwDepth = 64;
-  localparam int unsigned ReadToSwr = SpmReadLatency + BuStages + MulModStages;
+  localparam int unsigned ReadToSwr = SpmStageReadLatency + BuStages + MulModStages;
   localparam int unsigned LoadToSwr = BuStages + MulModStages;
-  localparam int unsigned ReadToPop = SpmReadLatency + BuStages;
+  localparam int unsigned ReadToPop = SpmStageReadLatency + BuStages;
   localparam logic [63:0] Prime = 64'hFFFF_FFFF_0000_0001;
   // psi' of the requests, a fourth root of the psi of 2^16 points
   localparam logic [63:0] Psi = 64'hFBD4_1C6B_8CAA_3302;
@@ -407,6 +407,8 @@ module tb_mk_agu;
   entry_t  group       [Agus] [       $];
   entry_t  reorder     [Agus] [       $];
   int      wr_pick     [Agus];
+  // The switcher's write leaves a register, so wr_done_i follows the pick by a cycle
+  logic    wr_late     [Agus];
   twe_t    tw_q        [   $];
   int      tw_claimed;
   twe_t    twl_q       [Agus] [       $];
@@ -524,6 +526,7 @@ module tb_mk_agu;
         st_ready[d] = ($urandom % 4 != 0);
 
         // Write-back: oldest word whose bank is not being read
+        wr_done[d] = wr_late[d];
         read_bank = rd_valid[d] ? int'(rd_loc[d].bank) : 2;
         wr_pick[d] = -1;
         foreach (reorder[d][i]) begin
@@ -532,7 +535,7 @@ module tb_mk_agu;
             break;
           end
         end
-        wr_done[d] = (wr_pick[d] >= 0);
+        wr_late[d] = (wr_pick[d] >= 0);
 
         // Unpacker: words in location order, in pairs or alone
         if (ld_drop[d]) begin
@@ -1035,6 +1038,7 @@ module tb_mk_agu;
       reorder[d].delete();
       wr_pick[d] = -1;
       wr_done[d] = 1'b0;
+      wr_late[d] = 1'b0;
       ld_pending[d] = 1'b0;
       ld_valid[d] = '0;
     end
@@ -1090,6 +1094,7 @@ module tb_mk_agu;
       ld_factor_q[d].delete();
       wr_pick[d] = -1;
       wr_done[d] = 1'b0;
+      wr_late[d] = 1'b0;
       ld_pending[d] = 1'b0;
       ld_valid[d] = '0;
       ld_gone[d] = 1'b0;
@@ -1136,6 +1141,7 @@ module tb_mk_agu;
       ld_drop[d] = 1'b0;
       ld_gone[d] = 1'b0;
       wr_done[d] = 1'b0;
+      wr_late[d] = 1'b0;
       wr_pick[d] = -1;
       twl_claimed[d] = 0;
       rd_idx[d] = 0;

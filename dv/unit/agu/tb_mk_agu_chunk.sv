@@ -10,8 +10,10 @@ module tb_mk_agu_chunk;
   localparam int unsigned Agus = 2;
   localparam int unsigned Chunks = 4;
   localparam int unsigned LoadToSwr = BuStages + MulModStages;
+  // A stage read's factor pops at the multipliers, one cycle after the read register
+  localparam int unsigned IssueToStagePop = 1 + SpmStageReadLatency + BuStages;
   // Switcher output to write-back, as in mk_swr
-  localparam int unsigned SwrDelay = 3;
+  localparam int unsigned SwrDelay = 4;
   localparam int unsigned MaxWords = 1 << LocWidth;
   localparam int unsigned Timeout = 200000;
 
@@ -401,9 +403,9 @@ module tb_mk_agu_chunk;
           claim_at[d].push_back(final_mode ? cycle - 1 : cycle);
         end
         if (tw_pop[d]) begin
-          check(
-              claim_at[d].size() != 0 && claim_at[d][0] + int'(final_mode ? 12 : BuStages) == cycle,
-              "factor pop apart from the word at the multipliers");
+          check(claim_at[d].size() != 0
+                && claim_at[d][0] + int'(final_mode ? IssueToStagePop : BuStages) == cycle,
+                "factor pop apart from the word at the multipliers");
           if (claim_at[d].size() != 0) void'(claim_at[d].pop_front());
         end
         // Words claimed before an abort still pop their factors as they drain

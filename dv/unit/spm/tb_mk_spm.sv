@@ -11,7 +11,8 @@ module tb_mk_spm
 
   localparam int unsigned Banks = 2;
   localparam int unsigned BankDepth = 2 ** (MaxLogN - 5);
-  localparam int unsigned Latency = SpmReadLatency;
+  localparam int unsigned StoreLatency = SpmReadLatency;
+  localparam int unsigned StageLatency = SpmStageReadLatency;
   localparam int unsigned HotAddrs = 8;
 
   typedef enum int {
@@ -21,6 +22,8 @@ module tb_mk_spm
 
   typedef struct {
     int unsigned      due;
+    int unsigned      bank;
+    int unsigned      addr;
     port_e            port;
     word_t            data;
     logic [Lanes-1:0] lane_clean;
@@ -102,6 +105,7 @@ module tb_mk_spm
   word_t                                  ref_mem            [Banks] [BankDepth];
   logic        [Lanes-1:0][CodeWidth-1:0] ref_flips          [Banks] [BankDepth];
   expect_t                                pending            [    $];
+  int unsigned                            unread             [    $];
   int unsigned                            cycle = 0;
   int unsigned                            passed = 0;
   int unsigned                            failed = 0;
@@ -172,33 +176,57 @@ module tb_mk_spm
     st_loc   = '0;
   endfunction
 
+  // A read's word is taken from the model at the end of the last cycle whose
+  // accesses reach the banks before it: the cycle of a store read, and the
+  // cycle after a stage read, whose bank access is one register later. A
+  // write to the same bank in either of those cycles is illegal.
   function automatic void issue_read(input port_e port, input int unsigned bank,
                                      input int unsigned addr);
     expect_t entry;
     check_loc(bank, addr);
-    entry.due        = cycle + Latency;
+    entry.due        = cycle + ((port == PortStage) ? StageLatency : StoreLatency);
+    entry.bank       = bank;
+    entry.addr       = addr;
     entry.port       = port;
-    entry.data       = ref_mem[bank][addr];
+    entry.data       = '0;
     entry.corrected  = 0;
     entry.fatal      = 1'b0;
     entry.lane_clean = '1;
-    for (int l = 0; l < Lanes; l++) begin
-      int flips;
-      flips = $countones(ref_flips[bank][addr][l]);
-      if (flips == 1) begin
-        entry.corrected++;
-      end else if (flips > 1) begin
-        entry.fatal         = 1'b1;
-        entry.lane_clean[l] = 1'b0;
-      end
-    end
     pending.push_back(entry);
+    unread.push_back((port == PortStage) ? cycle + 1 : cycle);
     if (port == PortStage) begin
       rd_valid = 1'b1;
       rd_loc   = '{bank: 1'(bank), addr: spm_addr_t'(addr)};
     end else begin
       st_valid = 1'b1;
       st_loc   = '{bank: 1'(bank), addr: spm_addr_t'(addr)};
+    end
+  endfunction
+
+  // Words of the reads that reach the banks by the end of this cycle
+  function automatic void capture_reads();
+    int unsigned first;
+    first = pending.size() - unread.size();
+    for (int unsigned k = 0; k < unread.size(); k++) begin
+      if (unread[k] == cycle) begin
+        expect_t entry;
+        entry = pending[first+k];
+        entry.data = ref_mem[entry.bank][entry.addr];
+        for (int l = 0; l < Lanes; l++) begin
+          int flips;
+          flips = $countones(ref_flips[entry.bank][entry.addr][l]);
+          if (flips == 1) begin
+            entry.corrected++;
+          end else if (flips > 1) begin
+            entry.fatal         = 1'b1;
+            entry.lane_clean[l] = 1'b0;
+          end
+        end
+        pending[first+k] = entry;
+      end
+    end
+    while (unread.size() != 0 && unread[0] <= cycle) begin
+      void'(unread.pop_front());
     end
   endfunction
 
@@ -222,9 +250,11 @@ module tb_mk_spm
     ref_flips[bank][addr] = '0;
   endfunction
 
-  // The banks take each access one cycle after the ports, so the flip waits
-  // for the next falling edge after the next rising one. By then every access
-  // issued before it has reached the RAM, and none issued after it has.
+  // The banks take a write, load or store read one cycle after the ports and
+  // a stage read two, so the flip waits for the next falling edge after the
+  // next rising one. By then every write, load and store read issued before
+  // it has reached the RAM and none issued after it has, while the stage read
+  // of the cycle before still finds it, as capture_reads expects.
   function automatic void inject(input int unsigned bank, input int unsigned addr,
                                  input int unsigned lane, input int unsigned bit_idx);
     fork
@@ -269,6 +299,7 @@ module tb_mk_spm
   endfunction
 
   task automatic step();
+    capture_reads();
     @(negedge clk);
     cycle++;
     check_outputs();
@@ -335,26 +366,37 @@ module tb_mk_spm
     end
   endtask
 
-  // Read every word back, stage and store reads back to back
+  // Read every word back, stage and store reads back to back. A store read
+  // waits one cycle after a stage read, which holds the shared read pipeline
+  // one cycle longer.
   task automatic test_read_all();
     for (int unsigned a = 0; a < BankDepth; a++) begin
       for (int unsigned b = 0; b < Banks; b++) begin
         issue_read((a % 2 == 0) ? PortStage : PortStore, b, a);
         step();
       end
+      if (a % 2 == 0) begin
+        step();
+      end
     end
     drain();
   endtask
 
-  // Stage writes next to stage reads of the other bank
+  // Stage reads alternate banks, and each stage write goes to the bank that
+  // the previous cycle did not read, which is the bank read in its own cycle.
+  // Every fourth read takes the address written beside it, whose new word it
+  // must return.
   task automatic test_stage_write();
     for (int unsigned a = 0; a < 64; a++) begin
       int unsigned bank;
       bank = a % 2;
-      issue_read(PortStage, 1 - bank, (a * 7) % BankDepth);
-      issue_stage_write(bank, a % BankDepth, random_word());
+      issue_read(PortStage, bank, (a % 4 == 0) ? a : (a * 7) % BankDepth);
+      if (a != 0) begin
+        issue_stage_write(bank, a % BankDepth, random_word());
+      end
       step();
     end
+    step();
     for (int unsigned a = 0; a < 64; a++) begin
       issue_read(PortStore, a % 2, a % BankDepth);
       step();
@@ -373,6 +415,7 @@ module tb_mk_spm
         inject(bank, addr, l, (position + l) % CodeWidth);
       end
       issue_read(PortStage, bank, addr);
+      step();
       step();
       issue_read(PortStore, bank, addr);
       step();
@@ -412,19 +455,27 @@ module tb_mk_spm
       end
       issue_read((trial % 3 == 0) ? PortStore : PortStage, bank, addr);
       step();
+      step();
       issue_load(bank, addr, random_word());
       step();
       issue_read(PortStage, bank, addr);
+      step();
       step();
     end
     drain();
   endtask
 
-  // Random legal traffic with background bit flips
+  // Random legal traffic with background bit flips. A stage read takes its
+  // bank one cycle later than the other ports, so it keeps that bank from
+  // them in the next cycle, and a store read from the read pipeline.
   task automatic test_random();
+    logic [Banks-1:0] stage_next;
+    stage_next = '0;
     for (int unsigned n = 0; n < RandomCycles; n++) begin
       logic [Banks-1:0] busy;
-      busy = '0;
+      logic [Banks-1:0] stage_read;
+      busy = stage_next;
+      stage_read = '0;
 
       if ($urandom_range(0, 19) == 0) begin
         int unsigned bank;
@@ -450,13 +501,18 @@ module tb_mk_spm
           int unsigned bank;
           bank = $urandom_range(0, 1);
           issue_read(PortStage, bank, random_addr());
-          busy[bank] = 1'b1;
+          stage_read[bank] = 1'b1;
         end
         default: begin
           int unsigned bank;
           bank = $urandom_range(0, 1);
-          issue_read(PortStore, bank, random_addr());
-          busy[bank] = 1'b1;
+          if (busy[bank]) begin
+            bank = 1 - bank;
+          end
+          if (stage_next == '0 && !busy[bank]) begin
+            issue_read(PortStore, bank, random_addr());
+            busy[bank] = 1'b1;
+          end
         end
       endcase
 
@@ -478,6 +534,7 @@ module tb_mk_spm
         end
       end
 
+      stage_next = stage_read;
       step();
     end
     drain();

@@ -6,7 +6,7 @@ module tb_mk_swr;
   // verilator lint_on DECLFILENAME
   import mk_pkg::*;
 
-  localparam int unsigned MaxLatency = 3;
+  localparam int unsigned MaxLatency = 4;
   localparam int unsigned PassTimeout = 20000;
 
   typedef struct {
@@ -193,11 +193,19 @@ module tb_mk_swr;
   endfunction
 
   // Write monitor
+  // A write leaves one cycle after its pick, so it must keep off the bank
+  // read in the cycle before. A flush stops the picks but not the word
+  // already picked, which may still leave in the flush cycle.
   initial begin
     int backlog;
+    logic last_rd_valid;
+    logic last_rd_bank;
+    last_rd_valid = 1'b0;
+    last_rd_bank  = 1'b0;
     forever begin
       @(posedge clk);
       if (!rst_n) begin
+        last_rd_valid = 1'b0;
         continue;
       end
       if (in_valid) begin
@@ -214,10 +222,12 @@ module tb_mk_swr;
       if (wr_valid) begin
         int loc;
         loc = int'(loc_of(wr_loc));
-        if (rd_valid && (rd_bank == wr_loc.bank)) begin
-          fail($sformatf("write to bank %0d while it is read", wr_loc.bank));
+        if (last_rd_valid && (last_rd_bank == wr_loc.bank)) begin
+          fail($sformatf("write to bank %0d one cycle after a read of it", wr_loc.bank));
         end
-        if (!expected.exists(loc)) begin
+        if (flush) begin
+          // The aborted pass's last pick
+        end else if (!expected.exists(loc)) begin
           fail($sformatf("unexpected or repeated write to location %0d", loc));
         end else begin
           if (expected[loc] != wr_data) begin
@@ -230,6 +240,8 @@ module tb_mk_swr;
           words_checked++;
         end
       end
+      last_rd_valid = rd_valid;
+      last_rd_bank  = rd_bank;
       cycle++;
     end
   end
