@@ -228,8 +228,8 @@ that register too, so a switcher sees the tag one cycle after the generator's
 ``swr_valid_o`` and every pass is one cycle longer. The switcher's read valid
 and bank, the scratchpad writes, the write count, the write-back room and the
 twiddle request, claim and pop stay plain selects. The switcher must see the
-read of the same cycle to keep its write off that bank, and a registered write
-count would add a further cycle to every pass. Each group of receivers takes
+read of the same cycle, because it picks its next write against that read,
+and a registered write count would add a further cycle to every pass. Each group of receivers takes
 its own copy of the route register (``DpRouteCopies``), and the factor, the
 butterfly words and scratchpad 1's write word use one copy per four lanes.
 
@@ -257,17 +257,23 @@ Timing
      - Cycle
    * - read (``rd_valid_o``) and its stage factor claimed (``tw_claim_o``), which needs ``tw_avail_i``
      - t
+   * - the switcher picks a write against the read's bank
+     - t
+   * - the read and that write reach the banks
+     - t + 2
+   * - read word at the butterfly (``SpmStageReadLatency``)
+     - t + 4
    * - factor popped (``tw_pop_o``)
-     - t + 11
+     - t + 12
    * - tag leaves the generator (``swr_valid_o``)
-     - t + 18
-   * - tag at the switcher, behind the route's register
      - t + 19
+   * - tag at the switcher, behind the route's register
+     - t + 20
    * - twisted load word (``tl_valid_o``) and its claim
      - u
    * - load factor popped (``tw_ld_pop_o``)
      - u + 8
-   * - load tag at the switcher
+   * - load tag leaves the generator
      - u + 15
 
 A pass ends (``done_o``) when its writes have been counted. Datapath 1's fused
@@ -289,7 +295,7 @@ after the store pass's release of scratchpad 0.
 
 The schedule model (``dv/unit/agu/schedule.py``) replays every pass through a
 write-back queue that holds a word while its bank is read. With reads
-starting 19 to 38 cycles ahead of the switcher output, at most 1 word waits
+starting 20 to 39 cycles ahead of the switcher output, at most 1 word waits
 without read stalls and at most 2 with random stalls, at every N from 16 to
 65,536.
 
@@ -319,15 +325,31 @@ row 1, lane 4 + 1 = 5, which sits in RAM (5 + 4) mod 16 = 9, and p(5) + 4 = 9.
 Row i is rotated by i·K lanes on its way into the RAMs. A drain cycle gives
 every RAM its own row address and registers the 16 lane selects, and in the
 next cycle each output lane picks its RAM's read data. The RAM read adds a
-cycle ahead of the bank FIFO, so a group's first write follows its last input
-word by three cycles (``make unit-swr``).
+cycle ahead of the bank FIFO and the write register one behind it, so a
+group's first write follows its last input word by four cycles (``make
+unit-swr``).
 
 Write-back
 ----------
 
 Every switcher output word waits in a 32-entry FIFO of its destination bank
 (``mk_swr``), and in every cycle the older head whose bank is not being read
-is written. A word that arrives while nothing can be written adds to the
+is popped into the write register, which drives the scratchpad's write port
+in the next cycle. The pick needs the stage read of its own cycle, which
+arrives late through the route, so the write leaves a register and the pick
+has the rest of the period. The scratchpad in turn gives stage reads one
+more register before its banks than writes, loads and store reads, so a
+stage read reaches its bank in the same cycle as the write picked against
+it, two cycles after the read left the address generator. A write on the
+scratchpad's port therefore never shares a bank with the stage read of the
+cycle before (``BankRule`` in ``mk_swr``, ``StageWriteOtherBank`` in
+``mk_spm``), and no bank is asked twice in one cycle (``OneAccessPerBank``).
+Stage and store reads share the scratchpad's read pipeline behind that
+register. A stage pass drains its whole pipeline before the next pass reads,
+so the two never meet there (``OneReadInPipeline``). The extra register and
+the write register cost two cycles per pass.
+
+A word that arrives while nothing can be written adds to the
 backlog of the two FIFOs, and that happens only when a stage read blocks the
 one bank with words waiting (or, for a cycle after a refill from the FIFO's
 RAM, while each FIFO holds at most two words). The backlog therefore grows
@@ -342,7 +364,7 @@ The room is sampled in the cycle in which the read claims its twiddle
 factor, so a read that has claimed its factor is never held back.
 A read issued on one sample of the backlog can only add to it three cycles
 after that sample (the ``room_o`` register, the read register and the blocked
-write), so the backlog never passes 32 words and no FIFO overflows, whatever
+pick), so the backlog never passes 32 words and no FIFO overflows, whatever
 the twiddle stalls, radix, mode or build. The 32-word bound is also what keeps
 a push from finding a bank FIFO's RAM full. In the default build both address generators wait on
 the room of both switchers, because they share the leader's twiddle factors.
@@ -355,6 +377,13 @@ and at most 10 words in the switcher's unit testbench with extra reads), so
 ``room_o`` stays set and the rule costs no cycles. The bound is proved by
 k-induction on one address generator closed through one switcher at
 N = 512 and 4,096 with free twiddle stalls (``dv/formal/backlog``).
+
+A flush stops the picks at once, but a word already in the write register
+still leaves in the flush cycle. It belongs to the aborted pass and lands in
+the scratchpad long before that pass ends, 32 quiet cycles later, so no later
+pass can see it. The switcher's ``empty_o`` leaves a register too. It is set
+one cycle after the last write has left, and cleared in the cycle after the
+first word comes in.
 
 Twiddle generator
 -----------------
@@ -544,7 +573,8 @@ before it reaches the address generator, which registers each read
 (``st_valid_o``). So a ready given in cycle t lets the generator read in
 cycle t + 1, the consumer sees that read on its issue input in cycle t + 2,
 and the word leaves the scratchpad ``SpmReadLatency`` (3) cycles after the
-read, in cycle t + 5.
+read, in cycle t + 5. Store reads skip the extra register that stage reads
+take before the banks (section Write-back).
 
 Both consumers count every read from its ready until its word arrives,
 learning of each read from the address generator's register, so neither
