@@ -668,7 +668,8 @@ module fv_mk_agu
   assert property (@(posedge clk_i) !rst_ni || ((u_agu.line_valid_q & ~u_agu.line_busy_q) == '0
       && (u_agu.quiet_q == 6'(32) || u_agu.line_busy_q == '0 && !rd_valid && !st_valid)
       && (!rd_valid || u_agu.ctrl_writes_q)
-      && (queue_count_q != '0 && head_op == AguStage || u_agu.line_busy_q[2:0] == '0)
+      && (queue_count_q != '0 && head_op == AguStage
+          || u_agu.line_busy_q[SpmStageReadLatency-1:0] == '0)
       && (!(queue_count_q == '0 || head_op == AguStore || head_plain_load)
           || u_agu.line_busy_q == '0)
       && (!u_agu.u_load.tl_valid_q || u_agu.quiet_q == 6'(32) && head_twisted_load
