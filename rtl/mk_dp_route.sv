@@ -200,7 +200,7 @@ module mk_dp_route
   // Switcher
   // Mode, tag, valid and flush take the same register as the products they
   // meet. The read valid and bank stay a plain select, because the switcher
-  // must keep its write off the bank read in the same cycle.
+  // picks its next write against the bank read in the same cycle.
   logic swr_ctrl;
   swr_mode_t swr_mode_q;
   logic swr_valid_q;
