@@ -5,11 +5,11 @@
 // Every point is stored as a Hsiao (72,64) code word. Every input is
 // registered first, so a bank is accessed one cycle after its port. Stage
 // reads wait one cycle more, because the switcher picks each write against
-// the stage read of the cycle it is issued in and then registers it, so both
-// reach the banks together. Store reads take three cycles (the port register,
-// the RAM, and decode with correction into the output register) and stage
-// reads four. The two share one pipeline after the stage read's extra
-// register, since they are never valid together there.
+// the stage read of its cycle and sends it from a register a cycle later, so
+// both reach the banks together. Store reads take three cycles (the port
+// register, the RAM, and decode with correction into the output register)
+// and stage reads four. The two share one pipeline after the stage read's
+// extra register, since they are never valid together there.
 module mk_spm
   import mk_pkg::*;
 #(
