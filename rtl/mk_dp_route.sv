@@ -200,7 +200,7 @@ module mk_dp_route
   // Switcher
   // Mode, tag, valid and flush take the same register as the products they
   // meet. The read valid and bank stay a plain select, because the switcher
-  // must keep its write off the bank read in the same cycle.
+  // picks its next write against the bank read in the same cycle.
   logic swr_ctrl;
   swr_mode_t swr_mode_q;
   logic swr_valid_q;
@@ -327,7 +327,7 @@ module mk_dp_route
   // multipliers and on to the switcher. Where two paths meet, the tags must
   // name the same word: the butterfly word and its partner or side word, the
   // product and the generator's tag, and the word and its factor pop.
-  localparam int unsigned ReadToMultiplier = SpmReadLatency + BuStages + 1;
+  localparam int unsigned ReadToMultiplier = SpmStageReadLatency + BuStages + 1;
 
   typedef struct packed {
     logic     valid;
