@@ -5214,6 +5214,267 @@ def large_long_test(products):
         s.rd32(qreg(0, STATUS), 1, 0x703)
     return test
 
+# Hand-overs between jobs of the datapath
+
+# Sizes of queue 0 in ring order, so that next to every job in acceptance
+# order sits one of another N and last-stage radix (16 at 256 and 4,096, 2 at
+# 512, 4 at 1,024 and 8 at 2,048). Queue 1 takes them in reverse.
+WALK_SIZES = [8, 12, 8, 9, 11, 10, 12, 9, 8, 11]
+WALK_KINDS = [m.NTT_FWD, m.NTT_INV, m.POLY_NEGACYCLIC, m.POLY_CYCLIC, m.INT_MUL]
+
+# Memory settings of each round: one-cycle reads, W held back for most of a
+# long period so that stores wait while later jobs transform, and slow reads
+WALK_ROUNDS = [
+    dict(rd_latency=1),
+    dict(rd_latency=20, w_period=2400, w_hold=2000, b_latency=60),
+    dict(rd_latency=150, rd_jitter=60, interleave=1, w_stall=30, b_period=3, b_hold=2),
+]
+
+
+def walk_job(s, kind, log_n, short, tag):
+    """A job at N. A short one takes one to seven points, so that the words of
+    a larger job before it would show in the zero padding."""
+    n = 1 << log_n
+    rng = s.rng
+
+    def count():
+        return rng.randint(1, 7) if short else rng.randint(n // 2, n)
+
+    if kind == m.INT_MUL:
+        return s.product(log_n, rng.randint(8, m.b_max(log_n)), tag, full_size=False)
+    if kind in (m.POLY_CYCLIC, m.POLY_NEGACYCLIC):
+        return s.point_job(kind, log_n, s.points(count()), s.points(count()), tag)
+    return s.point_job(kind, log_n, s.points(count()), b"", tag)
+
+
+# Both queues at weight 1, so that acceptance alternates between them and
+# every job follows one of another size and type. Small jobs take short
+# operands in every other round. The round that holds W back must see compute
+# cycles while a result write is open, which only a later job's transform
+# can give.
+def size_walk_test(rounds):
+    def run(s, case):
+        s.cmd(BUDGET, 4_000_000)
+        s.cfg(lite_delay=0)
+        s.setup_queue(0, sq_log=5, cq_log=5)
+        s.setup_queue(1, sq_log=5, cq_log=5)
+        for index in range(rounds):
+            settings = WALK_ROUNDS[index % len(WALK_ROUNDS)]
+            s.cfg(**{**STORE_BASE, **settings})
+            s.cmd(OVERLAP, 0)
+            for q, sizes in ((0, WALK_SIZES), (1, WALK_SIZES[::-1])):
+                jobs = []
+                for position, log_n in enumerate(sizes):
+                    kind = WALK_KINDS[(position + q + index) % len(WALK_KINDS)]
+                    short = log_n <= 9 and (index + position) % 2 == 0
+                    jobs.append(walk_job(s, kind, log_n, short, 0x5C0000 | index << 12 | q << 8 | position))
+                s.submit(q, jobs, doorbell=False)
+            s.wr32(qreg(0, SQ_TAIL), s.queues[0].sq_tail)
+            s.wr32(qreg(1, SQ_TAIL), s.queues[1].sq_tail)
+            s.wait_done(0)
+            s.wait_done(1)
+            s.cmd(OVERLAP, 1, 0, int("w_hold" in settings))
+        s.cfg(**STORE_BASE)
+        s.rd32(qreg(0, STATUS), 1, 0x703)
+        s.rd32(qreg(1, STATUS), 1, 0x703)
+    return run
+
+
+def pass_locations(log_n, field):
+    """loc of each read of a pass whose switcher field is field, in read order."""
+    width = log_n - 4
+    order = []
+    for i in range(1 << width):
+        gray = i ^ (i >> 1)
+        order.append(sum(1 << ((b + field) % width) for b in range(width) if gray >> b & 1))
+    return order
+
+
+def last_passes(log_n, product):
+    """Switcher fields of the second-last and the last pass of a job's
+    transforms: the inverse phase of a product, the forward structure of a
+    transform."""
+    width = log_n - 4
+    stages = -(-log_n // 4)
+    rest = log_n % 4
+    if product:
+        before = 0 if stages == 2 else (rest or 4) + 4 * (stages - 3)
+        return before, 0
+    before = 0 if rest else width - 4 - 4 * (stages - 2)
+    return before, width - 4
+
+
+def last_pass_words(log_n, product, margin=48):
+    """Locations that the last pass reads in its second half and the pass
+    before it reads more than margin reads before its end. A flip made from
+    the tail of the pass before to a few reads into the last pass finds each
+    of them before its last-pass read and after its earlier write-back."""
+    words = 1 << (log_n - 4)
+    before, last = last_passes(log_n, product)
+    earlier = {loc: i for i, loc in enumerate(pass_locations(log_n, before))}
+    return [loc for i, loc in enumerate(pass_locations(log_n, last))
+            if i >= words // 2 and earlier[loc] < words - margin]
+
+
+def last_pass_start(s, log_n, product):
+    """Compute cycles before the last pass, at N/16 + 41 cycles a pass."""
+    stages = -(-log_n // 4)
+    if product:
+        passes = (3 if s.build.num_datapaths == 1 else 2) * stages - 1
+    else:
+        passes = stages - 1
+    return passes * ((1 << log_n) // 16 + 41)
+
+
+# Scratchpad ECC in the last pass of a job, after the stages before it have
+# run: a product's last inverse pass (TwShift, the untwist of a negacyclic
+# product), the final transposition of NTT_FWD with a radix-8 last stage and
+# of NTT_INV with a radix-2 one. One bit of one point is flipped in words that
+# the last pass reads in its second half, 16 cycles into it by the pass
+# length N/16 + 41. Each flip must be corrected and counted exactly once,
+# in the record and in ECC_COUNT, and the result must be right. A product
+# runs its inverse phase in scratchpad 0, a lone transform in either, so
+# transforms get the same flips in both. Then two bits of one point in the
+# last pass of a product with a transform of queue 1 behind it, which must
+# end ECC_ERROR while the transform completes with its result and no
+# correction, and a clean job after it.
+LAST_PASS_CASES = [(m.POLY_NEGACYCLIC, 12), (m.POLY_CYCLIC, 10), (m.NTT_FWD, 11), (m.NTT_INV, 13)]
+
+
+def test_ecc_last_stage(s, case):
+    s.cfg(rd_latency=30, lite_delay=0)
+    s.cmd(BUDGET, 4_000_000)
+    s.setup_queue(0)
+    s.setup_queue(1)
+    s.rd32(ECC_COUNT, 0)
+    for index, (kind, log_n) in enumerate(LAST_PASS_CASES):
+        n = 1 << log_n
+        product = kind in (m.POLY_CYCLIC, m.POLY_NEGACYCLIC)
+        desc = s.point_job(kind, log_n, s.points(n), s.points(n - 5 * index) if product else b"", 0xEC50 + index)
+        spms = (0,) if product else (0, 1)
+        words = last_pass_words(log_n, product)
+        start = last_pass_start(s, log_n, product) + 16
+        s.cmd(ARM)
+        s.submit(0, [desc])
+        s.cmd(WAIT_COMPUTE, start, 400_000)
+        s.cmd(IN_COMPUTE, start)
+        for loc in words:
+            lane, bit = s.rng.randrange(16), s.rng.randrange(64)
+            for spm in spms:
+                s.cmd(FLIP, spm, bin(loc).count("1") & 1, loc >> 1, lane, bit)
+        s.cmd(NO_STORE)
+        slot, record = s.last_record(0)
+        s.mem.write(slot, record[:8] + len(words).to_bytes(4, "little") + record[12:])
+        s.wait_done(0)
+        s.rd32(ECC_COUNT, len(words))
+        s.wr32(ECC_COUNT, 0)
+
+    # Double-bit error in the last inverse pass, with a transform of queue 1 behind
+    log_n = 11
+    n = 1 << log_n
+    desc = s.point_job(m.POLY_NEGACYCLIC, log_n, s.points(n), s.points(n), 0xEC60)
+    start = last_pass_start(s, log_n, True) + 16
+    loc = last_pass_words(log_n, True)[-1]
+    s.cmd(ARM)
+    s.submit(0, [desc])
+    s.submit(1, [s.point_job(m.NTT_FWD, 9, s.points(300), b"", 0xEC61)])
+    s.expect_status(0, [m.ECC_ERROR])
+    s.cmd(WAIT_COMPUTE, start, 400_000)
+    lane = s.rng.randrange(16)
+    s.cmd(FLIP, 0, bin(loc).count("1") & 1, loc >> 1, lane, 7)
+    s.cmd(FLIP, 0, bin(loc).count("1") & 1, loc >> 1, lane, 50)
+    s.cmd(NO_STORE)
+    s.wait_done(0)
+    s.check_deferred(0)
+    s.wait_done(1)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
+    s.rd32(ECC_COUNT, 0)
+    s.submit(0, [s.point_job(m.NTT_INV, 11, s.points(n), b"", 0xEC62)])
+    s.wait_done(0)
+    s.rd32(ECC_COUNT, 0)
+
+
+# Aborts of queue 0 over every phase of a job at N = 512, 1,024 and 2,048,
+# each with a job of queue 1 of another type and size behind it, whose
+# result must be right whatever state the abort left in the datapaths. Each
+# pair is swept as in abort_sweep, up to a span past the record in each
+# build.
+ABORT_MIX_PAIRS = [
+    ((m.NTT_INV, 9, False), (m.POLY_NEGACYCLIC, 11, False), {2: 800, 1: 1400}),
+    ((m.POLY_NEGACYCLIC, 11, False), (m.NTT_FWD, 8, True), {2: 2600, 1: 3700}),
+    ((m.NTT_FWD, 10, False), (m.NTT_INV, 9, True), {2: 1000, 1: 1100}),
+    ((m.POLY_CYCLIC, 9, False), (m.POLY_NEGACYCLIC, 10, True), {2: 1100, 1: 1500}),
+]
+
+
+def abort_mix_job(s, kind, log_n, short):
+    n = 1 << log_n
+    a = s.points(7 if short else n)
+    b = s.points(3 if short else n - 1) if kind in (m.POLY_CYCLIC, m.POLY_NEGACYCLIC) else b""
+    return SweepJob(s, s.point_job(kind, log_n, a, b, 0))
+
+
+def abort_mix_test(step):
+    def run(s, case):
+        sweep_settings(s)
+        s.cmd(BUDGET, 20_000_000)
+        s.setup_queue(0, sq_log=12, cq_log=12, irq_enable=7)
+        s.setup_queue(1, sq_log=12, cq_log=12)
+        label = 0
+        for aborted, behind, span in ABORT_MIX_PAIRS:
+            job = abort_mix_job(s, *aborted)
+            other = abort_mix_job(s, *behind)
+            s.cmd(SWEEP, SWEEP_START, step)
+            for other_after, wait in sweep_delays(step, span[s.build.num_datapaths]):
+                abort_step(s, [job], other, wait, other_after, label & 1, label, wait + 8000)
+                label += 1
+            s.cmd(SWEEP, SWEEP_COUNT)
+        s.cmd(STEP, NO_STEP, 200_000)
+    return run
+
+
+# Negacyclic products back to back on one queue at changing N, with an
+# NTT_INV after every third, so that a job's twisted load runs beside the
+# previous job's inverse phase and the twist's factor requests meet those of
+# the passes. The rounds take one-cycle reads, R gaps that spread a load over
+# many passes, long jittered reads with interleaving, and AR stalls. Every
+# round must see operand beats in the compute state, which only a later
+# job's load can give.
+TWIST_SIZES = [11, 9, 12, 10, 8, 11, 12, 9, 10, 8, 12, 11]
+TWIST_ROUNDS = [
+    dict(rd_latency=1),
+    dict(rd_latency=10, r_gap=60),
+    dict(rd_latency=300, rd_jitter=200, interleave=1),
+    dict(rd_latency=40, ar_stall=50, w_stall=20),
+]
+
+
+def twist_overlap_test(rounds):
+    def run(s, case):
+        s.cmd(BUDGET, 8_000_000)
+        s.cfg(lite_delay=0)
+        s.setup_queue(0, sq_log=5, cq_log=5)
+        for index in range(rounds):
+            s.cfg(**{**STORE_BASE, **TWIST_ROUNDS[index % len(TWIST_ROUNDS)]})
+            s.cmd(OVERLAP, 0)
+            jobs = []
+            for position, log_n in enumerate(TWIST_SIZES):
+                n = 1 << log_n
+                tag = 0x5D0000 | index << 8 | position
+                if position % 4 == 3:
+                    jobs.append(s.point_job(m.NTT_INV, log_n, s.points(n), b"", tag))
+                else:
+                    short = (position + index) % 3 == 0
+                    jobs.append(s.point_job(m.POLY_NEGACYCLIC, log_n, s.points(s.rng.randint(1, 9) if short else n),
+                                            s.points(n - position), tag))
+            s.submit(0, jobs)
+            s.wait_done(0)
+            s.cmd(OVERLAP, 1, 0, 0, 1)
+        s.cfg(**STORE_BASE)
+        s.rd32(qreg(0, STATUS), 1, 0x703)
+    return run
+
+
 TESTS = {
     "regs": lambda s, case: test_regs(s),
     "int_mul_256_ones": test_int_mul_256_ones,
@@ -5338,6 +5599,12 @@ TESTS = {
     "perf_large_ntt": test_perf_large_ntt,
     "large_long_products": large_long_test(True),
     "large_long_ntt": large_long_test(False),
+    "size_walk": size_walk_test(3),
+    "size_walk_long": size_walk_test(9),
+    "ecc_last_stage": test_ecc_last_stage,
+    "abort_mix": abort_mix_test(53),
+    "abort_mix_long": abort_mix_test(3),
+    "twist_overlap": twist_overlap_test(4),
 }
 
 

@@ -812,10 +812,14 @@ module tb_top
   int watch_class_steps[WatchClasses];
   int watch_class_aborted[WatchClasses];
 
-  // Operand beats while a result write is open, which only another job's
-  // load can give, because a job's own operand reads end before its store
+  // Operand beats and compute cycles while a result write is open, which only
+  // another job's load or transform can give, because a job's own operand
+  // reads and transforms end before its store. Operand beats in the compute
+  // state, which likewise only a later job's load can give.
   int results_open = 0;
   longint unsigned overlap_beats = 0;
+  longint unsigned overlap_compute = 0;
+  longint unsigned overlap_load = 0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -834,6 +838,10 @@ module tb_top
       if (axi_rvalid && axi_rready && axi_rid == AxiIdWidth'(RdIdOperand) && results_open > 0) begin
         overlap_beats++;
       end
+      if (axi_rvalid && axi_rready && axi_rid == AxiIdWidth'(RdIdOperand) && dut.u_seq.comp_active) begin
+        overlap_load++;
+      end
+      if (dut.u_seq.comp_active && results_open > 0) overlap_compute++;
       results_open += int'(axi_awvalid && axi_awready && axi_awid == AxiIdWidth'(WrIdResult)) -
           int'(axi_bvalid && axi_bready && axi_bid == AxiIdWidth'(WrIdResult));
     end
@@ -1801,9 +1809,21 @@ module tb_top
                    overlap_beats,
                    b
                    ));
-            $display("%s: %0d operand beats while a result write was open", test_name, overlap_beats);
+            report(overlap_compute >= c, $sformatf(
+                   "%0d compute cycles while a result write was open, expected at least %0d",
+                   overlap_compute,
+                   c
+                   ));
+            report(overlap_load >= d, $sformatf(
+                   "%0d operand beats in the compute state, expected at least %0d", overlap_load, d
+                   ));
+            $display("%s: %0d operand beats and %0d compute cycles while a result write was open",
+                     test_name, overlap_beats, overlap_compute);
+            $display("%s: %0d operand beats in the compute state", test_name, overlap_load);
           end
-          overlap_beats = 0;
+          overlap_beats   = 0;
+          overlap_compute = 0;
+          overlap_load    = 0;
         end
         CmdErrorRange: u_mem.add_error(a, b, int'(c));
         CmdErrorClear: u_mem.clear_errors();
