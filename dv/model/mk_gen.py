@@ -5304,16 +5304,17 @@ def last_passes(log_n, product):
     return before, width - 4
 
 
-def last_pass_words(log_n, product, margin=48):
-    """Locations that the last pass reads in its second half and the pass
-    before it reads more than margin reads before its end. A flip made from
-    the tail of the pass before to a few reads into the last pass finds each
-    of them before its last-pass read and after its earlier write-back."""
+def last_pass_words(log_n, product, margin=96):
+    """Locations that the last pass reads in its last three eighths and the
+    pass before it reads more than margin reads before its end. A flip made
+    from the tail of the pass before to a few dozen reads into the last pass
+    finds each of them before its last-pass read and after its earlier
+    write-back."""
     words = 1 << (log_n - 4)
     before, last = last_passes(log_n, product)
     earlier = {loc: i for i, loc in enumerate(pass_locations(log_n, before))}
     return [loc for i, loc in enumerate(pass_locations(log_n, last))
-            if i >= words // 2 and earlier[loc] < words - margin]
+            if i >= words * 5 // 8 and earlier[loc] < words - margin]
 
 
 def last_pass_start(s, log_n, product):
@@ -5330,7 +5331,7 @@ def last_pass_start(s, log_n, product):
 # run: a product's last inverse pass (TwShift, the untwist of a negacyclic
 # product), the final transposition of NTT_FWD with a radix-8 last stage and
 # of NTT_INV with a radix-2 one. One bit of one point is flipped in words that
-# the last pass reads in its second half, 16 cycles into it by the pass
+# the last pass reads in its last three eighths, 10 cycles into it by the pass
 # length N/16 + 41. Each flip must be corrected and counted exactly once,
 # in the record and in ECC_COUNT, and the result must be right. A product
 # runs its inverse phase in scratchpad 0, a lone transform in either, so
@@ -5338,7 +5339,7 @@ def last_pass_start(s, log_n, product):
 # last pass of a product with a transform of queue 1 behind it, which must
 # end ECC_ERROR while the transform completes with its result and no
 # correction, and a clean job after it.
-LAST_PASS_CASES = [(m.POLY_NEGACYCLIC, 12), (m.POLY_CYCLIC, 10), (m.NTT_FWD, 11), (m.NTT_INV, 13)]
+LAST_PASS_CASES = [(m.POLY_NEGACYCLIC, 12), (m.POLY_CYCLIC, 11), (m.NTT_FWD, 11), (m.NTT_INV, 13)]
 
 
 def test_ecc_last_stage(s, case):
@@ -5353,7 +5354,7 @@ def test_ecc_last_stage(s, case):
         desc = s.point_job(kind, log_n, s.points(n), s.points(n - 5 * index) if product else b"", 0xEC50 + index)
         spms = (0,) if product else (0, 1)
         words = last_pass_words(log_n, product)
-        start = last_pass_start(s, log_n, product) + 16
+        start = last_pass_start(s, log_n, product) + 10
         s.cmd(ARM)
         s.submit(0, [desc])
         s.cmd(WAIT_COMPUTE, start, 400_000)
@@ -5373,7 +5374,7 @@ def test_ecc_last_stage(s, case):
     log_n = 11
     n = 1 << log_n
     desc = s.point_job(m.POLY_NEGACYCLIC, log_n, s.points(n), s.points(n), 0xEC60)
-    start = last_pass_start(s, log_n, True) + 16
+    start = last_pass_start(s, log_n, True) + 10
     loc = last_pass_words(log_n, True)[-1]
     s.cmd(ARM)
     s.submit(0, [desc])
@@ -5437,9 +5438,10 @@ def abort_mix_test(step):
 # NTT_INV after every third, so that a job's twisted load runs beside the
 # previous job's inverse phase and the twist's factor requests meet those of
 # the passes. The rounds take one-cycle reads, R gaps that spread a load over
-# many passes, long jittered reads with interleaving, and AR stalls. Every
-# round must see operand beats in the compute state, which only a later
-# job's load can give.
+# many passes, long jittered reads with interleaving, and AR stalls. With two
+# datapaths every round must see operand beats in the compute state, which
+# only a later job's load can give. One datapath starts a twisted load only
+# while no pass runs, so there the twist meets no pass.
 TWIST_SIZES = [11, 9, 12, 10, 8, 11, 12, 9, 10, 8, 12, 11]
 TWIST_ROUNDS = [
     dict(rd_latency=1),
@@ -5469,7 +5471,7 @@ def twist_overlap_test(rounds):
                                             s.points(n - position), tag))
             s.submit(0, jobs)
             s.wait_done(0)
-            s.cmd(OVERLAP, 1, 0, 0, 1)
+            s.cmd(OVERLAP, 1, 0, 0, int(s.build.num_datapaths == 2))
         s.cfg(**STORE_BASE)
         s.rd32(qreg(0, STATUS), 1, 0x703)
     return run
