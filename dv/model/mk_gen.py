@@ -5290,56 +5290,66 @@ def pass_locations(log_n, field):
     return order
 
 
-def last_passes(log_n, product):
-    """Switcher fields of the second-last and the last pass of a job's
-    transforms: the inverse phase of a product, the forward structure of a
-    transform."""
+# Last passes that ecc_last_stage flips words for: a product's last inverse
+# pass, its last forward stage, which reads both operands and writes the
+# pointwise product, and the last stage of a transform
+INVERSE_LAST, FORWARD_LAST, TRANSFORM_LAST = range(3)
+
+
+def last_passes(log_n, mode):
+    """Switcher fields of the last pass and of the pass before it on the same words."""
     width = log_n - 4
     stages = -(-log_n // 4)
     rest = log_n % 4
-    if product:
-        before = 0 if stages == 2 else (rest or 4) + 4 * (stages - 3)
-        return before, 0
-    before = 0 if rest else width - 4 - 4 * (stages - 2)
-    return before, width - 4
+    forward_before = 0 if rest else width - 4 - 4 * (stages - 2)
+    if mode == INVERSE_LAST:
+        return 0 if stages == 2 else (rest or 4) + 4 * (stages - 3), 0
+    if mode == FORWARD_LAST:
+        return forward_before, 0
+    return forward_before, width - 4
 
 
-def last_pass_words(log_n, product, margin=96):
-    """Locations that the last pass reads in its last three eighths and the
-    pass before it reads more than margin reads before its end. A flip made
+def last_pass_words(log_n, mode, late=80, early=96):
+    """Locations that the last pass reads after its first late reads and the
+    pass before it reads more than early reads before its end. A flip made
     from the tail of the pass before to a few dozen reads into the last pass
-    finds each of them before its last-pass read and after its earlier
-    write-back."""
+    finds each of them after its earlier write-back and before its last-pass
+    read."""
     words = 1 << (log_n - 4)
-    before, last = last_passes(log_n, product)
+    before, last = last_passes(log_n, mode)
     earlier = {loc: i for i, loc in enumerate(pass_locations(log_n, before))}
-    return [loc for i, loc in enumerate(pass_locations(log_n, last))
-            if i >= words * 5 // 8 and earlier[loc] < words - margin]
+    return [loc for i, loc in enumerate(pass_locations(log_n, last)) if i >= late and earlier[loc] < words - early]
 
 
-def last_pass_start(s, log_n, product):
-    """Compute cycles before the last pass, at N/16 + 41 cycles a pass."""
+def last_pass_start(s, log_n, mode):
+    """Compute cycles before the last pass, at N/16 + 41 cycles a pass. With
+    one datapath operand B's forward passes follow A's, and B's last one is
+    the fused pass that reads both."""
     stages = -(-log_n // 4)
-    if product:
-        passes = (3 if s.build.num_datapaths == 1 else 2) * stages - 1
-    else:
-        passes = stages - 1
+    passes = {INVERSE_LAST: 2 * stages - 1, FORWARD_LAST: stages - 1, TRANSFORM_LAST: stages - 1}[mode]
+    if s.build.num_datapaths == 1 and mode != TRANSFORM_LAST:
+        passes += stages
     return passes * ((1 << log_n) // 16 + 41)
 
 
 # Scratchpad ECC in the last pass of a job, after the stages before it have
 # run: a product's last inverse pass (TwShift, the untwist of a negacyclic
-# product), the final transposition of NTT_FWD with a radix-8 last stage and
-# of NTT_INV with a radix-2 one. One bit of one point is flipped in words that
-# the last pass reads in its last three eighths, 10 cycles into it by the pass
-# length N/16 + 41. Each flip must be corrected and counted exactly once,
-# in the record and in ECC_COUNT, and the result must be right. A product
-# runs its inverse phase in scratchpad 0, a lone transform in either, so
-# transforms get the same flips in both. Then two bits of one point in the
-# last pass of a product with a transform of queue 1 behind it, which must
-# end ECC_ERROR while the transform completes with its result and no
-# correction, and a clean job after it.
-LAST_PASS_CASES = [(m.POLY_NEGACYCLIC, 12), (m.POLY_CYCLIC, 11), (m.NTT_FWD, 11), (m.NTT_INV, 13)]
+# product), the last forward stage of a negacyclic product with a radix-2
+# last stage, which reads the words of both operands, and the final
+# transposition of NTT_FWD with a radix-8 last stage and of NTT_INV with a
+# radix-2 one. One bit of one point is flipped in words that the last pass
+# reads after its first 80 reads, 10 cycles into it by the pass length
+# N/16 + 41. Each flip must be corrected and counted exactly once, in the
+# record and in ECC_COUNT, and the result must be right. A product runs its
+# inverse phase in scratchpad 0 and its last forward stage reads the same
+# locations in both, while a lone transform may run in either, so the
+# transforms get the same flips in both and count them once. Then two bits of
+# one point in the last pass of a product with a transform of queue 1 behind
+# it, which must end ECC_ERROR while the transform completes with its result
+# and no correction, and a clean job after it.
+LAST_PASS_CASES = [(m.POLY_NEGACYCLIC, 12, INVERSE_LAST), (m.POLY_CYCLIC, 11, INVERSE_LAST),
+                   (m.POLY_NEGACYCLIC, 13, FORWARD_LAST), (m.NTT_FWD, 11, TRANSFORM_LAST),
+                   (m.NTT_INV, 13, TRANSFORM_LAST)]
 
 
 def test_ecc_last_stage(s, case):
@@ -5348,13 +5358,14 @@ def test_ecc_last_stage(s, case):
     s.setup_queue(0)
     s.setup_queue(1)
     s.rd32(ECC_COUNT, 0)
-    for index, (kind, log_n) in enumerate(LAST_PASS_CASES):
+    for index, (kind, log_n, mode) in enumerate(LAST_PASS_CASES):
         n = 1 << log_n
         product = kind in (m.POLY_CYCLIC, m.POLY_NEGACYCLIC)
         desc = s.point_job(kind, log_n, s.points(n), s.points(n - 5 * index) if product else b"", 0xEC50 + index)
-        spms = (0,) if product else (0, 1)
-        words = last_pass_words(log_n, product)
-        start = last_pass_start(s, log_n, product) + 10
+        spms = (0,) if mode == INVERSE_LAST else (0, 1)
+        words = last_pass_words(log_n, mode)
+        count = len(words) * (2 if mode == FORWARD_LAST else 1)
+        start = last_pass_start(s, log_n, mode) + 10
         s.cmd(ARM)
         s.submit(0, [desc])
         s.cmd(WAIT_COMPUTE, start, 400_000)
@@ -5365,17 +5376,17 @@ def test_ecc_last_stage(s, case):
                 s.cmd(FLIP, spm, bin(loc).count("1") & 1, loc >> 1, lane, bit)
         s.cmd(NO_STORE)
         slot, record = s.last_record(0)
-        s.mem.write(slot, record[:8] + len(words).to_bytes(4, "little") + record[12:])
+        s.mem.write(slot, record[:8] + count.to_bytes(4, "little") + record[12:])
         s.wait_done(0)
-        s.rd32(ECC_COUNT, len(words))
+        s.rd32(ECC_COUNT, count)
         s.wr32(ECC_COUNT, 0)
 
     # Double-bit error in the last inverse pass, with a transform of queue 1 behind
     log_n = 11
     n = 1 << log_n
     desc = s.point_job(m.POLY_NEGACYCLIC, log_n, s.points(n), s.points(n), 0xEC60)
-    start = last_pass_start(s, log_n, True) + 10
-    loc = last_pass_words(log_n, True)[-1]
+    start = last_pass_start(s, log_n, INVERSE_LAST) + 10
+    loc = last_pass_words(log_n, INVERSE_LAST)[-1]
     s.cmd(ARM)
     s.submit(0, [desc])
     s.submit(1, [s.point_job(m.NTT_FWD, 9, s.points(300), b"", 0xEC61)])
