@@ -5214,6 +5214,7 @@ def large_long_test(products):
         s.rd32(qreg(0, STATUS), 1, 0x703)
     return test
 
+
 # Hand-overs between jobs of the datapath
 
 # Sizes of queue 0 in ring order, so that next to every job in acceptance
