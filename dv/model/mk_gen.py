@@ -5221,6 +5221,8 @@ def large_long_test(products):
 # order sits one of another N and last-stage radix (16 at 256 and 4,096, 2 at
 # 512, 4 at 1,024 and 8 at 2,048). Queue 1 takes them in reverse.
 WALK_SIZES = [8, 12, 8, 9, 11, 10, 12, 9, 8, 11]
+# The same up to 65,536 points, for the longer list
+WALK_SIZES_LARGE = [8, 14, 9, 16, 8, 13, 10, 15, 8, 12]
 WALK_KINDS = [m.NTT_FWD, m.NTT_INV, m.POLY_NEGACYCLIC, m.POLY_CYCLIC, m.INT_MUL]
 
 # Memory settings of each round: one-cycle reads, W held back for most of a
@@ -5253,17 +5255,17 @@ def walk_job(s, kind, log_n, short, tag):
 # operands in every other round. The round that holds W back must see compute
 # cycles while a result write is open, which only a later job's transform
 # can give.
-def size_walk_test(rounds):
+def size_walk_test(rounds, walk=WALK_SIZES, first=0):
     def run(s, case):
-        s.cmd(BUDGET, 4_000_000)
+        s.cmd(BUDGET, 8_000_000)
         s.cfg(lite_delay=0)
         s.setup_queue(0, sq_log=5, cq_log=5)
         s.setup_queue(1, sq_log=5, cq_log=5)
-        for index in range(rounds):
+        for index in range(first, first + rounds):
             settings = WALK_ROUNDS[index % len(WALK_ROUNDS)]
             s.cfg(**{**STORE_BASE, **settings})
             s.cmd(OVERLAP, 0)
-            for q, sizes in ((0, WALK_SIZES), (1, WALK_SIZES[::-1])):
+            for q, sizes in ((0, walk), (1, walk[::-1])):
                 jobs = []
                 for position, log_n in enumerate(sizes):
                     kind = WALK_KINDS[(position + q + index) % len(WALK_KINDS)]
@@ -5615,6 +5617,7 @@ TESTS = {
     "large_long_ntt": large_long_test(False),
     "size_walk": size_walk_test(3),
     "size_walk_long": size_walk_test(9),
+    "size_walk_large": size_walk_test(1, WALK_SIZES_LARGE, first=1),
     "ecc_last_stage": test_ecc_last_stage,
     "abort_mix": abort_mix_test(53),
     "abort_mix_long": abort_mix_test(3),
