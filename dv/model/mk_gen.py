@@ -5347,9 +5347,10 @@ def last_pass_start(s, log_n, mode):
 # inverse phase in scratchpad 0 and its last forward stage reads the same
 # locations in both, while a lone transform may run in either, so the
 # transforms get the same flips in both and count them once. Then two bits of
-# one point in the last pass of a product with a transform of queue 1 behind
-# it, which must end ECC_ERROR while the transform completes with its result
-# and no correction, and a clean job after it.
+# one point in the last inverse pass of a product and in the last forward
+# stage of another, each with a job of queue 1 behind it. The product must
+# end ECC_ERROR while the job behind completes with its result and no
+# correction, and a clean job follows.
 LAST_PASS_CASES = [(m.POLY_NEGACYCLIC, 12, INVERSE_LAST), (m.POLY_CYCLIC, 11, INVERSE_LAST),
                    (m.POLY_NEGACYCLIC, 13, FORWARD_LAST), (m.NTT_FWD, 11, TRANSFORM_LAST),
                    (m.NTT_INV, 13, TRANSFORM_LAST)]
@@ -5384,27 +5385,31 @@ def test_ecc_last_stage(s, case):
         s.rd32(ECC_COUNT, count)
         s.wr32(ECC_COUNT, 0)
 
-    # Double-bit error in the last inverse pass, with a transform of queue 1 behind
-    log_n = 11
-    n = 1 << log_n
-    desc = s.point_job(m.POLY_NEGACYCLIC, log_n, s.points(n), s.points(n), 0xEC60)
-    start = last_pass_start(s, log_n, INVERSE_LAST) + 10
-    loc = last_pass_words(log_n, INVERSE_LAST)[-1]
-    s.cmd(ARM)
-    s.submit(0, [desc])
-    s.submit(1, [s.point_job(m.NTT_FWD, 9, s.points(300), b"", 0xEC61)])
-    s.expect_status(0, [m.ECC_ERROR])
-    s.cmd(WAIT_COMPUTE, start, 400_000)
-    lane = s.rng.randrange(16)
-    s.cmd(FLIP, 0, bin(loc).count("1") & 1, loc >> 1, lane, 7)
-    s.cmd(FLIP, 0, bin(loc).count("1") & 1, loc >> 1, lane, 50)
-    s.cmd(NO_STORE)
-    s.wait_done(0)
-    s.check_deferred(0)
-    s.wait_done(1)
-    s.rd32(qreg(0, STATUS), 1, 0x703)
-    s.rd32(ECC_COUNT, 0)
-    s.submit(0, [s.point_job(m.NTT_INV, 11, s.points(n), b"", 0xEC62)])
+    # Double-bit errors in the last inverse pass, in scratchpad 0, and in
+    # operand B's word of the last forward stage, in scratchpad 1, each with
+    # a job of queue 1 behind
+    doubles = [(11, INVERSE_LAST, 0, s.point_job(m.NTT_FWD, 9, s.points(300), b"", 0xEC61)),
+               (13, FORWARD_LAST, 1, s.product(9, 20, 0xEC63, full_size=False))]
+    for log_n, mode, spm, behind in doubles:
+        n = 1 << log_n
+        desc = s.point_job(m.POLY_NEGACYCLIC, log_n, s.points(n), s.points(n), 0xEC70 | mode)
+        start = last_pass_start(s, log_n, mode) + 10
+        loc = last_pass_words(log_n, mode)[-1]
+        s.cmd(ARM)
+        s.submit(0, [desc])
+        s.submit(1, [behind])
+        s.expect_status(0, [m.ECC_ERROR])
+        s.cmd(WAIT_COMPUTE, start, 400_000)
+        lane = s.rng.randrange(16)
+        s.cmd(FLIP, spm, bin(loc).count("1") & 1, loc >> 1, lane, 7)
+        s.cmd(FLIP, spm, bin(loc).count("1") & 1, loc >> 1, lane, 50)
+        s.cmd(NO_STORE)
+        s.wait_done(0)
+        s.check_deferred(0)
+        s.wait_done(1)
+        s.rd32(qreg(0, STATUS), 1, 0x703)
+        s.rd32(ECC_COUNT, 0)
+    s.submit(0, [s.point_job(m.NTT_INV, 11, s.points(1 << 11), b"", 0xEC62)])
     s.wait_done(0)
     s.rd32(ECC_COUNT, 0)
 
