@@ -172,8 +172,9 @@ SYN_OUT = $(BUILD)/synth/$(BUILD_SEL)
 SYN_KEPT_DEPS := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f) $(SYN_SDC) tools/synth.tcl tools/flow.mk
 # Cell types whose counts in a unit may differ between its own run and the whole
 # one: the whole run adds buffers and inverter pairs on output ports and on
-# nets inside a unit that drive many pins
-SYN_KEPT_ALLOW ?= ^(BUF|INV|HB[0-9])
+# nets inside a unit that drive many pins, and it takes the kit's clock
+# inverters (CKINVDC) for some of those inverters too
+SYN_KEPT_ALLOW ?= ^(BUF|INV|CKINV|HB[0-9])
 
 .PHONY: synth synth-kept synth-flat synth-units synth-builds
 synth-kept: | $(BUILD)
