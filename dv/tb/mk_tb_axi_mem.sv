@@ -111,12 +111,15 @@ module mk_tb_axi_mem
   // The oldest due read or response goes first instead of a random one, so
   // that a run repeats cycle for cycle
   bit oldest_first = 1'b0;
-  // Fixed patterns that hold WREADY low, and B responses back, for the first
-  // cycles of every period, counted from the last change of a pattern
+  // Fixed patterns that hold WREADY low, and B responses and R beats back,
+  // for the first cycles of every period, counted from the last change of a
+  // pattern
   int unsigned w_period = 0;
   int unsigned w_hold = 0;
   int unsigned b_period = 0;
   int unsigned b_hold = 0;
+  int unsigned r_period = 0;
+  int unsigned r_hold = 0;
   longint unsigned pattern_start = 0;
 
   // Contents and ranges
@@ -458,7 +461,7 @@ module mk_tb_axi_mem
         end
       end
       if (!rvalid_o || rready_i) begin
-        index = chance(r_gap) ? -1 : pick_read();
+        index = chance(r_gap) || held(r_period, r_hold) ? -1 : pick_read();
         if (index >= 0) present_read(index);
         else rvalid_o <= 1'b0;
       end

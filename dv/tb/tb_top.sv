@@ -104,7 +104,8 @@ module tb_top
     CmdStopClear = 8'd70,
     CmdStopRange = 8'd71,
     CmdStopAbort = 8'd72,
-    CmdStopCheck = 8'd73
+    CmdStopCheck = 8'd73,
+    CmdReadMix = 8'd74
   } cmd_e;
 
   // Operations of CmdSweep
@@ -816,6 +817,24 @@ module tb_top
   // load can give, because a job's own operand reads end before its store
   int results_open = 0;
   longint unsigned overlap_beats = 0;
+
+  // R beats of one ID inside a burst of another, and the most reads
+  // outstanding at once, for CmdReadMix
+  logic [(1<<AxiIdWidth)-1:0] r_bursts_open;
+  longint unsigned interleaved_beats = 0;
+  int reads_peak = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_bursts_open = '0;
+    end else begin
+      if (axi_rvalid && axi_rready) begin
+        if ((r_bursts_open & ~((1 << AxiIdWidth)'(1) << axi_rid)) != '0) interleaved_beats++;
+        r_bursts_open[axi_rid] = !axi_rlast;
+      end
+      if (u_mem.reads_outstanding > reads_peak) reads_peak = u_mem.reads_outstanding;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1671,7 +1690,7 @@ module tb_top
 
   task automatic configure(input logic [63:0] key, input logic [63:0] value);
     // A pattern starts its period again whenever one is set
-    if (key >= 14 && key <= 17) u_mem.pattern_start = u_mem.now;
+    if (key >= 14 && key <= 19) u_mem.pattern_start = u_mem.now;
     case (key)
       0: u_mem.rd_latency = int'(value);
       1: u_mem.rd_jitter = int'(value);
@@ -1691,6 +1710,8 @@ module tb_top
       15: u_mem.w_hold = int'(value);
       16: u_mem.b_period = int'(value);
       17: u_mem.b_hold = int'(value);
+      18: u_mem.r_period = int'(value);
+      19: u_mem.r_hold = int'(value);
       default: report(1'b0, $sformatf("unknown setting %0d", key));
     endcase
   endtask
@@ -1804,6 +1825,21 @@ module tb_top
             $display("%s: %0d operand beats while a result write was open", test_name, overlap_beats);
           end
           overlap_beats = 0;
+        end
+        CmdReadMix: begin
+          if (a[0]) begin
+            report(interleaved_beats >= b && reads_peak >= int'(c), $sformatf(
+                   "%0d interleaved R beats and %0d reads outstanding, expected %0d and %0d",
+                   interleaved_beats,
+                   reads_peak,
+                   b,
+                   c
+                   ));
+            $display("%s: %0d R beats inside a burst of another ID, at most %0d reads outstanding",
+                     test_name, interleaved_beats, reads_peak);
+          end
+          interleaved_beats = 0;
+          reads_peak = 0;
         end
         CmdErrorRange: u_mem.add_error(a, b, int'(c));
         CmdErrorClear: u_mem.clear_errors();
