@@ -32,7 +32,7 @@ ORDER_MARK, SWEEP_ORDER, SKIP_UNLESS_STEP, ACCESS_SAME = range(50, 54)
 SKIP_UNLESS_REG, SWEEP, STEP, BUS_IDLE, PERF_REGION, WAIT_REGION, READ_ALLOW = range(54, 61)
 WATCH, WATCH_ABORT, WATCH_ANCHOR, WAIT_ANCHOR, WATCH_CHECK, WATCH_TALLY, OVERLAP = range(61, 68)
 FETCH_WAIT, FETCH_WITHIN = range(68, 70)
-STOP_CLEAR, STOP_RANGE, STOP_ABORT, STOP_CHECK = range(70, 74)
+STOP_CLEAR, STOP_RANGE, STOP_ABORT, STOP_CHECK, READ_MIX = range(70, 75)
 
 # Modes of STOP_CHECK, as a mask
 STOP_ABORTED, STOP_READ_ERROR, STOP_WRITE_ERROR = 1, 2, 4
@@ -49,7 +49,7 @@ RD_SLVERR, RD_DECERR, WR_SLVERR, WR_DECERR, RD_FORBIDDEN = 1, 2, 3, 4, 5
 # Memory model settings
 (RD_LATENCY, RD_JITTER, AR_STALL, AW_STALL, W_STALL, R_GAP, B_GAP, B_LATENCY,
  COMMIT_AT_B, INTERLEAVE, LITE_DELAY, WRITE_STROBE, B_JITTER, OLDEST_FIRST,
- W_PERIOD, W_HOLD, B_PERIOD, B_HOLD) = range(18)
+ W_PERIOD, W_HOLD, B_PERIOD, B_HOLD, R_PERIOD, R_HOLD) = range(20)
 
 # Registers
 ID, VERSION, CAPABILITY, ECC_COUNT = 0x000, 0x004, 0x008, 0x00C
@@ -5214,6 +5214,284 @@ def large_long_test(products):
         s.rd32(qreg(0, STATUS), 1, 0x703)
     return test
 
+# Operand reads through the DMA
+
+# Settings that every read round starts from
+READ_BASE = dict(rd_latency=20, rd_jitter=0, ar_stall=0, r_gap=0, r_period=0, r_hold=0, interleave=1)
+
+# R beats held back for most of a long period and then sent at full rate,
+# every other cycle, two cycles of three and eight of nine, long and jittered
+# latencies, random gaps, full rate from the cycle after the AR handshake, and
+# one cycle of 17, which moves the gap along the beats of a burst
+READ_PATTERNS = [
+    dict(rd_latency=1, r_period=256, r_hold=200),
+    dict(rd_latency=4, r_period=2, r_hold=1, interleave=0),
+    dict(rd_latency=20, r_period=3, r_hold=2),
+    dict(rd_latency=700, rd_jitter=300),
+    dict(rd_latency=8, r_period=9, r_hold=8, ar_stall=20),
+    dict(rd_latency=30, rd_jitter=60, r_gap=85, ar_stall=30),
+    dict(rd_latency=2, rd_jitter=400),
+    dict(rd_latency=0),
+    dict(rd_latency=10, r_period=17, r_hold=1),
+]
+
+
+def read_rounds(s, jobs, per_round, first_pattern=0):
+    """Sends the jobs in rounds over all four queues, one read pattern a round."""
+    for index, start in enumerate(range(0, len(jobs), per_round)):
+        s.cfg(**{**READ_BASE, **READ_PATTERNS[(first_pattern + index) % len(READ_PATTERNS)]})
+        batch = jobs[start:start + per_round]
+        for q in range(4):
+            if batch[q::4]:
+                s.submit(q, batch[q::4])
+        for q in range(4):
+            if batch[q::4]:
+                s.wait_done(q)
+    s.cfg(**READ_BASE)
+
+
+def page_end_addr(s, length, offset):
+    """Address at the given byte offset of a page's last line, with the next page free."""
+    return s.buffer(length, 4096 - 64 + offset)
+
+
+def offset_int_mul(s, offset, bits, tag):
+    """INT_MUL at N = 256 whose A starts at byte offset of the last line of a
+    page. The variant, offset % 6, picks A's length and where B lies: a full
+    or random A, an A that ends on the page's last byte or one byte past it,
+    a B that starts in A's last line or right after A, and a B inside A, or
+    on exactly A's bytes at every twelfth offset."""
+    rng = s.rng
+    full = 128 * bits // 8
+    variant = offset % 6
+    a_len = {0: full, 1: rng.randint(1, full), 2: 64 - offset, 3: 65 - offset}.get(variant, rng.randint(66, full))
+    a_addr = page_end_addr(s, a_len, offset)
+    s.load(a_addr, rng.randbytes(a_len))
+    if variant == 4:
+        b_addr = a_addr + a_len - rng.randint(0, min(a_len, (a_addr + a_len) % 64))
+        b_len = rng.randint(1, full)
+        s.load(b_addr, rng.randbytes(b_len))
+        s.next_buffer += (b_len + 8191) // 4096 * 4096
+    elif offset % 12 == 5:
+        b_addr, b_len = a_addr, a_len
+    elif variant == 5:
+        start = rng.randrange(a_len)
+        b_addr, b_len = a_addr + start, rng.randint(1, a_len - start)
+    else:
+        b_len = rng.randint(1, full)
+        b_addr = s.operand(rng.randbytes(b_len), rng.randrange(4096 - 64))
+    r_addr = s.result_buffer(a_len + b_len, rng.randrange(64))
+    return m.Desc(m.INT_MUL, 0, 8, bits, tag, a_addr, b_addr, r_addr, a_len, b_len)
+
+
+def offset_point_job(s, offset, tag):
+    """A point job at N = 256 with A at an 8-byte offset of a page's last line,
+    in the variants of offset_int_mul, of type by offset."""
+    rng = s.rng
+    n = 256
+    opcode = (m.POLY_CYCLIC, m.POLY_NEGACYCLIC, m.NTT_FWD, m.NTT_INV)[offset // 8 % 4]
+    point = offset // 8 * 8
+    variant = offset % 6
+    a_count = {0: n, 1: rng.randint(1, n), 2: 8 - point // 8, 3: 9 - point // 8}.get(variant, rng.randint(9, n))
+    a_addr = page_end_addr(s, 8 * a_count, point)
+    s.load(a_addr, s.points(a_count))
+    b_addr = b_len = 0
+    if opcode in (m.POLY_CYCLIC, m.POLY_NEGACYCLIC):
+        if variant == 4:
+            b_addr, b_count = a_addr + 8 * a_count, rng.randint(1, n)
+            s.load(b_addr, s.points(b_count))
+            s.next_buffer += (8 * b_count + 8191) // 4096 * 4096
+        elif offset % 12 == 5:
+            b_addr, b_count = a_addr, a_count
+        elif variant == 5:
+            start = rng.randrange(a_count)
+            b_addr, b_count = a_addr + 8 * start, rng.randint(1, a_count - start)
+        else:
+            b_count = rng.randint(1, n)
+            b_addr = s.operand(s.points(b_count), 8 * rng.randrange(504))
+        b_len = 8 * b_count
+    r_addr = s.result_buffer(8 * n, 8 * rng.randrange(8))
+    return m.Desc(opcode, 0, 8, 0, tag, a_addr, b_addr, r_addr, 8 * a_count, b_len)
+
+
+# Operands that start at every byte offset of the last line of a page, at
+# several digit widths, with lengths that end on either side of the page end
+# and second operands that share lines with the first. The first line is a
+# burst of its own and the next one opens a page, so the DMA must join beats
+# of two bursts into one operand. Point jobs take every 8-byte offset, and a
+# build without carry resolution runs them in place of the INT_MUL jobs.
+def read_offsets_test(widths):
+    def run(s, case):
+        s.cmd(BUDGET, 4_000_000)
+        s.cfg(lite_delay=0)
+        for q in range(4):
+            s.setup_queue(q, sq_log=5, cq_log=5, weight=q + 1)
+        s.cmd(READ_MIX, 0)
+        jobs = []
+        for bits in widths:
+            for offset in range(64):
+                tag = 0x0FF0000 | bits << 8 | offset
+                if s.build.carry_support:
+                    jobs.append(offset_int_mul(s, offset, bits, tag))
+                elif offset % 8 == 0:
+                    jobs.append(offset_point_job(s, offset + bits % 6, tag))
+        jobs += [offset_point_job(s, offset, 0x0FF8000 | offset) for offset in range(0, 64, 4)]
+        read_rounds(s, jobs, 16)
+        s.cmd(READ_MIX, 1, 1, 0)
+    return run
+
+
+def read_stall_jobs(s, sizes, tag):
+    """One job of each type at each size: INT_MUL at b_max with odd addresses,
+    full products with a short B, and transforms of a short input."""
+    rng = s.rng
+    jobs = []
+    for log_n in sizes:
+        n = 1 << log_n
+        bits = m.b_max(log_n)
+        full = (n // 2) * bits // 8
+        if s.build.carry_support:
+            jobs.append(s.int_mul(log_n, bits, rng.randbytes(full - rng.randrange(64)),
+                                  rng.randbytes(rng.randint(1, full)), tag,
+                                  offsets=[rng.randrange(1, 64, 2) for _ in range(3)]))
+        else:
+            jobs.append(s.point_job(m.POLY_CYCLIC, log_n, s.points(n), s.points(n - 1), tag))
+        jobs.append(s.point_job(m.POLY_NEGACYCLIC, log_n, s.points(n), s.points(rng.randint(1, n)), tag + 1))
+        jobs.append(s.point_job(m.POLY_CYCLIC, log_n, s.points(rng.randint(1, n)), s.points(n), tag + 2))
+        jobs.append(s.point_job(m.NTT_INV, log_n, s.points(rng.randint(n // 2, n)), b"", tag + 3))
+        tag += 4
+    return jobs
+
+
+# Every read pattern in turn, with jobs of every type on all four queues, so
+# that descriptor reads land inside operand bursts and loads run beside the
+# store of the job before. Some R beat must come inside a burst of the other
+# ID and some operand beat while a result write is open.
+def read_stalls_test(sizes, repeats):
+    def run(s, case):
+        s.cmd(BUDGET, 8_000_000)
+        s.cfg(lite_delay=0)
+        for q in range(4):
+            s.setup_queue(q, sq_log=5, cq_log=5, weight=1 + 2 * q)
+        s.cmd(READ_MIX, 0)
+        s.cmd(OVERLAP, 0)
+        for index in range(repeats * len(READ_PATTERNS)):
+            s.rng.shuffle(sizes)
+            jobs = read_stall_jobs(s, sizes, 0x0A50000 | index << 8)
+            s.rng.shuffle(jobs)
+            read_rounds(s, jobs, len(jobs), index)
+        s.cmd(READ_MIX, 1, 1, 0)
+        s.cmd(OVERLAP, 1, 1)
+    return run
+
+
+# SLVERR and DECERR on single lines of unaligned operands that start five
+# lines before a page end: the first line, the middle and the last line of
+# the first burst, the first line of the next page, a middle line and the
+# last, partial line, in A and in B, on both at once and on a one-line B.
+# Each failing job is followed by a good one, in three rounds of R patterns,
+# and the loads must stop within the bound of "Stop bound".
+def test_read_error_beats(s, case):
+    rng = s.rng
+    s.setup_queue(0, sq_log=6, cq_log=6)
+    s.setup_queue(1, sq_log=4, cq_log=4)
+    log_n = 10
+    n = 1 << log_n
+    bits = m.b_max(log_n)
+    full = (n // 2) * bits // 8
+    kinds = [RD_SLVERR, RD_DECERR]
+
+    def failing(tag, a_len, b_len):
+        if s.build.carry_support:
+            a_addr = page_end_addr(s, a_len, 3 - 4 * 64)
+            s.load(a_addr, rng.randbytes(a_len))
+            b_addr = s.operand(rng.randbytes(b_len), 61)
+            r_addr = s.result_buffer(a_len + b_len, 5)
+            return m.Desc(m.INT_MUL, 0, log_n, bits, tag, a_addr, b_addr, r_addr, a_len, b_len)
+        a_len, b_len = a_len // 8 * 8 or 8, b_len // 8 * 8 or 8
+        a_addr = page_end_addr(s, a_len, 8 - 4 * 64)
+        s.load(a_addr, s.points(a_len // 8))
+        b_addr = s.operand(s.points(b_len // 8), 56)
+        return m.Desc(m.POLY_CYCLIC, 0, log_n, 0, tag, a_addr, b_addr, s.result_buffer(8 * n), a_len, b_len)
+
+    def good(tag):
+        if tag % 2:
+            return s.point_job(m.NTT_FWD, 8, s.points(rng.randint(1, 256)), b"", tag)
+        return s.product(8, rng.randint(8, 28), tag, full_size=False)
+
+    cases = [("a", "first"), ("a", 2), ("a", 4), ("a", 5), ("a", "middle"), ("a", "last"),
+             ("b", "first"), ("b", "middle"), ("b", "last"), ("both", None), ("one_line", None)]
+    patterns = [READ_PATTERNS[0], dict(rd_latency=0), dict(rd_latency=24, rd_jitter=16, r_gap=10, ar_stall=5)]
+    for round_index, pattern in enumerate(patterns):
+        s.cfg(**{**READ_BASE, **pattern, "lite_delay": 2})
+        jobs = []
+        for index, (operand, line) in enumerate(cases):
+            tag = 0x0E10000 | round_index << 12 | index << 4
+            desc = failing(tag, full - rng.randrange(8), 3 if operand == "one_line" else full - 2)
+            kind = kinds[(index + round_index) % 2]
+            for name, addr, length in (("a", desc.a_addr, desc.a_len), ("b", desc.b_addr, desc.b_len)):
+                lo, hi = m.lines_of(addr, length)
+                count = (hi - lo) // 64
+                where = {"first": 0, "middle": count // 2, "last": count - 1}.get(line, line)
+                if operand == name:
+                    s.error_range(lo + 64 * where, 64, kind)
+                elif operand == "both":
+                    s.error_range(lo + 64 * (count - 1 if name == "a" else 0), 64, kinds[1 - kinds.index(kind)])
+                elif operand == "one_line" and name == "b":
+                    s.error_range(lo, 64, kind)
+            jobs += [desc, good(tag | index % 2)]
+        stop_watch(s, jobs)
+        s.submit(1, [good(0x0E1F000 | round_index << 4 | i) for i in range(4)])
+        s.submit(0, jobs)
+        s.wait_done(0)
+        s.wait_done(1)
+        s.cmd(STOP_CHECK, STOP_READ_ERROR)
+    s.cfg(**READ_BASE)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
+
+
+# ABORT of queue 0 while its INT_MUL loads, under every R pattern, with a
+# product of queue 1 loading beside it. The abort follows a share of the two
+# jobs' operand beats (none to all) and some cycles more. The aborted job
+# ends OK or ABORTED and its bursts stop within the bound, queue 1's products
+# must be right, and a job of queue 0 after each pattern must read its own
+# operands.
+def read_abort_test(steps):
+    def run(s, case):
+        s.cmd(BUDGET, 8_000_000)
+        s.cfg(lite_delay=0)
+        s.setup_queue(0, sq_log=4, cq_log=4)
+        s.setup_queue(1, sq_log=4, cq_log=4)
+        for index, pattern in enumerate(READ_PATTERNS):
+            s.cfg(**{**READ_BASE, **pattern})
+            for number, (share, delay) in enumerate(steps):
+                tag = 0x0AB0000 | index << 8 | number
+                other = s.product(10, 27, tag | 0x80, full_size=False)
+                desc = s.product(10, 27, tag)
+                s.cmd(ARM)
+                s.submit(1, [other])
+                job = submit_tracked(s, 0, desc)
+                stop_watch(s, [desc])
+                s.wr32(qreg(0, SQ_TAIL), s.queues[0].sq_tail)
+                beats = s.operand_beats(desc) + s.operand_beats(other)
+                s.cmd(WAIT_BEATS, int(share * beats), 100_000, delay)
+                abort_queue(s, 0)
+                s.poll(qreg(0, STATUS), 2, 0x703)
+                s.cmd(STOP_CHECK, STOP_ABORTED)
+                s.rd32(qreg(0, IRQ_STATUS), 2, 2)
+                check_abortable(s, 0, [job])
+                s.check_queue(0)
+                s.wr32(qreg(0, CQ_HEAD), s.queues[0].cq_tail)
+                s.wr32(qreg(0, IRQ_STATUS), 7)
+                s.wr32(qreg(0, CONTROL), 1)
+                s.wait_done(1)
+            s.submit(0, [s.product(10, 27, 0x0ABF000 | index)])
+            s.wait_done(0)
+        s.cfg(**READ_BASE)
+        s.rd32(qreg(0, STATUS), 1, 0x703)
+    return run
+
+
 TESTS = {
     "regs": lambda s, case: test_regs(s),
     "int_mul_256_ones": test_int_mul_256_ones,
@@ -5338,6 +5616,13 @@ TESTS = {
     "perf_large_ntt": test_perf_large_ntt,
     "large_long_products": large_long_test(True),
     "large_long_ntt": large_long_test(False),
+    "read_offsets": read_offsets_test((8, 17, 28)),
+    "read_offsets_long": read_offsets_test(range(8, 29)),
+    "read_stalls": read_stalls_test([8, 10], 1),
+    "read_stalls_long": read_stalls_test([9, 11, 12], 1),
+    "read_error_beats": test_read_error_beats,
+    "read_abort_long": read_abort_test([(0, 0), (0, 30), (1 / 16, 0), (1 / 4, 0), (1 / 2, 0), (3 / 4, 3), (1, 0),
+                                        (1, 400)]),
 }
 
 
