@@ -5319,7 +5319,8 @@ def offset_point_job(s, offset, tag):
 # and second operands that share lines with the first. The first line is a
 # burst of its own and the next one opens a page, so the DMA must join beats
 # of two bursts into one operand. Point jobs take every 8-byte offset, and a
-# build without carry resolution runs them in place of the INT_MUL jobs.
+# build without carry resolution runs them in place of the INT_MUL jobs. The
+# test prints the R beats that came inside a burst of the other ID.
 def read_offsets_test(widths):
     def run(s, case):
         s.cmd(BUDGET, 4_000_000)
@@ -5337,7 +5338,7 @@ def read_offsets_test(widths):
                     jobs.append(offset_point_job(s, offset + bits % 6, tag))
         jobs += [offset_point_job(s, offset, 0x0FF8000 | offset) for offset in range(0, 64, 4)]
         read_rounds(s, jobs, 16)
-        s.cmd(READ_MIX, 1, 1, 0)
+        s.cmd(READ_MIX, 1, 0, 0)
     return run
 
 
