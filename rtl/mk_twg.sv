@@ -46,7 +46,7 @@ module mk_twg
   localparam int unsigned BaseStages = MulModStages + 1;
   localparam int unsigned AmountDelay = BaseStages - 1;
   localparam int unsigned ShiftStages = TwShiftStages;
-  localparam int unsigned Latency = 2 + BaseStages + ShiftStages;
+  localparam int unsigned Latency = 3 + BaseStages + ShiftStages;
 
   typedef logic [Lanes-1:0][ShiftWidth-1:0] amounts_t;
   typedef logic [RootExpWidth-1:0] root_exp_t;
@@ -125,22 +125,43 @@ module mk_twg
   endfunction
 
   // Request register
-  // Every lane exponent is exp i + b, with the lane's power index i (one-hot)
-  // and offset b formed as the request is taken. Decoded after the register
-  // instead, the op reached the exponent adders too late for the clock. The
-  // one-hot index lets synthesis drop the powers that a lane never picks.
+  // The route's request comes late, and the unit's long clock tree puts
+  // hold buffers on every input path ahead of it, so the request is taken
+  // into a register as it arrives and decoded in the next cycle. The
+  // register loads in every cycle, which keeps the accept off its inputs,
+  // because only the cycle after an accept reads it.
   logic accept;
+  tw_req_t req_q;
+  logic req_valid_q;
+
+  always_ff @(posedge clk_i) begin
+    req_q <= req_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+    end else begin
+      req_valid_q <= accept;
+    end
+  end
+
+  // Lane powers and offsets
+  // Every lane exponent is exp i + b, with the lane's power index i (one-hot)
+  // and offset b decoded before the exponent adders. Decoded after their own
+  // register instead, the op reached the adders too late for the clock. The
+  // one-hot index lets synthesis drop the powers that a lane never picks.
   tw_op_e req_op_q;
   logic [PsiExpWidth-1:0] req_exp_q;
   logic [ShiftWidth-1:0] req_shift_q, req_step_q;
-  logic req_valid_q;
+  logic decode_valid_q;
   logic [$clog2(LargeModes)-1:0] large_mode;
   logic [PowerIdxWidth-1:0] ramp_factor;
   logic [Lanes-1:0][Lanes-1:0] power_pick, power_pick_q;
   logic [Lanes-1:0][PsiExpWidth-1:0] offset, offset_q;
 
-  assign large_mode  = {req_i.large_job.split, req_i.large_job.negacyclic};
-  assign ramp_factor = {req_i.large_job.segment, req_i.large_job.negacyclic};
+  assign large_mode  = {req_q.large_job.split, req_q.large_job.negacyclic};
+  assign ramp_factor = {req_q.large_job.segment, req_q.large_job.negacyclic};
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_offset
     localparam cross_powers_t CrossPowers = cross_powers(lane);
@@ -151,21 +172,21 @@ module mk_twg
 
     // TwFinal lane l steps by psi_(16 N2)^(-m) from the base, m = 2 k2 + negacyclic
     assign ramp = RampWidth'(RampWidth'(ramp_factor) * RampWidth'(lane)) <<
-        (MaxSplitLog - 32'(req_i.large_job.split));
+        (MaxSplitLog - 32'(req_q.large_job.split));
 
     // TwCross group term m g D with D = 2^step, zero once step reaches the exponent width
     always_comb begin
       power_idx = LaneIdxWidth'(1);
       offset[lane] = '0;
-      unique case (req_i.op)
+      unique case (req_q.op)
         TwPower: power_idx = LaneIdxWidth'(lane);
         TwRho: begin
           offset[lane][PsiExpWidth-1:RootExpLsb] =
-              rho_offset(req_i.k, req_i.radix, LaneIdxWidth'(lane));
+              rho_offset(req_q.k, req_q.radix, LaneIdxWidth'(lane));
         end
         TwCross: begin
           power_idx = LaneIdxWidth'(CrossPowers[large_mode]);
-          offset[lane] = PsiExpWidth'(CrossTerms[large_mode]) << req_i.step;
+          offset[lane] = PsiExpWidth'(CrossTerms[large_mode]) << req_q.step;
         end
         TwFinal: offset[lane][PsiExpWidth-1:RampLsb] = -ramp;
         default: ;
@@ -176,16 +197,14 @@ module mk_twg
   end
 
   always_ff @(posedge clk_i) begin
-    if (accept) begin
-      req_op_q <= req_i.op;
-      req_exp_q <= req_i.exp;
-      req_shift_q <= req_i.shift;
-      req_step_q <= req_i.step;
+    if (req_valid_q) begin
+      req_op_q <= req_q.op;
+      req_exp_q <= req_q.exp;
+      req_shift_q <= req_q.shift;
+      req_step_q <= req_q.step;
     end
   end
 
-  // Only the cycle after an accept reads these, so they load in every cycle,
-  // which keeps the accept (and the flush behind it) off their inputs.
   always_ff @(posedge clk_i) begin
     power_pick_q <= power_pick;
     offset_q <= offset;
@@ -193,9 +212,9 @@ module mk_twg
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_valid_q <= 1'b0;
+      decode_valid_q <= 1'b0;
     end else begin
-      req_valid_q <= accept;
+      decode_valid_q <= req_valid_q;
     end
   end
 
@@ -226,7 +245,7 @@ module mk_twg
   end
 
   always_ff @(posedge clk_i) begin
-    if (req_valid_q) begin
+    if (decode_valid_q) begin
       lane_exp_q <= lane_exp;
       lane_shift_q <= lane_shift;
       step_q <= step;
@@ -237,7 +256,7 @@ module mk_twg
     if (!rst_ni) begin
       base_valid_q <= 1'b0;
     end else begin
-      base_valid_q <= req_valid_q;
+      base_valid_q <= decode_valid_q;
     end
   end
 

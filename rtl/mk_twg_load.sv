@@ -36,12 +36,12 @@ module mk_twg_load
   logic req_valid_q;
 
   // Request register
+  // Only the cycle after an accept reads it, so it loads in every cycle and
+  // the flush behind the accept stays off its inputs.
   always_ff @(posedge clk_i) begin
-    if (accept) begin
-      exp_q   <= req_i.exp;
-      shift_q <= req_i.shift;
-      step_q  <= req_i.step;
-    end
+    exp_q   <= req_i.exp;
+    shift_q <= req_i.shift;
+    step_q  <= req_i.step;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -31,7 +31,8 @@ module mk_twg_queue
 );
 
   localparam int unsigned CreditWidth = $clog2(Depth + 1);
-  localparam int unsigned FifoCountWidth = $clog2(Depth + 3);
+  localparam int unsigned FifoCountWidth = $clog2(Depth + 1);
+  localparam int unsigned HeadDepth = 3;
 
   logic [Latency-1:0] live_q;
   logic [CreditWidth-1:0] outstanding_q, claimed_q;
@@ -55,6 +56,15 @@ module mk_twg_queue
   end
 
   // Credits and claims
+  // The request valid, claim and pop come late, so each count works out its
+  // next values ahead and they only pick one.
+  logic [CreditWidth-1:0] outstanding_up, outstanding_down, claimed_up, claimed_down;
+
+  assign outstanding_up = outstanding_q + 1'b1;
+  assign outstanding_down = outstanding_q - 1'b1;
+  assign claimed_up = claimed_q + 1'b1;
+  assign claimed_down = claimed_q - 1'b1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       outstanding_q <= '0;
@@ -63,8 +73,20 @@ module mk_twg_queue
       outstanding_q <= '0;
       claimed_q     <= '0;
     end else begin
-      outstanding_q <= outstanding_q + CreditWidth'(accept_o) - CreditWidth'(pop);
-      claimed_q     <= claimed_q + CreditWidth'(claim_i) - CreditWidth'(pop);
+      unique case ({
+        accept_o, pop
+      })
+        2'b10:   outstanding_q <= outstanding_up;
+        2'b01:   outstanding_q <= outstanding_down;
+        default: outstanding_q <= outstanding_q;
+      endcase
+      unique case ({
+        claim_i, pop
+      })
+        2'b10:   claimed_q <= claimed_up;
+        2'b01:   claimed_q <= claimed_down;
+        default: claimed_q <= claimed_q;
+      endcase
     end
   end
 
@@ -107,8 +129,11 @@ module mk_twg_queue
     end
   end
 
+  logic [CreditWidth-1:0] unclaimed_if_claim;
+
   assign unclaimed_push = (CreditWidth + 1)'(unclaimed_q) + (CreditWidth + 1)'(push);
-  assign avail_if_none  = unclaimed_push > in_transit;
+  assign unclaimed_if_claim = CreditWidth'(unclaimed_push - 1'b1);
+  assign avail_if_none = unclaimed_push > in_transit;
   assign avail_if_claim = unclaimed_push > in_transit + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -119,7 +144,7 @@ module mk_twg_queue
       unclaimed_q <= '0;
       avail_q     <= 1'b0;
     end else begin
-      unclaimed_q <= CreditWidth'(unclaimed_push - (CreditWidth + 1)'(claim_i));
+      unclaimed_q <= claim_i ? unclaimed_if_claim : CreditWidth'(unclaimed_push);
       avail_q     <= claim_i ? avail_if_claim : avail_if_none;
     end
   end
@@ -127,12 +152,16 @@ module mk_twg_queue
   assign avail_o = avail_q;
 
   // Storage
+  // The FIFO decides its reads and its bypass from registered counts, which
+  // keeps the late pop off the RAM enables and the head's input select. Its
+  // head then needs three entries for one pop a cycle.
   // verilator lint_off PINCONNECTEMPTY
   mk_fifo_ram #(
-      .Width      (WordWidth),
-      .Depth      (Depth),
-      .ClaimedRoom(1'b0),
-      .FlushGated (1'b1)
+      .Width         (WordWidth),
+      .Depth         (Depth),
+      .HeadDepth     (HeadDepth),
+      .RegisteredRoom(1'b1),
+      .FlushGated    (1'b1)
   ) u_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
