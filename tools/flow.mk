@@ -395,7 +395,7 @@ equiv-syn-unit-%: | $(BUILD)
 # and that each proved module is still the one in the netlist.
 EQ_PARTS_twg := top:.:mk_twg: load:g_load[0].u_load:mk_twg_load:FifoDepth=8,ClaimLatency=1 \
   base:g_lane[0].u_base:mk_twg_base: shift:g_lane[0].u_shift:mk_twg_shift: \
-  queue:u_queue:mk_twg_queue:Depth=64,Latency=15,ClaimLatency=1 \
+  queue:u_queue:mk_twg_queue:Depth=64,Latency=16,ClaimLatency=1 \
   load_queue:g_load[0].u_load/u_queue:mk_twg_queue:Depth=8,Latency=15,ClaimLatency=1
 EQ_PART_BUDGET_S ?= 1200
 EQ_PART_RSS_GB ?= 6
