@@ -33,15 +33,20 @@ module mk_twg_queue
   localparam int unsigned CreditWidth = $clog2(Depth + 1);
   localparam int unsigned FifoCountWidth = $clog2(Depth + 1);
   localparam int unsigned HeadDepth = 3;
+  // Claims are counted from their own register, a cycle after they come
+  localparam int unsigned SeenLatency = ClaimLatency + 1;
 
   logic [Latency-1:0] live_q;
-  logic [CreditWidth-1:0] outstanding_q, claimed_q;
   logic [FifoCountWidth-1:0] fifo_count;
   logic push, pop, fifo_empty, fifo_full;
+  logic ready_q;
 
-  assign req_ready_o = 32'(outstanding_q) < Depth;
-  assign accept_o = req_valid_i && req_ready_o && !flush_i;
-  assign push = live_q[Latency-1] && !flush_i;
+  // The flush clears every count and the FIFO itself, so the push and pop
+  // that reach the FIFO need no gating by it. That keeps the flush off the
+  // head registers, which the late pop reaches through a wide fan-out.
+  assign req_ready_o = ready_q;
+  assign accept_o = req_valid_i && ready_q && !flush_i;
+  assign push = live_q[Latency-1];
   assign pop = pop_i && !flush_i;
 
   // Words in flight
@@ -55,101 +60,108 @@ module mk_twg_queue
     end
   end
 
-  // Credits and claims
-  // The request valid, claim and pop come late, so each count works out its
-  // next values ahead and they only pick one.
-  logic [CreditWidth-1:0] outstanding_up, outstanding_down, claimed_up, claimed_down;
+  // Credits
+  // The request valid and the pop come late, after the hold buffers of the
+  // unit's long clock tree, so they reach only the ready register, which
+  // picks among compares worked out ahead, and registers of their own. The
+  // count follows a cycle behind, from the registered accept and pop.
+  logic [CreditWidth-1:0] credits_q, outstanding;
+  logic pop_q;
+  logic ready_if_accept, ready_if_none;
 
-  assign outstanding_up = outstanding_q + 1'b1;
-  assign outstanding_down = outstanding_q - 1'b1;
-  assign claimed_up = claimed_q + 1'b1;
-  assign claimed_down = claimed_q - 1'b1;
+  assign outstanding = credits_q + CreditWidth'(live_q[0]) - CreditWidth'(pop_q);
+  assign ready_if_accept = 32'(outstanding) + 1 < Depth;
+  assign ready_if_none = 32'(outstanding) < Depth;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      outstanding_q <= '0;
-      claimed_q     <= '0;
+      credits_q <= '0;
+      pop_q     <= 1'b0;
+      ready_q   <= 1'b1;
     end else if (flush_i) begin
-      outstanding_q <= '0;
-      claimed_q     <= '0;
+      credits_q <= '0;
+      pop_q     <= 1'b0;
+      ready_q   <= 1'b1;
     end else begin
+      credits_q <= outstanding;
+      pop_q     <= pop_i;
       unique case ({
-        accept_o, pop
+        accept_o, pop_i
       })
-        2'b10:   outstanding_q <= outstanding_up;
-        2'b01:   outstanding_q <= outstanding_down;
-        default: outstanding_q <= outstanding_q;
-      endcase
-      unique case ({
-        claim_i, pop
-      })
-        2'b10:   claimed_q <= claimed_up;
-        2'b01:   claimed_q <= claimed_down;
-        default: claimed_q <= claimed_q;
+        2'b10:   ready_q <= ready_if_accept;
+        2'b01:   ready_q <= 1'b1;
+        default: ready_q <= ready_if_none;
       endcase
     end
   end
 
   // Unclaimed words and the registered avail
-  // A claim arrives ClaimLatency cycles after the avail_o that allowed it, so
-  // each avail_o of those cycles is taken as a claim that is still coming.
-  // The late claim_i only picks between two compares of registers.
+  // A claim arrives ClaimLatency cycles after the avail_o that allowed it and
+  // is counted a cycle later still, so each avail_o of those cycles is taken
+  // as a claim that is still coming.
   logic [CreditWidth-1:0] unclaimed_q;
   logic [CreditWidth:0] unclaimed_push;
   logic [CreditWidth:0] in_transit;
+  logic [SeenLatency-1:0] offered;
+  logic claim_q;
   logic avail_q;
-  logic avail_if_claim, avail_if_none;
 
-  if (ClaimLatency == 0) begin : g_claim_now
-    assign in_transit = '0;
-  end else begin : g_claim_late
-    logic [ClaimLatency-1:0] offered;
+  if (SeenLatency == 1) begin : g_one
+    assign offered = avail_q;
+  end else begin : g_more
+    logic [SeenLatency-2:0] offered_q;
 
-    if (ClaimLatency == 1) begin : g_one
-      assign offered = avail_q;
-    end else begin : g_more
-      logic [ClaimLatency-2:0] offered_q;
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          offered_q <= '0;
-        end else begin
-          offered_q <= offered[ClaimLatency-2:0];
-        end
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        offered_q <= '0;
+      end else begin
+        offered_q <= offered[SeenLatency-2:0];
       end
-
-      assign offered = {offered_q, avail_q};
     end
 
-    always_comb begin
-      in_transit = '0;
-      for (int unsigned cycle = 0; cycle < ClaimLatency; cycle++) begin
-        in_transit += (CreditWidth + 1)'(offered[cycle]);
-      end
+    assign offered = {offered_q, avail_q};
+  end
+
+  always_comb begin
+    in_transit = '0;
+    for (int unsigned cycle = 0; cycle < SeenLatency; cycle++) begin
+      in_transit += (CreditWidth + 1)'(offered[cycle]);
     end
   end
 
-  logic [CreditWidth-1:0] unclaimed_if_claim;
-
-  assign unclaimed_push = (CreditWidth + 1)'(unclaimed_q) + (CreditWidth + 1)'(push);
-  assign unclaimed_if_claim = CreditWidth'(unclaimed_push - 1'b1);
-  assign avail_if_none = unclaimed_push > in_transit;
-  assign avail_if_claim = unclaimed_push > in_transit + 1'b1;
+  assign unclaimed_push = (CreditWidth + 1)'(unclaimed_q) + (CreditWidth + 1)'(push) -
+      (CreditWidth + 1)'(claim_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      claim_q     <= 1'b0;
       unclaimed_q <= '0;
       avail_q     <= 1'b0;
     end else if (flush_i) begin
+      claim_q     <= 1'b0;
       unclaimed_q <= '0;
       avail_q     <= 1'b0;
     end else begin
-      unclaimed_q <= claim_i ? unclaimed_if_claim : CreditWidth'(unclaimed_push);
-      avail_q     <= claim_i ? avail_if_claim : avail_if_none;
+      claim_q     <= claim_i;
+      unclaimed_q <= CreditWidth'(unclaimed_push);
+      avail_q     <= unclaimed_push > in_transit;
     end
   end
 
   assign avail_o = avail_q;
+
+  // Claimed words, for the checks
+  logic [CreditWidth-1:0] claimed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claimed_q <= '0;
+    end else if (flush_i) begin
+      claimed_q <= '0;
+    end else begin
+      claimed_q <= claimed_q + CreditWidth'(claim_i) - CreditWidth'(pop);
+    end
+  end
 
   // Storage
   // The FIFO decides its reads and its bypass from registered counts, which
@@ -160,8 +172,7 @@ module mk_twg_queue
       .Width         (WordWidth),
       .Depth         (Depth),
       .HeadDepth     (HeadDepth),
-      .RegisteredRoom(1'b1),
-      .FlushGated    (1'b1)
+      .RegisteredRoom(1'b1)
   ) u_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -170,7 +181,7 @@ module mk_twg_queue
       .data_i (gen_word_i),
       .tag_i  (1'b0),
       .full_o (fifo_full),
-      .pop_i  (pop),
+      .pop_i  (pop_i),
       .data_o (factor_o),
       .tag_o  (),
       .empty_o(fifo_empty),
@@ -184,13 +195,16 @@ module mk_twg_queue
   `MK_ASSERT_KNOWN(PopKnown, pop_i, clk_i, rst_ni)
   `MK_ASSERT_KNOWN(FlushKnown, flush_i, clk_i, rst_ni)
   `MK_ASSERT(GeneratorInStep, push |-> gen_valid_i, clk_i, rst_ni)
-  `MK_ASSERT(ClaimBacked, claim_i && !flush_i |-> unclaimed_q != '0, clk_i, rst_ni)
-  `MK_ASSERT(UnclaimedCount, 32'(unclaimed_q) + 32'(claimed_q) == 32'(fifo_count), clk_i, rst_ni)
+  `MK_ASSERT(ClaimBacked, claim_i && !flush_i |-> unclaimed_q > CreditWidth'(claim_q), clk_i,
+             rst_ni)
+  `MK_ASSERT(UnclaimedCount, 32'(unclaimed_q) - 32'(claim_q) + 32'(claimed_q) == 32'(fifo_count),
+             clk_i, rst_ni)
   `MK_ASSERT(PopClaimed, pop |-> claimed_q != '0, clk_i, rst_ni)
   `MK_ASSERT(PopNotEmpty, pop |-> !fifo_empty, clk_i, rst_ni)
   `MK_ASSERT(NoOverflow, push |-> !fifo_full, clk_i, rst_ni)
-  `MK_ASSERT(CreditsInRange, 32'(outstanding_q) <= Depth, clk_i, rst_ni)
+  `MK_ASSERT(CreditsInRange, 32'(outstanding) <= Depth, clk_i, rst_ni)
+  `MK_ASSERT(ReadyFollowsCredits, req_ready_o == (32'(outstanding) < Depth), clk_i, rst_ni)
   `MK_ASSERT(ClaimsQueued, 32'(claimed_q) <= 32'(fifo_count), clk_i, rst_ni)
-  `MK_ASSERT(QueuedHaveCredits, 32'(fifo_count) <= 32'(outstanding_q), clk_i, rst_ni)
+  `MK_ASSERT(QueuedHaveCredits, 32'(fifo_count) <= 32'(outstanding), clk_i, rst_ni)
 
 endmodule
