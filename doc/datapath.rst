@@ -493,12 +493,20 @@ load channels take their requests into a register in the same way.
 The factor words wait in a 64-word FIFO built on a two-port register-file
 macro. Requests are accepted only while the FIFO has room for every request
 in flight, so the generator runs ahead of the datapath from the start of a
-job and the first read of a pass never waits for it. The route's request
-valid, claim and pop are late as well, so the credit and claim counts work
-out their next values ahead and these signals only pick one. The FIFO
-decides its RAM reads and its bypass from registered counts, which keeps the
-pop off the RAM enables and off the select in front of the head registers,
-and its head of three registers still gives one pop a cycle. Each scratchpad has a
+job and the first read of a pass never waits for it.
+
+The route's request valid, claim and pop are late as well, and we keep them
+off the count logic. The ready flag is a register of its own, which picks
+among compares of the credit count worked out a cycle ahead, and the count
+follows a cycle behind from the registered accept and pop. A claim is
+counted from its own register a cycle after it comes, so the avail flag
+takes the avails of the last two cycles as claims still on their way, and it
+may drop a cycle earlier when only a few words wait. The FIFO decides its
+RAM reads and its bypass from registered counts, which keeps the pop off the
+RAM enables and off the select in front of the head registers, and its head
+of three registers still gives one pop a cycle. Its push and pop are not
+gated by the flush, which clears every count and the FIFO in the same
+cycle, so the head registers see the pop alone. Each scratchpad has a
 separate load-twist channel of its own, with one multiplier for the base,
 shift units for the lanes and an 8-word FIFO on the same kind of macro, so a
 negacyclic load overlaps the previous job's inverse phase.
