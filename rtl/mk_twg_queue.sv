@@ -41,9 +41,9 @@ module mk_twg_queue
   logic push, pop, fifo_empty, fifo_full;
   logic ready_q;
 
-  // The flush clears every count and the FIFO itself, so the push and pop
-  // that reach the FIFO need no gating by it. That keeps the flush off the
-  // head registers, which the late pop reaches through a wide fan-out.
+  // The flush clears every count and the FIFO itself, so the push needs no
+  // gating by it. A pop can come in the flush cycle of a load channel's
+  // abort, after the FIFO has emptied, so the pop is gated.
   assign req_ready_o = ready_q;
   assign accept_o = req_valid_i && ready_q && !flush_i;
   assign push = live_q[Latency-1];
@@ -181,7 +181,7 @@ module mk_twg_queue
       .data_i (gen_word_i),
       .tag_i  (1'b0),
       .full_o (fifo_full),
-      .pop_i  (pop_i),
+      .pop_i  (pop),
       .data_o (factor_o),
       .tag_o  (),
       .empty_o(fifo_empty),
