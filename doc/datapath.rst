@@ -504,10 +504,12 @@ takes the avails of the last two cycles as claims still on their way, and it
 may drop a cycle earlier when only a few words wait. The FIFO decides its
 RAM reads and its bypass from registered counts, which keeps the pop off the
 RAM enables and off the select in front of the head registers, and its head
-of three registers still gives one pop a cycle. Its push is not gated by
-the flush, which clears every count and the FIFO in the same cycle. Its pop
-is, because a load channel can see a pop in the cycle of an abort's flush,
-after its FIFO has emptied. Each scratchpad has a
+of three registers still gives one pop a cycle. Its push and pop are not
+gated by the flush, which clears every count and the FIFO in the same
+cycle, so the flush stays off the head registers. A load channel can see a
+pop in the cycle of an abort's flush after its FIFO has emptied, so the
+FIFO takes a pop only while it holds a word. Gated by the flush instead, the
+pop missed setup by 11.6 ps at the slow corner on the head registers. Each scratchpad has a
 separate load-twist channel of its own, with one multiplier for the base,
 shift units for the lanes and an 8-word FIFO on the same kind of macro, so a
 negacyclic load overlaps the previous job's inverse phase.

@@ -38,16 +38,19 @@ module mk_twg_queue
 
   logic [Latency-1:0] live_q;
   logic [FifoCountWidth-1:0] fifo_count;
-  logic push, pop, fifo_empty, fifo_full;
+  logic push, pop, fifo_pop, fifo_empty, fifo_full;
   logic ready_q;
 
-  // The flush clears every count and the FIFO itself, so the push needs no
-  // gating by it. A pop can come in the flush cycle of a load channel's
-  // abort, after the FIFO has emptied, so the pop is gated.
+  // The flush clears every count and the FIFO itself, so the push and pop
+  // that reach the FIFO need no gating by it, which keeps the flush off the
+  // head registers. A pop can come in the flush cycle of a load channel's
+  // abort, after the FIFO has emptied, so the FIFO's pop is held back while
+  // it is empty instead. PopNotEmpty still checks every other pop.
   assign req_ready_o = ready_q;
   assign accept_o = req_valid_i && ready_q && !flush_i;
   assign push = live_q[Latency-1];
   assign pop = pop_i && !flush_i;
+  assign fifo_pop = pop_i && !fifo_empty;
 
   // Words in flight
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -181,7 +184,7 @@ module mk_twg_queue
       .data_i (gen_word_i),
       .tag_i  (1'b0),
       .full_o (fifo_full),
-      .pop_i  (pop),
+      .pop_i  (fifo_pop),
       .data_o (factor_o),
       .tag_o  (),
       .empty_o(fifo_empty),
