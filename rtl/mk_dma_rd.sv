@@ -98,8 +98,12 @@ module mk_dma_rd
   logic [AxiLenWidth-1:0] ar_len_q;
   logic ar_valid_q;
   logic [SlotIdxWidth-1:0] cur_slot_q;
+  logic last_gnt_q;
 
-  assign burst_sel = round_active_i[1];
+  // A round is granted only once the active round has taken its last burst, so the load that
+  // sends bursts is always the one of the last grant. Selecting by the grant register keeps the
+  // round-active inputs, and the hold buffers on them, off the burst select's wide fan-out.
+  assign burst_sel = last_gnt_q;
   assign ar_load   = (!ar_valid_q || m_axi_arready_i) && (32'(reads_q) < MaxReads);
 
   // Request skids
@@ -332,7 +336,6 @@ module mk_dma_rd
   logic [Slots-1:0] owner_q;
   logic [MaxDatapaths-1:0][RoundTags-1:0][SlotIdxWidth-1:0] slot_of_q;
   logic [MaxDatapaths-1:0][RoundTagWidth-1:0] alloc_tag_q, head_tag_q;
-  logic last_gnt_q;
   logic have_free;
   logic [SlotIdxWidth-1:0] free_slot;
   logic gnt_any;
@@ -479,10 +482,10 @@ module mk_dma_rd
 
   // Gather buffer
   // Each unpacker sends its lane reads on credits, at most GatherCredits of them outstanding, and
-  // they wait here in a queue of that depth. A read that finds its queue empty is served at once.
-  // Every request returns exactly one gather valid, which is also its credit. The queue of a load
-  // that ends is emptied without reads, one request a cycle, because its slots are freed then.
-  localparam int unsigned GatherCredits = 2;
+  // they wait here in a queue of that depth. A read that finds its queue empty is served at once,
+  // and its data leaves the data register two cycles later. Every request returns exactly one
+  // gather valid, which is also its credit. The queue of a load that ends is emptied without
+  // reads, one request a cycle, because its slots are freed then.
   localparam int unsigned GatherCountWidth = $clog2(GatherCredits + 1);
 
   typedef struct packed {
@@ -510,8 +513,9 @@ module mk_dma_rd
   logic gather_any;
   logic [SlotIdxWidth-1:0] gather_slot;
   logic [SlotIdxWidth-1:0] gather_slot_q;
-  logic [MaxDatapaths-1:0] gather_valid_q;
+  logic [MaxDatapaths-1:0] gather_popped_q, gather_valid_q;
   logic [Slots-1:0][AxiDataWidth-1:0] slot_rdata;
+  logic [AxiDataWidth-1:0] gather_pick, gather_data_q;
 
   always_comb begin
     if (gather_want == 2'b11) begin
@@ -547,16 +551,18 @@ module mk_dma_rd
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gather_count_q <= '0;
-      gather_flush_q <= '0;
-      gather_valid_q <= '0;
-      gather_slot_q  <= '0;
+      gather_count_q  <= '0;
+      gather_flush_q  <= '0;
+      gather_popped_q <= '0;
+      gather_valid_q  <= '0;
+      gather_slot_q   <= '0;
     end else begin
       gather_count_q <= gather_count_d;
       for (int unsigned s = 0; s < 2; s++) begin
         gather_flush_q[s] <= gather_flushing[s] && (gather_count_d[s] != '0);
       end
-      gather_valid_q <= gather_pop;
+      gather_popped_q <= gather_pop;
+      gather_valid_q  <= gather_popped_q;
       if (gather_any) begin
         gather_slot_q <= gather_slot;
       end
@@ -578,16 +584,23 @@ module mk_dma_rd
     );
   end
 
-  assign gather_valid_o = gather_valid_q;
   // Three slots: the loop matches codes 0 to 2 alone and leaves the unused fourth code at zero
   always_comb begin
-    gather_data_o = '0;
+    gather_pick = '0;
     for (int i = 0; i < Slots; i++) begin
       if (32'(gather_slot_q) == i) begin
-        gather_data_o = slot_rdata[i];
+        gather_pick = slot_rdata[i];
       end
     end
   end
+
+  // Loaded in every cycle, because the unpackers read it only with its valid
+  always_ff @(posedge clk_i) begin
+    gather_data_q <= gather_pick;
+  end
+
+  assign gather_valid_o = gather_valid_q;
+  assign gather_data_o  = gather_data_q;
 
   // Assertions
   `MK_ASSERT_HANDSHAKE(ArHandshake, m_axi_arvalid_o, m_axi_arready_i, {
@@ -628,6 +641,9 @@ module mk_dma_rd
   `MK_ASSERT(ReadHeldSlot, gather_any |-> busy_q[gather_slot] && owner_q[gather_slot] == gather_sel,
              clk_i, rst_ni)
   `MK_ASSERT(OneRoundActive, round_active_i != 2'b11, clk_i, rst_ni)
+  for (genvar s = 0; s < 2; s++) begin : g_active_checks
+    `MK_ASSERT(ActiveLastGranted, round_active_i[s] |-> last_gnt_q == 1'(s), clk_i, rst_ni)
+  end
   // Round grants: one at a time and only on a request. The load control registers its round
   // request from its next state, so a load asks no more in the cycle after its grant arrives.
   `MK_ASSERT(RoundGrantOne, $onehot0(round_gnt_o), clk_i, rst_ni)

@@ -8,11 +8,11 @@
 // lane could not read ahead meanwhile, so one step earlier the lane keeps the rest of its head
 // beat, the top 64 bits, in a carry register and frees the head slot.
 // A linear load reads its beats in memory order and shifts each pair of neighbours by the
-// operand's offset in its first beat, one register stage, so that realigned beat r holds bytes
-// 64r to 64r + 63 of the operand, cleared past its length. Beats past the operand's last one are
-// zero and are not read. Every four realigned beats make the two words of one step: the first
-// three wait in the windows of lanes 0 to 2, and the fourth goes straight into the output stage
-// with them. A load through the datapath hands the two words of a step one per cycle, lower
+// operand's offset in its first beat as the second one returns, so that realigned beat r holds
+// bytes 64r to 64r + 63 of the operand, cleared past its length. Beats past the operand's last
+// one are zero and are not read. Every four realigned beats make the two words of one step: the
+// first three wait in the windows of lanes 0 to 2, and the fourth goes straight into the output
+// stage with them. A load through the datapath hands the two words of a step one per cycle, lower
 // location first, on slot 0.
 
 `include "mk_assert.svh"
@@ -73,6 +73,7 @@ module mk_dma_unpack
   localparam int unsigned Chunks = 2 * BeatBits / ChunkBits;
   localparam int unsigned PosWidth = $clog2(BeatBits);
   localparam int unsigned PairWidth = LocWidth - 1;
+  localparam int unsigned GatherCountWidth = $clog2(GatherCredits + 1);
 
   typedef logic [BeatBits-1:0] beat_t;
 
@@ -85,7 +86,7 @@ module mk_dma_unpack
   logic [Lanes-1:0] head_q, tail_q;
   logic [Lanes-1:0][PosWidth-1:0] pos_q;
   logic [Lanes-1:0][BeatCountWidth-1:0] requested_q, arrived_q;
-  logic [Lanes-1:0][1:0] inflight_q;
+  logic [Lanes-1:0][GatherCountWidth-1:0] inflight_q;
   logic [Lanes-1:0] fetch_left_q;
   logic [Lanes-1:0] carry_q;
   logic [Lanes-1:0][ChunkBits-1:0] carry_data_q;
@@ -102,9 +103,11 @@ module mk_dma_unpack
   // Linear reads: beat t of the operand is beat 16 * (t div 256) + t mod 16 of lane t[7:4]. Beat
   // t completes realigned beat t - 1, so a load takes 2^(log_n-3) + 1 beats, the ones past the
   // operand's last beat as zeros without a read. The beat that completes the last realigned beat
-  // of a group of four waits until the output stage is empty or hands its words on, so that it
-  // can land there two or more cycles later, which no other landing can reach first because such
-  // beats are four apart. Only the request's valid waits on that, not the lane it picks.
+  // of a group of four waits until the output stage is empty or hands its words on, and lands
+  // there as it returns, three or more cycles later. No other landing can come first, because
+  // such beats are four apart and, with at most GatherCredits reads in flight, the one before has
+  // returned before this one is requested. Only the request's valid waits on that, not the lane
+  // it picks.
   localparam int unsigned RoundBeatBits = $clog2(MaxBurstBeats);
   localparam int unsigned BeatBytes = AxiDataWidth / 8;
   localparam int unsigned PointBytesLog2 = $clog2(PointWidth / 8);
@@ -196,8 +199,8 @@ module mk_dma_unpack
     end
   end
 
-  // Lane state. A linear lane keeps nothing in its window and is read every cycle: with one
-  // request waiting and one returning it never has more than two beats in flight.
+  // Lane state. A linear lane keeps nothing in its window and is read every cycle, with up to
+  // GatherCredits beats in flight.
   always_comb begin
     for (int unsigned l = 0; l < Lanes; l++) begin
       logic [1:0] held;
@@ -272,9 +275,6 @@ module mk_dma_unpack
   // hold. A request is counted against its lane when it is loaded, and the load takes a credit,
   // or the one that a gather return brings back in the same cycle. The request leaves the next
   // cycle and is never held or withdrawn, so a halt only stops new ones.
-  localparam int unsigned GatherCredits = 2;
-  localparam int unsigned GatherCountWidth = $clog2(GatherCredits + 1);
-
   logic req_load;
   logic [GatherCountWidth-1:0] credits_q;
   logic [LaneIdxWidth-1:0] req_lane_q;
@@ -432,7 +432,7 @@ module mk_dma_unpack
         if (taken) begin
           requested_q[l] <= requested_q[l] + 1'b1;
         end
-        inflight_q[l] <= inflight_q[l] + 2'(taken) - 2'(returned);
+        inflight_q[l] <= inflight_q[l] + GatherCountWidth'(taken) - GatherCountWidth'(returned);
         if (step && active[l]) begin
           pos_q[l]   <= pos_next[l];
           carry_q[l] <= frees_early[l];
@@ -463,8 +463,7 @@ module mk_dma_unpack
   beat_t linear_beat_data, previous_q;
   logic [2*BeatBits-1:0] linear_pair;
   beat_t realigned;
-  logic realigned_valid_q;
-  beat_t realigned_data_q;
+  logic realigned_valid;
   logic [LinearCountWidth-1:0] linear_full_beats;
   logic [AxiBeatBytesLog2-1:0] linear_tail_bytes;
   logic [LinearCountWidth-1:0] realign_index;
@@ -474,6 +473,7 @@ module mk_dma_unpack
   assign linear_pair = {linear_beat_data, previous_q};
   assign {linear_full_beats, linear_tail_bytes} = linear_bytes_q;
   assign realign_index = linear_returned_q - 1'b1;
+  assign realigned_valid = linear_return && (linear_returned_q != '0);
 
   always_comb begin
     realigned = '0;
@@ -493,20 +493,16 @@ module mk_dma_unpack
   always_ff @(posedge clk_i) begin
     if (linear_return) begin
       previous_q <= linear_beat_data;
-      realigned_data_q <= realigned;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       zero_return_q <= 1'b0;
-      realigned_valid_q <= 1'b0;
     end else if (plan_clear_i) begin
       zero_return_q <= 1'b0;
-      realigned_valid_q <= 1'b0;
     end else begin
       zero_return_q <= linear_zero;
-      realigned_valid_q <= linear_return && (linear_returned_q != '0);
     end
   end
 
@@ -514,13 +510,13 @@ module mk_dma_unpack
   logic [1:0] linear_beat;
 
   assign linear_beat = realigned_q[1:0];
-  assign linear_land = realigned_valid_q && (linear_beat == 2'd3);
+  assign linear_land = realigned_valid && (linear_beat == 2'd3);
 
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < Lanes; l++) begin
       if (linear_q) begin
-        if (realigned_valid_q && l < 3 && linear_beat == 2'(l)) begin
-          window_q[l][0] <= realigned_data_q;
+        if (realigned_valid && l < 3 && linear_beat == 2'(l)) begin
+          window_q[l][0] <= realigned;
         end
       end else if (return_valid && return_lane == LaneIdxWidth'(l)) begin
         window_q[l][tail_q[l]] <= return_data;
@@ -679,7 +675,7 @@ module mk_dma_unpack
         if (linear_q) begin
           s2_word[0][l] = window_q[l/(Lanes/2)][0][(l%(Lanes/2))*ChunkBits+:ChunkBits];
           s2_word[1][l] = (l < Lanes / 2) ? window_q[2][0][l*ChunkBits+:ChunkBits]
-                        : realigned_data_q[(l-Lanes/2)*ChunkBits+:ChunkBits];
+                        : realigned[(l-Lanes/2)*ChunkBits+:ChunkBits];
         end
         if (!canonical(s2_word[0][l]) || !canonical(s2_word[1][l])) begin
           s2_bad = 1'b1;
@@ -791,7 +787,7 @@ module mk_dma_unpack
       if (linear_return) begin
         linear_returned_q <= linear_returned_q + 1'b1;
       end
-      if (realigned_valid_q) begin
+      if (realigned_valid) begin
         realigned_q <= realigned_q + 1'b1;
       end
       if (handed && datapath_q) begin
@@ -830,7 +826,8 @@ module mk_dma_unpack
 
   // Assertions
   for (genvar l = 0; l < Lanes; l++) begin : g_lane_checks
-    `MK_ASSERT(InflightBound, 3'(fill_count(fill_q[l])) + 3'(inflight_q[l]) <= 3'd2, clk_i, rst_ni)
+    `MK_ASSERT(InflightBound, 32'(fill_count(fill_q[l]
+               )) + 32'(inflight_q[l]) <= (linear_q ? GatherCredits : 2), clk_i, rst_ni)
     `MK_ASSERT(NoPushIntoFull,
                return_valid && return_lane == LaneIdxWidth'(l) |-> !fill_q[l][tail_q[l]], clk_i,
                rst_ni)

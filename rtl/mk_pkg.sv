@@ -70,6 +70,9 @@ package mk_pkg;
   localparam int unsigned PageBeatWidth = PageBytesLog2 - AxiBeatBytesLog2;
   // Operand rounds in flight per load, each with its own gather tag
   localparam int unsigned RoundTagWidth = 2;
+  // Lane reads in flight from an unpacker to the gather buffer, one for each cycle of the loop
+  // through its request register, the slot RAM and the read path's data register
+  localparam int unsigned GatherCredits = 3;
   localparam int unsigned AxiSizeWidth = 3;
   localparam int unsigned AxiBurstWidth = 2;
   localparam int unsigned AxiRespWidth = 2;
