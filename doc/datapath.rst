@@ -884,6 +884,14 @@ cover that latency. Writes take one beat per cycle, and the write response
 comes with the last beat, as in the testbench's memory model
 (``--b-latency`` changes it). ``make fstep-model`` gives the figures below.
 
+In ``mk_dma`` a lane read returns its beat three cycles after the unpacker
+picks the lane. The pick loads the unpacker's request register, the read path
+reads the slot's RAM in the next cycle, and it registers the selected data in
+the cycle after that, so that the data leaves the read path from a register.
+Each unpacker keeps up to three reads in flight on credits, one for each of
+these cycles, so the reads still go at one per cycle. The model returns a
+beat in the cycle after its read.
+
 Each load is run cycle by cycle through the rules of ``mk_dma_unpack``. A
 round takes one of the gather buffer's three slots before its reads issue,
 and its beats arrive lane by lane. Each lane keeps a window of two beats,
