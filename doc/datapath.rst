@@ -222,8 +222,8 @@ twiddle request to its last write.
 Everything that meets a word at the lane multipliers leaves a register. The
 route registers datapath 0's butterfly word, the partner word from datapath 1
 (the side word in the one-datapath build), a valid and a select per lane, and
-the factor, and the engine gives datapath 1 the same register so that the two
-datapaths stay in lockstep. The switcher's mode, tag, valid and flush take
+the factor, and datapath 1's feed (``mk_dp1_route``) gives datapath 1 the same
+register so that the two datapaths stay in lockstep. The switcher's mode, tag, valid and flush take
 that register too, so a switcher sees the tag one cycle after the generator's
 ``swr_valid_o`` and every pass is one cycle longer. The switcher's read valid
 and bank, the scratchpad writes, the write count, the write-back room and the
@@ -777,11 +777,12 @@ only and no side path. Datapath 1 stays on address generator 1 and
 scratchpad 1. While the route is ``RouteSpm1``, address generator 1 drives
 chunk load words into datapath 0, and scratchpad 1's write port, address
 generator 1's write count and write-back room and the stage twiddle channel
-follow datapath 0. Datapath 1's valids are held off on that route, because
-it sees the same tags and load words. A chunk is stored from either
+follow datapath 0. Datapath 1's feed holds its valids off on that route,
+because it sees the same tags and load words. A chunk is stored from either
 scratchpad. The sequencer names the one being stored (``st_spm_o``), only
 its address generator gets the store ready, and the point packer and carry
-resolution take its store word.
+resolution take its store word through the store select
+(``mk_store_select``).
 
 Factors
 ~~~~~~~
@@ -1141,10 +1142,10 @@ New modes per unit
        large log_n of chunk loads. Linear loads, two consecutive beats to a
        word, for the de-interleave and the carry. Chunk loads hand one word
        per cycle to datapath 0 instead of two to the scratchpad. Round slots
-       of ``mk_dma_rd`` go to chunk loads in chunk order: a chunk's load
-       gets its first slot only after the previous chunk's last round has
-       been granted, while ordinary A and B loads keep the alternating
-       grants. Stores of N2 runs (or one) with a base per run, and the point
+       of ``mk_dma_rd`` go to chunk loads in chunk order (``mk_dma_order``):
+       a chunk's load gets its first slot only after the previous chunk's
+       last round has been granted, while ordinary A and B loads keep the
+       alternating grants. Stores of N2 runs (or one) with a base per run, and the point
        packer takes the store word of the scratchpad being stored. Scratch
        addresses as load source and store destination.
    * - ``mk_engine``, ``mk_dp_route``

@@ -108,7 +108,7 @@ module mk_dma
 
   // Load control to read engine and unpackers
   logic [MaxDatapaths-1:0] round_req, round_active, round_gnt;
-  logic [MaxDatapaths-1:0] chunk_open, chunk_behind_q;
+  logic [MaxDatapaths-1:0] chunk_open, chunk_behind;
   logic [MaxDatapaths-1:0] burst_valid, burst_ready, burst_last;
   logic [MaxDatapaths-1:0][BeatAddrWidth-1:0] burst_beat;
   logic [MaxDatapaths-1:0][BurstLenWidth-1:0] burst_len;
@@ -184,29 +184,17 @@ module mk_dma
       .arrive_lane_o   (arrive_lane)
   );
 
-  // Chunk and linear loads take round slots in chunk order. One taken while the other
-  // channel's is still open waits behind it, and of two taken together channel 1 waits, because
-  // the sequencer starts a pass on channel 0. Ordinary loads are never held.
-  logic [MaxDatapaths-1:0] chunk_take;
-
-  for (genvar s = 0; s < 2; s++) begin : g_chunk_order
-    assign chunk_take[s] = load_valid_i[s] && load_ready_o[s] &&
-        ((load_plan_i[s].chunk.split_log != '0) || load_plan_i[s].linear);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chunk_behind_q <= '0;
-    end else begin
-      for (int unsigned s = 0; s < 2; s++) begin
-        if (chunk_take[s]) begin
-          chunk_behind_q[s] <= chunk_open[1-s] || (s == 1 && chunk_take[0]);
-        end else if (!chunk_open[1-s]) begin
-          chunk_behind_q[s] <= 1'b0;
-        end
-      end
-    end
-  end
+  // Chunk order of the round slots
+  mk_dma_order u_order (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .load_valid_i    (load_valid_i),
+      .load_ready_i    (load_ready_o),
+      .load_split_log_i({load_plan_i[1].chunk.split_log, load_plan_i[0].chunk.split_log}),
+      .load_linear_i   ({load_plan_i[1].linear, load_plan_i[0].linear}),
+      .chunk_open_i    (chunk_open),
+      .chunk_behind_o  (chunk_behind)
+  );
 
   for (genvar s = 0; s < 2; s++) begin : g_load
     mk_dma_issue #(
@@ -241,7 +229,7 @@ module mk_dma
         .round_req_o          (round_req[s]),
         .round_gnt_i          (round_gnt[s]),
         .round_active_o       (round_active[s]),
-        .round_hold_i         (chunk_behind_q[s]),
+        .round_hold_i         (chunk_behind[s]),
         .chunk_open_o         (chunk_open[s]),
         .burst_valid_o        (burst_valid[s]),
         .burst_ready_i        (burst_ready[s]),
@@ -362,8 +350,7 @@ module mk_dma
   `MK_ASSERT(ResultChunkHold,
              res_valid_i && !res_ready_o && !store_ready_o |=> (res_valid_i && $stable
              ({res_data_i, res_bytes_i, res_last_i})) || store_ready_o, clk_i, rst_ni)
-  `MK_ASSERT(ChunkBehindOne, !(chunk_behind_q[0] && chunk_behind_q[1]), clk_i, rst_ni)
-  `MK_ASSERT(ChunkGrantInOrder, (round_gnt & chunk_behind_q) == '0, clk_i, rst_ni)
+  `MK_ASSERT(ChunkGrantInOrder, (round_gnt & chunk_behind) == '0, clk_i, rst_ni)
   `MK_ASSERT(DescAligned, desc_req_valid_i |-> desc_req_addr_i[DescBytesLog2-1:0] == '0, clk_i,
              rst_ni)
   `MK_ASSERT_IN_RESET(

@@ -28,11 +28,14 @@ rtl/mk_agu_twreq.sv
 rtl/mk_agu_load.sv
 rtl/mk_agu.sv
 rtl/mk_dp_route.sv
+rtl/mk_dp1_route.sv
+rtl/mk_store_select.sv
 rtl/mk_dma_issue.sv
 rtl/mk_dma_rd.sv
 rtl/mk_dma_unpack.sv
 rtl/mk_dma_pack.sv
 rtl/mk_dma_wr.sv
+rtl/mk_dma_order.sv
 rtl/mk_dma.sv
 rtl/mk_crr_sum4.sv
 rtl/mk_crr.sv

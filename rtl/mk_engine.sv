@@ -1,9 +1,6 @@
 // Makiling-NTT top level: queues, step expander, sequencer, DMA, two
-// scratchpads with their address generators, the NTT datapaths, the twiddle
-// generator and carry resolution, connected by name. The logic here is small:
-// datapath 1's lane factor and its rest while datapath 0 holds scratchpad 1,
-// and the choice of the scratchpad whose store reads feed the point packer
-// and carry resolution.
+// scratchpads with their address generators, the NTT datapaths with their
+// feeds, the twiddle generator and carry resolution, connected by name.
 
 `include "mk_assert.svh"
 
@@ -139,9 +136,9 @@ module mk_engine
   spm_loc_t [1:0] st_loc;
   // Store source copies, one for the strobes and one per four lanes of data
   localparam int unsigned StoreDataGroups = 4;
-  localparam int unsigned StoreGroupLanes = Lanes / StoreDataGroups;
   localparam int unsigned StSpmCopies = StoreDataGroups + 1;
   logic [StSpmCopies-1:0] st_spm;
+  logic st_src_issue, st_src_valid;
   word_t st_data;
 
   logic [1:0] wr_done;
@@ -312,8 +309,8 @@ module mk_engine
       .crr_abort_o     (crr_abort),
       .crr_done_i      (crr_done),
       .crr_overflow_i  (crr_overflow),
-      .spm_st_issue_i  (st_valid[st_spm[0]]),
-      .spm_st_valid_i  (spm_st_valid[st_spm[0]]),
+      .spm_st_issue_i  (st_src_issue),
+      .spm_st_valid_i  (st_src_valid),
       .crr_in_ready_i  (crr_in_ready),
       .dma_pts_ready_i (pts_ready),
       .crr_in_issue_o  (crr_in_issue),
@@ -480,12 +477,19 @@ module mk_engine
   end
 
   // Store reads of the scratchpad the sequencer names
-  // Copy 0 of the source selects the strobes, and each further copy a group
-  // of lanes of the data
-  for (genvar g = 0; g < StoreDataGroups; g++) begin : g_st_data
-    assign st_data[g*StoreGroupLanes+:StoreGroupLanes] =
-        spm_st_data[st_spm[g+1]][g*StoreGroupLanes+:StoreGroupLanes];
-  end
+  mk_store_select #(
+      .DataGroups(StoreDataGroups)
+  ) u_store_select (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .st_spm_i      (st_spm),
+      .st_valid_i    (st_valid),
+      .spm_st_valid_i(spm_st_valid),
+      .spm_st_data_i (spm_st_data),
+      .st_issue_o    (st_src_issue),
+      .st_valid_o    (st_src_valid),
+      .st_data_o     (st_data)
+  );
 
   // ---------------------------------------------------------------------------
   // Datapaths
@@ -651,90 +655,61 @@ module mk_engine
     assign swr1_wr_loc = '0;
     assign swr1_wr_data = '0;
   end else begin : g_dp1_on
-    // Datapath 1 serves address generator 1 and scratchpad 1. Its valids are
-    // held off while the route lends them to datapath 0, because generator 1
-    // then drives chunk load words that datapath 1 must not write.
-    logic dp1_on;
     logic unused_side;
 
-    assign dp1_on = (dp_route[RouteCopies] != RouteSpm1);
+    mk_dp1_route u_dp1_route (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .route_i       (dp_route[RouteCopies]),
+        .rd_valid_i    (rd_valid[1]),
+        .tl_valid_i    (tl_valid[1]),
+        .mm_sel_i      (mm_sel[1]),
+        .swr_mode_i    (swr_mode[1]),
+        .swr_valid_i   (swr_in_valid[1]),
+        .swr_tag_i     (swr_in_tag[1]),
+        .abort_i       (pass_abort[1]),
+        .tw_factor_i   (tw_factor),
+        .tw_ld_pop_i   (tw_ld_pop[1]),
+        .tw_ld_factor_i(tw_ld_factor[1]),
+        .spm_rd_valid_i(spm_rd_valid[1]),
+        .bu_rd_valid_o (dp_rd_valid[1]),
+        .bu_ld_valid_o (dp_ld_valid[1]),
+        .bu_valid_i    (bu_valid[1]),
+        .bu_y_i        (bu_y[1]),
+        .mm_valid_o    (mm_in_valid[1]),
+        .mm_a_o        (mm_in_a[1]),
+        .mm_sel_o      (dp_mm_sel[1]),
+        .mm_factor_o   (mm_factor[1]),
+        .swr_mode_o    (dp_swr_mode[1]),
+        .swr_valid_o   (dp_swr_valid[1]),
+        .swr_tag_o     (dp_swr_tag[1]),
+        .swr_rd_valid_o(dp_swr_rd_valid[1]),
+        .swr_flush_o   (dp_flush[1])
+    );
 
-    assign dp_rd_valid[1] = spm_rd_valid[1] && dp1_on;
     assign dp_rd_data[1] = spm_rd_data[1];
-    assign dp_ld_valid[1] = tl_valid[1] && dp1_on;
     assign dp_ld_data[1] = tl_data[1];
     assign dp_bu_mode[1] = bu_mode[1];
-    assign dp_side[1] = '0;
-    assign dp_swr_rd_valid[1] = rd_valid[1] && dp1_on;
     assign dp_swr_rd_bank[1] = rd_loc[1].bank;
 
-    // Multiplier operands and switcher inputs
-    // They take the same register as datapath 0's in the route, so the two
-    // datapaths stay in lockstep.
-    (* keep *) logic [Lanes-1:0] mm_valid_q;
-    (* keep *) mm_sel_e [Lanes-1:0] mm_sel_q;
-    word_t mm_a_q;
-    word_t mm_factor_q;
-    swr_mode_t swr_mode_q;
-    logic swr_valid_q;
-    word_tag_t swr_tag_q;
-    logic flush_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        mm_valid_q <= '0;
-        for (int l = 0; l < Lanes; l++) begin
-          mm_sel_q[l] <= MmOne;
-        end
-        swr_mode_q  <= '{op: SwrBypass, radix: Radix16, field: '0, pack_odd: 1'b0};
-        swr_valid_q <= 1'b0;
-        swr_tag_q   <= '0;
-        flush_q     <= 1'b0;
-      end else begin
-        mm_valid_q <= {Lanes{bu_valid[1]}};
-        for (int l = 0; l < Lanes; l++) begin
-          mm_sel_q[l] <= mm_sel[1];
-        end
-        swr_mode_q  <= swr_mode[1];
-        swr_valid_q <= swr_in_valid[1] && dp1_on;
-        swr_tag_q   <= swr_in_tag[1];
-        flush_q     <= pass_abort[1];
-      end
-    end
-
-    // The load-twist channel is popped exactly when its factor is taken
-    always_ff @(posedge clk_i) begin
-      mm_a_q      <= bu_y[1];
-      mm_factor_q <= tw_ld_pop[1] ? tw_ld_factor[1] : tw_factor;
-    end
-
-    assign mm_in_valid[1] = mm_valid_q;
-    assign mm_in_a[1] = mm_a_q;
-    assign dp_mm_sel[1] = mm_sel_q;
-    assign mm_factor[1] = mm_factor_q;
+    // Datapath 1 has no side path and no partner
+    assign dp_side[1] = '0;
     assign mm_partner[1] = '0;
-    // Datapath 1 has no side path
     assign mm_delayed[1] = '0;
     assign unused_side = ^bu_side[1];
-    assign dp_swr_mode[1] = swr_mode_q;
-    assign dp_swr_valid[1] = swr_valid_q;
-    assign dp_swr_tag[1] = swr_tag_q;
-    assign dp_flush[1] = flush_q;
 
     assign swr1_room = swr_room[1];
     assign swr1_wr_valid = swr_wr_valid[1];
     assign swr1_wr_loc = swr_wr_loc[1];
     assign swr1_wr_data = swr_wr_data[1];
 
-    `MK_ASSERT(
-        OnlyLeaderRequestsTwiddles,
-        tw_req_valid[1] || tw_claim[1] || tw_pop[1] |-> dp_route[RouteCopies] == RouteSpm1,
-        clk_i, rst_ni)
+    `MK_ASSERT(OnlyLeaderRequestsTwiddles,
+               tw_req_valid[1] || tw_claim[1] || tw_pop[1] |-> dp_route[RouteCopies] == RouteSpm1,
+               clk_i, rst_ni)
     `MK_ASSERT(SpmOneFromRoute, dp_route[RouteCopies] == RouteSpm1 |-> !swr_wr_valid[1], clk_i,
                rst_ni)
     `MK_ASSERT(DatapathOneEmptyOnSpm1, dp_route[RouteCopies] == RouteSpm1 |-> !mm_valid[1][0],
                clk_i, rst_ni)
-    `MK_ASSERT(LaneCopiesAgree, mm_valid_q == '0 || mm_valid_q == '1, clk_i, rst_ni)
 
 `ifdef MK_ASSERT_ON
     // Datapath 1 takes the leader's stage factors or its own load twist
@@ -744,12 +719,12 @@ module mk_engine
       if (!rst_ni) begin
         factor_pop_q <= 1'b0;
       end else begin
-        factor_pop_q <= (twg_pop && dp1_on) || tw_ld_pop[1];
+        factor_pop_q <= (twg_pop && dp_route[RouteCopies] != RouteSpm1) || tw_ld_pop[1];
       end
     end
 
-    `MK_ASSERT(WordWithItsFactor, mm_valid_q[0] && mm_sel_q[0] == MmFactor |-> factor_pop_q, clk_i,
-               rst_ni)
+    `MK_ASSERT(WordWithItsFactor, mm_in_valid[1][0] && dp_mm_sel[1][0] == MmFactor |-> factor_pop_q,
+               clk_i, rst_ni)
 `endif
   end
 
@@ -814,26 +789,6 @@ module mk_engine
 
   `MK_ASSERT_INIT(DatapathCount, NumDatapaths == 1 || NumDatapaths == 2)
   `MK_ASSERT_INIT(MaxLogNRange, MaxLogN >= 12 && MaxLogN <= MaxLogNLimit)
-  // Store reads in flight per scratchpad, counted for the checks of st_spm
-`ifdef MK_ASSERT_ON
-  localparam int unsigned StoreReadsWidth = $clog2(SpmReadLatency + 2) + 1;
-
-  for (genvar s = 0; s < 2; s++) begin : g_store_reads
-    logic [StoreReadsWidth-1:0] reads_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        reads_q <= '0;
-      end else begin
-        reads_q <= reads_q + StoreReadsWidth'(st_valid[s]) - StoreReadsWidth'(spm_st_valid[s]);
-      end
-    end
-
-    `MK_ASSERT(StoreReadOfSource, st_valid[s] |-> st_spm == {StSpmCopies{1'(s)}}, clk_i, rst_ni)
-    `MK_ASSERT(StoreSourceHeld, reads_q != '0 |-> st_spm == {StSpmCopies{1'(s)}}, clk_i, rst_ni)
-    `MK_ASSERT(StoreDataCounted, spm_st_valid[s] |-> reads_q != '0, clk_i, rst_ni)
-  end
-`endif
 
   // The lane multipliers and the address generator's tag delay line must agree
   for (genvar d = 0; d < NumDatapaths; d++) begin : g_check

@@ -4,10 +4,10 @@
 # their port lists only (ports/, written by prove.sh), so that only the
 # engine's own logic is compared and the reader does not elaborate the rest.
 [gold]
-read_slang -D SYNTHESIS -G NumDatapaths=1 -I gold/rtl gold/rtl/mk_pkg.sv gold/rtl/mk_agu_pkg.sv gold/rtl/mk_seq_pkg.sv gold/ports/mk_agu.sv gold/ports/mk_bu.sv gold/ports/mk_crr.sv gold/ports/mk_dma.sv gold/ports/mk_dp_route.sv gold/ports/mk_fstep.sv gold/ports/mk_jobq.sv gold/ports/mk_mulmod.sv gold/ports/mk_seq.sv gold/ports/mk_spm.sv gold/ports/mk_swr.sv gold/ports/mk_twg.sv gold/rtl/mk_engine.sv --top mk_engine
+read_slang -D SYNTHESIS -G NumDatapaths=1 -I gold/rtl gold/rtl/mk_pkg.sv gold/rtl/mk_agu_pkg.sv gold/rtl/mk_seq_pkg.sv gold/ports/mk_agu.sv gold/ports/mk_bu.sv gold/ports/mk_crr.sv gold/ports/mk_dma.sv gold/ports/mk_dp_route.sv gold/ports/mk_dp1_route.sv gold/ports/mk_fstep.sv gold/ports/mk_jobq.sv gold/ports/mk_mulmod.sv gold/ports/mk_seq.sv gold/ports/mk_spm.sv gold/ports/mk_store_select.sv gold/ports/mk_swr.sv gold/ports/mk_twg.sv gold/rtl/mk_engine.sv --top mk_engine
 
 [gate]
-read_slang -D SYNTHESIS -G NumDatapaths=1 -I gate/rtl gate/rtl/mk_pkg.sv gate/rtl/mk_agu_pkg.sv gate/rtl/mk_seq_pkg.sv gate/ports/mk_agu.sv gate/ports/mk_bu.sv gate/ports/mk_crr.sv gate/ports/mk_dma.sv gate/ports/mk_dp_route.sv gate/ports/mk_fstep.sv gate/ports/mk_jobq.sv gate/ports/mk_mulmod.sv gate/ports/mk_seq.sv gate/ports/mk_spm.sv gate/ports/mk_swr.sv gate/ports/mk_twg.sv gate/rtl/mk_engine.sv --top mk_engine
+read_slang -D SYNTHESIS -G NumDatapaths=1 -I gate/rtl gate/rtl/mk_pkg.sv gate/rtl/mk_agu_pkg.sv gate/rtl/mk_seq_pkg.sv gate/ports/mk_agu.sv gate/ports/mk_bu.sv gate/ports/mk_crr.sv gate/ports/mk_dma.sv gate/ports/mk_dp_route.sv gate/ports/mk_dp1_route.sv gate/ports/mk_fstep.sv gate/ports/mk_jobq.sv gate/ports/mk_mulmod.sv gate/ports/mk_seq.sv gate/ports/mk_spm.sv gate/ports/mk_store_select.sv gate/ports/mk_swr.sv gate/ports/mk_twg.sv gate/rtl/mk_engine.sv --top mk_engine
 
 [script]
 hierarchy -top mk_engine

@@ -8,5 +8,6 @@ rtl/mk_dma_rd.sv
 rtl/mk_dma_unpack.sv
 rtl/mk_dma_pack.sv
 rtl/mk_dma_wr.sv
+rtl/mk_dma_order.sv
 rtl/mk_dma.sv
 dv/unit/dma/tb_mk_dma.sv
