@@ -42,6 +42,15 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 endif
 
+# Datapath 1's feed and the store select are small for their ports as well.
+# The store select's 3,085 pins found 1,964 places on M4 and M5 of its die at
+# 30 %, so both take pins on M6 and M7 and 20 %.
+ifneq ($(filter $(PNR_TOP),mk_dp1_route mk_store_select),)
+export CORE_UTILIZATION = 20
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+endif
+
 # The margin keeps hold met at the fast corner after extraction
 export HOLD_SLACK_MARGIN ?= 20
 export SETUP_SLACK_MARGIN ?= 0
@@ -68,7 +77,11 @@ export SETUP_SLACK_MARGIN ?= 0
 # 269 ps at the slow corner. With the stock cap the repair after the tree
 # stopped at 7,650 buffers with hold 159 ps short, and a layout on the larger
 # die with the stock repairs alone ended 180 ps short at WC and 72 ps at BC.
-ifneq ($(filter $(PNR_TOP),mk_spm mk_dma_wr mk_dma_rd mk_dp_route),)
+#
+# Datapath 1's feed is the same: 2,120 registers loaded from its ports, a tree
+# of about 146 ps, and with the stock repairs alone hold 7.2 ps short at WC
+# after the repair reached its cap.
+ifneq ($(filter $(PNR_TOP),mk_spm mk_dma_wr mk_dma_rd mk_dp_route mk_dp1_route),)
 export HOLD_BUFFER_PERCENT = 100
 export HOLD_CTS_TCL = $(abspath $(SYN_DIR)hold_cts.tcl)
 export POST_GLOBAL_ROUTE_TCL = $(abspath $(SYN_DIR)hold_grt.tcl)

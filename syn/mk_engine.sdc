@@ -49,13 +49,18 @@ set chip_output_min 0
 # share, and the receiver's input delay is the sender's share, a wire
 # allowance on each side of the middle unit and the middle unit's share, so
 # the two add up to the period and every wire and middle delay on the path.
+# A middle unit with registered outputs as well names the outputs on the
+# path, so that the others keep the default budget.
 set border_exceptions {}
 proc border_exception {name senders receivers share args} {
   set through {}
-  if {[llength $args] == 3 && [lindex $args 0] eq "-through"} {
-    set through [lrange $args 1 2]
+  if {[llength $args] in {3 4} && [lindex $args 0] eq "-through"} {
+    set through [lrange $args 1 end]
+    if {[llength $through] == 2} {
+      lappend through *
+    }
   } elseif {[llength $args]} {
-    error "border_exception $name: expected -through UNIT SHARE, got $args"
+    error "border_exception $name: expected -through UNIT SHARE ?OUTPUTS?, got $args"
   }
   lappend ::border_exceptions [list $name $senders $receivers $share $through]
 }
@@ -73,17 +78,18 @@ border_exception datapath_route {} {
   mk_spm.wr_valid_i mk_spm.wr_loc_i mk_spm.wr_data_i
 } $sender_share -through mk_dp_route 400
 
-# The engine selects the store data and the sequencer's store valid and issue
-# by the registered copies of the store source.
+# The store select takes the store data and the sequencer's store valid and
+# issue from the scratchpad that the registered copies of the store source
+# name.
 border_exception store_select {} {
   mk_crr.in_data_i mk_dma_wr.pts_data_i mk_seq.spm_st_valid_i mk_seq.spm_st_issue_i
-} $sender_share -through mk_engine 150
+} $sender_share -through mk_store_select 150
 
-# Datapath 1 takes its read, load and switcher read valids while the route
-# leaves it on, through one AND in the engine.
+# Datapath 1's feed passes its read, load and switcher read valids while the
+# route leaves it on, through one AND. Its other outputs are registered.
 border_exception datapath1_select {} {
   mk_bu.rd_valid_i mk_bu.ld_valid_i mk_swr.rd_valid_i
-} $sender_share -through mk_engine 150
+} $sender_share -through mk_dp1_route 150 {bu_rd_valid_o bu_ld_valid_o swr_rd_valid_o}
 
 # The sequencer's store command leaves one cell after its registers: an OR of
 # two valids, the select of two commands by the chunk engine's active flag
@@ -137,7 +143,7 @@ set_driving_cell -lib_cell $port_driver -pin Y $data_inputs
 set split_budgets {}
 foreach exception $border_exceptions {
   lassign $exception name senders receivers share through
-  lassign $through middle middle_share
+  lassign $through middle middle_share middle_outputs
   set receiver_delay [expr {$share + $wire_allowance}]
   if {$middle ne ""} {
     set receiver_delay [expr {$receiver_delay + $middle_share + $wire_allowance}]
@@ -159,7 +165,9 @@ foreach exception $border_exceptions {
   }
   if {$middle eq $design} {
     lappend split_budgets [list input * [expr {$share + $wire_allowance}]]
-    lappend split_budgets [list output * [expr {$period - $share - $wire_allowance - $middle_share}]]
+    foreach port $middle_outputs {
+      lappend split_budgets [list output $port [expr {$period - $share - $wire_allowance - $middle_share}]]
+    }
   }
 }
 foreach budget [lsort -real -index 2 $split_budgets] {

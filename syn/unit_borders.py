@@ -253,7 +253,8 @@ def tcl_words(text, start):
 
 
 def read_exceptions(path):
-    """The border_exception entries of the constraints: name, sender and receiver patterns, middle unit."""
+    """The border_exception entries of the constraints: name, sender and receiver patterns, middle unit
+    and the middle unit's output patterns on the path."""
     text = open(path).read()
     entries = []
     for match in re.finditer(r'^border_exception[ \t]', text, re.M):
@@ -261,12 +262,14 @@ def read_exceptions(path):
         if len(words) < 4:
             raise ValueError('unparsed border_exception in ' + path + ': ' + ' '.join(words))
         name, senders, receivers = words[0], words[1].split(), words[2].split()
-        middle = None
+        middle, outputs = None, ['*']
         if len(words) > 4:
-            if len(words) != 7 or words[4] != '-through':
+            if len(words) not in (7, 8) or words[4] != '-through':
                 raise ValueError('unparsed border_exception ' + name + ' in ' + path)
             middle = words[5]
-        entries.append((name, senders, receivers, middle))
+            if len(words) == 8:
+                outputs = words[7].split()
+        entries.append((name, senders, receivers, (middle, outputs)))
     return entries
 
 
@@ -276,7 +279,7 @@ def border_class(exceptions, sender, receiver, send, between, feed):
     registered = send <= 0 and not feed
     if registered and between == 0:
         return 'ok'
-    for _, senders, receivers, middle in exceptions:
+    for _, senders, receivers, (middle, outputs) in exceptions:
         if not any(fnmatch.fnmatchcase(receiver, p) for p in receivers):
             continue
         named = any(fnmatch.fnmatchcase(sender, p) for p in senders)
@@ -284,7 +287,8 @@ def border_class(exceptions, sender, receiver, send, between, feed):
             if (named or (not senders and registered)) and between > 0:
                 return 'exception'
         elif middle is not None:
-            if sender.split('.')[0] == middle and between == 0:
+            unit, port = sender.split('.', 1)
+            if unit == middle and any(fnmatch.fnmatchcase(port, p) for p in outputs) and between == 0:
                 return 'exception'
         elif named and between == 0:
             return 'exception'
