@@ -159,11 +159,15 @@ SYN_TIME := /usr/bin/time -f 'elapsed_s %e peak_kib %M'
 # unit's name, parameters and ports then stands for its RTL and instantiates
 # the netlist of its parameters, which the whole run keeps as it is. The route
 # of datapath 0 is kept apart too: built with the top, its select drove over a
-# thousand loads through one gate.
+# thousand loads through one gate. Datapath 1's feed, the store select and the
+# DMA's chunk order hold the logic of the two top levels, which are left with
+# wiring alone.
 SYN_BUILD_KEEP := mk_agu mk_jobq mk_seq mk_fstep mk_mulmod mk_crr mk_spm mk_swr mk_bu mk_twg \
-  mk_dma_rd mk_dma_wr mk_dma_issue mk_dma_unpack mk_dp_route
-# The no-carry build has no carry resolution to keep
+  mk_dma_rd mk_dma_wr mk_dma_issue mk_dma_unpack mk_dma_order mk_dp_route mk_dp1_route mk_store_select
+# The no-carry build has no carry resolution to keep, and the one-datapath
+# build no feed of datapath 1
 SYN_BUILD_KEEP_nocarry := $(filter-out mk_crr,$(SYN_BUILD_KEEP))
+SYN_BUILD_KEEP_dp1 := $(filter-out mk_dp1_route,$(SYN_BUILD_KEEP))
 SYN_KEEP_LIST = $(or $(SYN_BUILD_KEEP_$(BUILD_SEL)),$(SYN_BUILD_KEEP))
 SYN_CACHE_DIR ?= $(abspath $(BUILD))/synth/cache
 SYN_KEPT_DIR = $(BUILD)/synth/kept
@@ -251,11 +255,13 @@ empty :=
 space := $(empty) $(empty)
 EQCHECK ?= eqcheck
 # The DMA is laid out as its sub-units: the read path with its slot RAMs, the
-# write path with the point packer, and one load control and one unpacker,
-# each of the two alike. The two address generators differ by Index, so the
-# second is a unit of its own (agu1), and the route of datapath 0 takes
-# NumDatapaths from the engine, whose default differs from its own.
-PNR_UNITS ?= agu agu1 jobq seq mulmod spm crr swr bu twg dma_issue dma_unpack dma_rd dma_wr fstep dp_route
+# write path with the point packer, one load control and one unpacker, each
+# of the two alike, and the chunk order. The two address generators differ by
+# Index, so the second is a unit of its own (agu1), and the route of
+# datapath 0 takes NumDatapaths from the engine, whose default differs from
+# its own.
+PNR_UNITS ?= agu agu1 jobq seq mulmod spm crr swr bu twg dma_issue dma_unpack dma_rd dma_wr dma_order fstep \
+  dp_route dp1_route store_select
 PNR_JOBS ?= $(JOBS)
 PNR_DIR = $(abspath $(BUILD))/pnr/mk_$*
 # RTL module of a unit not named mk_<unit>, and the parameters that the layout
@@ -277,7 +283,7 @@ PNR_MACROS_dma_wr := fakeregfile_32x46
 PNR_MACROS_dma_pack := fakeregfile_32x46
 PNR_MACRO_LIBS = $(foreach m,$(PNR_MACROS_$*),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 # Units without the MaxLogN parameter read the sources without the build's setting
-PNR_PLAIN_UNITS := mulmod bu crr swr twg dma_rd dma_wr dma_pack dp_route
+PNR_PLAIN_UNITS := mulmod bu crr swr twg dma_rd dma_wr dma_pack dma_order dp_route dp1_route store_select
 pnr_files = $(or $(PNR_FILES_$(1)),$(if $(filter $(1),$(PNR_PLAIN_UNITS)),rtl/mk_engine,rtl/build_layout)$(if $(PNR_MACROS_$(1)),_macros).f)
 PNR_FILES = $(call pnr_files,$*)
 # The step expander is in no build yet, so it reads its own list at the layout build's MaxLogN

@@ -9,7 +9,7 @@ for dir in "$@"; do
     exit 1
   fi
   summary=$(cat "$dir/summary.txt")
-  if ! [[ $summary =~ ^top\ ([a-z_]+)\ cells\ ([0-9]+)\ boxes\ ([0-9]+)\ area\ ([0-9.]+)\ wns\ (-?[0-9.e+]+)\ tns\ (-?[0-9.e+]+)$ ]]; then
+  if ! [[ $summary =~ ^top\ ([a-z0-9_]+)\ cells\ ([0-9]+)\ boxes\ ([0-9]+)\ area\ ([0-9.]+)\ wns\ (-?[0-9.e+]+)\ tns\ (-?[0-9.e+]+)$ ]]; then
     echo "unparsed summary in $dir: $summary" >&2
     exit 1
   fi
