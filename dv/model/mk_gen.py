@@ -5493,6 +5493,207 @@ def read_abort_test(steps):
     return run
 
 
+
+# Large jobs under read patterns and bus errors, each followed at once by
+# ordinary jobs of every type from the other queues
+
+def small_jobs(s, tag):
+    """One ordinary job of each type at up to 4,096 points, with short
+    operands, odd addresses for INT_MUL and the IRQ flag on some."""
+    rng = s.rng
+    top = min(s.build.max_log_n, 12)
+    sizes = [rng.randint(8, top) for _ in range(5)]
+    jobs = [s.product(sizes[0], rng.randint(8, m.b_max(sizes[0])), tag, flags=rng.randrange(2), full_size=False)]
+    for index, opcode in enumerate((m.POLY_CYCLIC, m.POLY_NEGACYCLIC, m.NTT_FWD, m.NTT_INV)):
+        n = 1 << sizes[index + 1]
+        b = s.points(rng.randint(1, n)) if opcode in (m.POLY_CYCLIC, m.POLY_NEGACYCLIC) else b""
+        jobs.append(s.point_job(opcode, sizes[index + 1], s.points(rng.randint(1, n)), b, tag + index + 1,
+                                flags=rng.randrange(2)))
+    return jobs
+
+
+def submit_behind(s, jobs):
+    """Spreads jobs over queues 1 to 3 with one doorbell each."""
+    for q in (1, 2, 3):
+        if jobs[q - 1::3]:
+            s.submit(q, jobs[q - 1::3])
+
+
+def large_read_job(s, kind, log_n, tag, operands):
+    """A large job of the given type whose point operands are staged once per
+    size. INT_MUL runs at b_max with odd addresses, or as a cyclic product
+    without carry resolution."""
+    rng = s.rng
+    n = 1 << log_n
+    if kind == m.INT_MUL and s.build.carry_support:
+        bits = m.b_max(log_n)
+        full = (n // 2) * bits // 8
+        return large_int_mul(s, log_n, bits, rng.randbytes(full - rng.randrange(64)), rng.randbytes(full), tag,
+                             offsets=(rng.randrange(1, 64, 2), rng.randrange(1, 64, 2), rng.randrange(1, 64, 2)))
+    if kind == m.INT_MUL:
+        kind = m.POLY_CYCLIC
+    if log_n not in operands:
+        operands[log_n] = (s.points(n), s.points(n))
+    a, b = operands[log_n]
+    if kind == m.NTT_INV:
+        a = a[:8 * (n // 2 + 5)]
+
+    def place(data):
+        addr = s.buffer(len(data), 8 * rng.randrange(8))
+        s.load(addr, data, share=True)
+        return addr
+
+    a_addr = place(a)
+    b_addr, b_len = (place(b), len(b)) if kind in (m.POLY_CYCLIC, m.POLY_NEGACYCLIC) else (0, 0)
+    r_addr = large_result_buffer(s, 8 * n, 8 * rng.randrange(8))
+    return m.Desc(kind, rng.randrange(2), log_n, 0, tag, a_addr, b_addr, r_addr, len(a), b_len,
+                  scratch_area(s, kind, log_n))
+
+
+LARGE_KINDS = (m.INT_MUL, m.POLY_CYCLIC, m.POLY_NEGACYCLIC, m.NTT_FWD, m.NTT_INV)
+
+
+# One large job under each of the R patterns first to first + count - 1 of
+# read_stalls, so its operand and scratch reads take every pattern. The type
+# moves on with the pattern and the size alternates where both sizes are
+# taken. An ordinary job of queue 1 comes just before each, and one job of
+# every type from queues 1 to 3 right after it, under the same pattern.
+def large_read_test(first, count, both_sizes):
+    def run(s, case):
+        s.cmd(BUDGET, 12_000_000)
+        s.cfg(lite_delay=0)
+        for q in range(4):
+            s.setup_queue(q, sq_log=4, cq_log=4, weight=1 + q)
+        low, high = large_sizes(s)
+        operands = {}
+        for index in range(first, first + count):
+            pattern = READ_PATTERNS[index % len(READ_PATTERNS)]
+            log_n = high if both_sizes and index % 2 else low
+            tag = 0x1AD0000 | index << 8
+            s.log.append(f"pattern {pattern} N {1 << log_n}\n")
+            s.cfg(**{**READ_BASE, **pattern})
+            s.submit(1, [s.product(8, 16, tag | 0x80, full_size=False)])
+            s.submit(0, [large_read_job(s, LARGE_KINDS[index % len(LARGE_KINDS)], log_n, tag, operands)])
+            submit_behind(s, small_jobs(s, tag | 0x90))
+            for q in range(4):
+                s.wait_done(q)
+        s.cfg(**READ_BASE)
+        for q in range(4):
+            next_record_clean(s, q)
+            s.rd32(qreg(q, STATUS), 1, 0x703)
+    return run
+
+
+def expect_large_error(s, q, slot, desc, status, last_step, old_result):
+    """Sets a record of queue q to a step error that the model was not told of.
+    The result is undefined where the last step fails, and must keep its old
+    bytes where an earlier one does."""
+    queue = s.queues[q]
+    s.mem.write(slot + 6, bytes([status]))
+    r_addr, length = m.result_range(desc)
+    entry = next(entry for entry in queue.unchecked if entry[1:] == (r_addr, length) and "result" in entry[0])
+    queue.unchecked.remove(entry)
+    if last_step:
+        s.undefined.append((r_addr, r_addr + length))
+    else:
+        s.mem.write(r_addr, old_result)
+        queue.unchecked.append(entry)
+
+
+# Bus errors that the memory raises on a large job's scratch area once the
+# job has reached a given point of a given step, so that the step that meets
+# them does not depend on where the engine places its points in the area.
+# Reads of the area fail from the first result beat on (the last pass) or
+# from the middle of the INT_MUL inverse cross pass or of a sub-transform,
+# and writes to it from the middle of a forward cross pass, a sub-product,
+# a sub-transform or the INT_MUL inverse cross pass. Every case runs under
+# the next R pattern, with a good job of queue 0 and a job of every type
+# from queues 1 to 3 behind it. A job that fails before its last step must
+# leave its result range as it was.
+def large_scratch_error_test(both_sizes, errors=(m.READ_ERROR, m.WRITE_ERROR)):
+    def run(s, case):
+        rng = s.rng
+        s.cmd(BUDGET, 12_000_000)
+        s.cfg(lite_delay=0)
+        for q in range(4):
+            s.setup_queue(q, sq_log=5, cq_log=5, weight=2)
+        low, high = large_sizes(s)
+        high = high if both_sizes else low
+        segment = (8 << s.build.max_log_n) // m.BEAT
+
+        def point_count(n):
+            return n if s.build.max_log_n <= 12 else n // 8
+
+        def job(kind, log_n, tag):
+            n = 1 << log_n
+            if kind == m.INT_MUL and s.build.carry_support:
+                return large_product(s, log_n, tag)
+            kind = m.POLY_CYCLIC if kind == m.INT_MUL else kind
+            b = s.points(point_count(n)) if kind in (m.POLY_CYCLIC, m.POLY_NEGACYCLIC) else b""
+            return large_point_job(s, kind, log_n, s.points(point_count(n)), b, tag, flags=rng.randrange(2))
+
+        def operand_lines(desc):
+            return sum(lines(a, n) for a, n in m.operand_ranges(desc))
+
+        def subjobs(desc):
+            return 1 << (desc.log_n - s.build.max_log_n)
+
+        def inverse_cross(desc):
+            return operand_lines(desc) + 2 * subjobs(desc) * segment + (1 << desc.log_n) // 16
+
+        # Case: label, type, size, error kind, trigger, whether the step that
+        # meets it is the last
+        cases = [
+            ("inverse cross pass reads", m.POLY_CYCLIC, low, RD_SLVERR, "result", True),
+            ("interleave pass reads", m.NTT_FWD, high, RD_DECERR, "result", True),
+            ("carry pass reads", m.INT_MUL, high, RD_SLVERR, "result", True),
+            ("INT_MUL inverse cross pass reads", m.INT_MUL, low, RD_DECERR, inverse_cross, False),
+            ("second sub-transform reads", m.NTT_INV, high, RD_SLVERR,
+             lambda d: operand_lines(d) + segment + segment // 2, False),
+            ("forward cross pass of B writes", m.POLY_CYCLIC, high, WR_SLVERR,
+             lambda d: lines(d.a_addr, d.a_len) + lines(d.b_addr, d.b_len) // 2, False),
+            ("first sub-product writes", m.POLY_NEGACYCLIC, low, WR_DECERR,
+             lambda d: operand_lines(d) + segment, False),
+            ("first sub-transform writes", m.NTT_FWD, low, WR_SLVERR,
+             lambda d: operand_lines(d) + segment // 2, False),
+            ("INT_MUL inverse cross pass writes", m.INT_MUL, high, WR_DECERR,
+             lambda d: inverse_cross(d) - (1 << d.log_n) // 32, False),
+        ]
+        for index, (label, kind, log_n, error, trigger, last_step) in enumerate(cases):
+            tag = 0x5E0000 | index << 8
+            if kind == m.INT_MUL and not s.build.carry_support:
+                # A cyclic product stands in, whose inverse cross pass is its
+                # last step and writes no scratch
+                if error in (WR_SLVERR, WR_DECERR):
+                    continue
+                last_step = True
+            desc = job(kind, log_n, tag)
+            status = m.READ_ERROR if error in (RD_SLVERR, RD_DECERR) else m.WRITE_ERROR
+            if status not in errors:
+                continue
+            s.log.append(f"{label}: N {1 << log_n} opcode {desc.opcode} status {status}\n")
+            s.cfg(**{**READ_BASE, **READ_PATTERNS[index % len(READ_PATTERNS)]})
+            s.cmd(ARM)
+            perf_regions(s, desc)
+            r_addr, length = m.result_range(desc)
+            old_result = s.mem.read(r_addr, length)
+            slot = s.queues[0].cq_base + 16 * s.queues[0].cq_tail
+            s.submit(0, [desc, s.product(8, 16, tag | 0x80, full_size=False)])
+            expect_large_error(s, 0, slot, desc, status, last_step, old_result)
+            submit_behind(s, small_jobs(s, tag | 0x90))
+            if trigger == "result":
+                s.cmd(WAIT_REGION, 0b1000, 2_000_000)
+            else:
+                s.cmd(WAIT_BEATS, trigger(desc), 2_000_000, 0)
+            s.error_range(desc.scratch_addr, m.scratch_size(desc), error)
+            for q in range(4):
+                s.wait_done(q)
+            s.rd32(qreg(0, STATUS), 1, 0x703)
+        s.cfg(**READ_BASE)
+        next_record_clean(s, 0)
+    return run
+
+
 TESTS = {
     "regs": lambda s, case: test_regs(s),
     "int_mul_256_ones": test_int_mul_256_ones,
@@ -5624,6 +5825,11 @@ TESTS = {
     "read_error_beats": test_read_error_beats,
     "read_abort_long": read_abort_test([(0, 0), (0, 30), (1 / 16, 0), (1 / 4, 0), (1 / 2, 0), (3 / 4, 3), (1, 0),
                                         (1, 400)]),
+    "large_read_patterns": large_read_test(0, len(READ_PATTERNS), True),
+    **{f"large_read_patterns_{part + 1}": large_read_test(3 * part, 3, False) for part in range(3)},
+    "large_scratch_errors": large_scratch_error_test(True),
+    "large_scratch_reads_2n1": large_scratch_error_test(False, (m.READ_ERROR,)),
+    "large_scratch_writes_2n1": large_scratch_error_test(False, (m.WRITE_ERROR,)),
 }
 
 
