@@ -5497,11 +5497,11 @@ def read_abort_test(steps):
 # Large jobs under read patterns and bus errors, each followed at once by
 # ordinary jobs of every type from the other queues
 
-def small_jobs(s, tag):
-    """One ordinary job of each type at up to 4,096 points, with short
+def small_jobs(s, tag, top=12):
+    """One ordinary job of each type at up to 2^top points, with short
     operands, odd addresses for INT_MUL and the IRQ flag on some."""
     rng = s.rng
-    top = min(s.build.max_log_n, 12)
+    top = min(s.build.max_log_n, top)
     sizes = [rng.randint(8, top) for _ in range(5)]
     jobs = [s.product(sizes[0], rng.randint(8, m.b_max(sizes[0])), tag, flags=rng.randrange(2), full_size=False)]
     for index, opcode in enumerate((m.POLY_CYCLIC, m.POLY_NEGACYCLIC, m.NTT_FWD, m.NTT_INV)):
@@ -5694,6 +5694,140 @@ def large_scratch_error_test(both_sizes, errors=(m.READ_ERROR, m.WRITE_ERROR)):
     return run
 
 
+
+def expect_large_either(s, q, slot, desc, old_result):
+    """Takes a large job's record and result off the queue's checks, for
+    check_large_either once the job is done. Returns the record, and the
+    model's result and the old bytes of the result range."""
+    queue = s.queues[q]
+    r_addr, length = m.result_range(desc)
+    queue.unchecked.remove(("record", slot, 16))
+    entry = next(entry for entry in queue.unchecked if entry[1:] == (r_addr, length) and "result" in entry[0])
+    queue.unchecked.remove(entry)
+    record = s.mem.read(slot, 16)
+    expected = s.mem.read(r_addr, length)
+    s.mem.write(r_addr, old_result)
+    return record, expected
+
+
+def check_large_either(s, slot, record, statuses, r_addr, expected, old):
+    """The record holds one of the statuses (OK or an error). With OK the
+    result must be the model's, and with the error the old bytes where old
+    is given. The guard lines around the result must keep theirs."""
+    s.check_bytes(slot, record[:6])
+    s.check_bytes(slot + 7, record[7:16])
+    s.cmd(BYTE_IN, slot + 6, statuses[0], statuses[-1])
+    s.check(r_addr - 64, 64)
+    s.check(r_addr + len(expected), 64)
+    if m.OK in statuses:
+        s.cmd(SKIP_UNLESS, slot + 6, m.OK)
+        s.check_bytes(r_addr, expected, share=True)
+    if old is not None:
+        s.cmd(SKIP_UNLESS, slot + 6, statuses[-1])
+        s.check_bytes(r_addr, old, share=True)
+
+
+def shared_buffer(s, data, offset):
+    """A buffer whose bytes are staged once however often the test places them."""
+    addr = s.buffer(len(data), offset)
+    s.load(addr, data, share=True)
+    return addr
+
+
+# Bus errors on the whole scratch area, raised at a point swept over a large
+# job: once its operand and scratch read beats reach a share of the count of
+# all its steps, and some cycles more, so that the error meets every step and
+# the hand-over between them. Read errors must give READ_ERROR while beats
+# remain, and write errors WRITE_ERROR while a sub-product or the INT_MUL
+# inverse cross pass still has its write-back ahead of it. Near the end either
+# the error or OK with the model's result is right. A job whose error came
+# before the reads of its last step must leave its result range as it was.
+# Each step runs under the next R pattern, with a good job of queue 0 and a
+# job of two other queues behind it.
+def large_error_sweep_test(steps):
+    def run(s, case):
+        rng = s.rng
+        s.cmd(BUDGET, 20_000_000)
+        s.cfg(lite_delay=0)
+        for q in range(4):
+            s.setup_queue(q, sq_log=5, cq_log=5, weight=2)
+        low = large_sizes(s)[0]
+        n = 1 << low
+        segment = (8 << s.build.max_log_n) // m.BEAT
+        subjobs = n >> s.build.max_log_n
+        sweeps = [(m.POLY_CYCLIC, RD_SLVERR), (m.NTT_INV, RD_DECERR), (m.POLY_NEGACYCLIC, WR_DECERR),
+                  (m.NTT_FWD, WR_SLVERR)]
+        if s.build.carry_support:
+            sweeps += [(m.INT_MUL, RD_DECERR), (m.INT_MUL, WR_SLVERR)]
+        pattern = 0
+        for sweep, (kind, error) in enumerate(sweeps):
+            read = error in (RD_SLVERR, RD_DECERR)
+            status = m.READ_ERROR if read else m.WRITE_ERROR
+            for step in range(steps + 1):
+                tag = 0x5F0000 | sweep << 12 | step << 4
+                if step == 0:
+                    # Operands and the result's fill are staged once a sweep
+                    if kind == m.INT_MUL:
+                        full = (n // 2) * m.b_max(low) // 8
+                        operands = (rng.randbytes(full), rng.randbytes(full - 21))
+                    else:
+                        operands = (s.points(n), s.points(n - 3) if kind not in m.NTT_JOBS else b"")
+                    fill = rng.randbytes(8 * n + 64)
+                a, b = operands
+                offsets = (5, 22, 41) if kind == m.INT_MUL else (8 * rng.randrange(8), 8 * rng.randrange(8), 0)
+                a_addr = shared_buffer(s, a, offsets[0])
+                b_addr = shared_buffer(s, b, offsets[1]) if b else 0
+                r_length = len(a) + len(b) if kind == m.INT_MUL else 8 * n
+                r_addr = s.buffer(r_length + 64, 64 + offsets[2])
+                s.load(r_addr - 64, s.rng.randbytes(64))
+                s.load(r_addr, fill[:r_length], share=True)
+                s.load(r_addr + r_length, s.rng.randbytes(64))
+                desc = m.Desc(kind, rng.randrange(2), low, m.b_max(low) if kind == m.INT_MUL else 0, tag, a_addr,
+                              b_addr, r_addr, len(a), len(b), scratch_area(s, kind, low))
+                operand = sum(lines(a, length) for a, length in m.operand_ranges(desc))
+                sub = (1 if kind in m.NTT_JOBS else 2) * subjobs * segment
+                passes = n // 8 * (2 if kind == m.INT_MUL else 1)
+                total = operand + sub + passes
+                # Beats before the reads of the last step, and before the last
+                # write-back into the area
+                before_last = total - n // 8
+                last_write = operand + sub + (n // 8 if kind == m.INT_MUL else 0)
+                beats = total * step // steps
+                delay = rng.randrange(40)
+                if read:
+                    certain = beats + 16 < total
+                    untouched = beats + 8 < before_last
+                else:
+                    certain = beats < last_write
+                    untouched = True
+                statuses = [status] if certain else [m.OK, status]
+                s.log.append(f"sweep {sweep} step {step}: beats {beats} of {total} statuses {statuses}\n")
+                s.cfg(**{**READ_BASE, **READ_PATTERNS[pattern % len(READ_PATTERNS)]})
+                pattern += 1
+                s.cmd(ARM)
+                r_addr, length = m.result_range(desc)
+                old_result = s.mem.read(r_addr, length)
+                slot = s.queues[0].cq_base + 16 * s.queues[0].cq_tail
+                s.submit(0, [desc, s.product(8, 16, tag | 0x8, full_size=False)])
+                record, expected = expect_large_either(s, 0, slot, desc, old_result)
+                behind = small_jobs(s, tag | 0x9, 9)
+                s.submit(1 + step % 3, behind[:2])
+                s.submit(1 + (step + 1) % 3, behind[2:])
+                s.cmd(WAIT_BEATS, beats, 2_000_000, delay)
+                s.error_range(desc.scratch_addr, m.scratch_size(desc), error)
+                for q in range(4):
+                    s.wait_done(q)
+                check_large_either(s, slot, record, statuses, r_addr, expected, old_result if untouched else None)
+                s.rd32(qreg(0, STATUS), 1, 0x703)
+        s.cfg(**READ_BASE)
+        # The entry after the last record was last written by a swept job,
+        # whose status is one of two, so only its tag and index are checked
+        queue = s.queues[0]
+        slot = queue.cq_base + 16 * queue.cq_tail
+        s.check_bytes(slot, s.mem.read(slot, 6))
+    return run
+
+
 TESTS = {
     "regs": lambda s, case: test_regs(s),
     "int_mul_256_ones": test_int_mul_256_ones,
@@ -5828,6 +5962,7 @@ TESTS = {
     "large_read_patterns": large_read_test(0, len(READ_PATTERNS), True),
     **{f"large_read_patterns_{part + 1}": large_read_test(3 * part, 3, False) for part in range(3)},
     "large_scratch_errors": large_scratch_error_test(True),
+    "large_error_sweep": large_error_sweep_test(12),
     "large_scratch_reads_2n1": large_scratch_error_test(False, (m.READ_ERROR,)),
     "large_scratch_writes_2n1": large_scratch_error_test(False, (m.WRITE_ERROR,)),
 }
