@@ -5828,6 +5828,57 @@ def large_error_sweep_test(steps):
     return run
 
 
+
+# Large INT_MUL jobs under every R pattern, with digit widths from 8 to
+# b_max, A starting at any byte of a page's last line or at an odd offset,
+# and lengths that end anywhere in a line, so the forward cross passes join
+# digits across bursts, pages and chunks. Sizes alternate, and ordinary jobs
+# of every type from queues 1 to 3 follow each. Without carry resolution
+# cyclic products at odd point offsets stand in.
+def test_large_int_mul_reads(s, case):
+    rng = s.rng
+    s.cmd(BUDGET, 12_000_000)
+    s.cfg(lite_delay=0)
+    for q in range(4):
+        s.setup_queue(q, sq_log=4, cq_log=4, weight=3)
+    low, high = large_sizes(s)
+    widths = [8, m.b_max(high)] + [rng.randint(9, m.b_max(high)) for _ in range(len(READ_PATTERNS) - 2)]
+    for index, pattern in enumerate(READ_PATTERNS):
+        log_n = high if index % 2 else low
+        n = 1 << log_n
+        tag = 0x1B0000 | index << 8
+        s.cfg(**{**READ_BASE, **pattern})
+        if s.build.carry_support:
+            bits = widths[index]
+            full = (n // 2) * bits // 8
+            a_len = full - rng.randrange(3) if index % 3 else rng.randint(full // 2, full)
+            b_len = rng.randint(1, full) if index % 4 == 3 else full - rng.randrange(70)
+            a_addr = page_end_addr(s, a_len, rng.randrange(64)) if index % 2 == 0 else s.buffer(a_len,
+                                                                                             rng.randrange(64))
+            s.load(a_addr, rng.randbytes(a_len))
+            b_addr = s.operand(rng.randbytes(b_len), rng.randrange(1, 64, 2))
+            r_addr = s.result_buffer(a_len + b_len, rng.randrange(64))
+            desc = m.Desc(m.INT_MUL, 1, log_n, bits, tag, a_addr, b_addr, r_addr, a_len, b_len,
+                          scratch_area(s, m.INT_MUL, log_n))
+        else:
+            count = rng.randint(n // 2, n)
+            a_addr = page_end_addr(s, 8 * count, 8 * rng.randrange(8))
+            s.load(a_addr, s.points(count))
+            b_addr = s.operand(s.points(n - index), 8 * rng.randrange(8))
+            desc = m.Desc(m.POLY_CYCLIC, 1, log_n, 0, tag, a_addr, b_addr, large_result_buffer(s, 8 * n, 8),
+                          8 * count, 8 * (n - index), scratch_area(s, m.POLY_CYCLIC, log_n))
+        s.log.append(f"pattern {pattern} N {n} b {desc.digit_bits} a {desc.a_addr:#x}+{desc.a_len} "
+                     f"b {desc.b_addr:#x}+{desc.b_len}\n")
+        s.submit(0, [desc])
+        submit_behind(s, small_jobs(s, tag | 0x90, 10))
+        for q in range(4):
+            s.wait_done(q)
+    s.cfg(**READ_BASE)
+    s.rd32(qreg(0, IRQ_STATUS), 1, 1)
+    for q in range(4):
+        next_record_clean(s, q)
+
+
 TESTS = {
     "regs": lambda s, case: test_regs(s),
     "int_mul_256_ones": test_int_mul_256_ones,
@@ -5963,6 +6014,7 @@ TESTS = {
     **{f"large_read_patterns_{part + 1}": large_read_test(3 * part, 3, False) for part in range(3)},
     "large_scratch_errors": large_scratch_error_test(True),
     "large_error_sweep": large_error_sweep_test(12),
+    "large_int_mul_reads": test_large_int_mul_reads,
     "large_scratch_reads_2n1": large_scratch_error_test(False, (m.READ_ERROR,)),
     "large_scratch_writes_2n1": large_scratch_error_test(False, (m.WRITE_ERROR,)),
 }
