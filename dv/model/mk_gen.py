@@ -5774,6 +5774,392 @@ def twist_overlap_test(rounds):
     return run
 
 
+
+# Large jobs under read patterns and bus errors, each followed at once by
+# ordinary jobs of every type from the other queues
+
+def small_jobs(s, tag, top=12):
+    """One ordinary job of each type at up to 2^top points, with short
+    operands, odd addresses for INT_MUL and the IRQ flag on some."""
+    rng = s.rng
+    top = min(s.build.max_log_n, top)
+    sizes = [rng.randint(8, top) for _ in range(5)]
+    jobs = [s.product(sizes[0], rng.randint(8, m.b_max(sizes[0])), tag, flags=rng.randrange(2), full_size=False)]
+    for index, opcode in enumerate((m.POLY_CYCLIC, m.POLY_NEGACYCLIC, m.NTT_FWD, m.NTT_INV)):
+        n = 1 << sizes[index + 1]
+        b = s.points(rng.randint(1, n)) if opcode in (m.POLY_CYCLIC, m.POLY_NEGACYCLIC) else b""
+        jobs.append(s.point_job(opcode, sizes[index + 1], s.points(rng.randint(1, n)), b, tag + index + 1,
+                                flags=rng.randrange(2)))
+    return jobs
+
+
+def submit_behind(s, jobs):
+    """Spreads jobs over queues 1 to 3 with one doorbell each."""
+    for q in (1, 2, 3):
+        if jobs[q - 1::3]:
+            s.submit(q, jobs[q - 1::3])
+
+
+def large_read_job(s, kind, log_n, tag, operands):
+    """A large job of the given type whose point operands are staged once per
+    size. INT_MUL runs at b_max with odd addresses, or as a cyclic product
+    without carry resolution."""
+    rng = s.rng
+    n = 1 << log_n
+    if kind == m.INT_MUL and s.build.carry_support:
+        bits = m.b_max(log_n)
+        full = (n // 2) * bits // 8
+        return large_int_mul(s, log_n, bits, rng.randbytes(full - rng.randrange(64)), rng.randbytes(full), tag,
+                             offsets=(rng.randrange(1, 64, 2), rng.randrange(1, 64, 2), rng.randrange(1, 64, 2)))
+    if kind == m.INT_MUL:
+        kind = m.POLY_CYCLIC
+    if log_n not in operands:
+        operands[log_n] = (s.points(n), s.points(n))
+    a, b = operands[log_n]
+    if kind == m.NTT_INV:
+        a = a[:8 * (n // 2 + 5)]
+
+    def place(data):
+        addr = s.buffer(len(data), 8 * rng.randrange(8))
+        s.load(addr, data, share=True)
+        return addr
+
+    a_addr = place(a)
+    b_addr, b_len = (place(b), len(b)) if kind in (m.POLY_CYCLIC, m.POLY_NEGACYCLIC) else (0, 0)
+    r_addr = large_result_buffer(s, 8 * n, 8 * rng.randrange(8))
+    return m.Desc(kind, rng.randrange(2), log_n, 0, tag, a_addr, b_addr, r_addr, len(a), b_len,
+                  scratch_area(s, kind, log_n))
+
+
+LARGE_KINDS = (m.INT_MUL, m.POLY_CYCLIC, m.POLY_NEGACYCLIC, m.NTT_FWD, m.NTT_INV)
+
+
+# One large job under each of the R patterns first to first + count - 1 of
+# read_stalls, so its operand and scratch reads take every pattern. The type
+# moves on with the pattern and the size alternates where both sizes are
+# taken. An ordinary job of queue 1 comes just before each, and one job of
+# every type from queues 1 to 3 right after it, under the same pattern.
+def large_read_test(first, count, both_sizes):
+    def run(s, case):
+        s.cmd(BUDGET, 12_000_000)
+        s.cfg(lite_delay=0)
+        for q in range(4):
+            s.setup_queue(q, sq_log=4, cq_log=4, weight=1 + q)
+        low, high = large_sizes(s)
+        operands = {}
+        for index in range(first, first + count):
+            pattern = READ_PATTERNS[index % len(READ_PATTERNS)]
+            log_n = high if both_sizes and index % 2 else low
+            tag = 0x1AD0000 | index << 8
+            s.log.append(f"pattern {pattern} N {1 << log_n}\n")
+            s.cfg(**{**READ_BASE, **pattern})
+            s.submit(1, [s.product(8, 16, tag | 0x80, full_size=False)])
+            s.submit(0, [large_read_job(s, LARGE_KINDS[index % len(LARGE_KINDS)], log_n, tag, operands)])
+            submit_behind(s, small_jobs(s, tag | 0x90))
+            for q in range(4):
+                s.wait_done(q)
+        s.cfg(**READ_BASE)
+        for q in range(4):
+            next_record_clean(s, q)
+            s.rd32(qreg(q, STATUS), 1, 0x703)
+    return run
+
+
+def expect_large_error(s, q, slot, desc, status, last_step, old_result):
+    """Sets a record of queue q to a step error that the model was not told of.
+    The result is undefined where the last step fails, and must keep its old
+    bytes where an earlier one does."""
+    queue = s.queues[q]
+    s.mem.write(slot + 6, bytes([status]))
+    r_addr, length = m.result_range(desc)
+    entry = next(entry for entry in queue.unchecked if entry[1:] == (r_addr, length) and "result" in entry[0])
+    queue.unchecked.remove(entry)
+    if last_step:
+        s.undefined.append((r_addr, r_addr + length))
+    else:
+        s.mem.write(r_addr, old_result)
+        queue.unchecked.append(entry)
+
+
+# Bus errors that the memory raises on a large job's scratch area once the
+# job has reached a given point of a given step, so that the step that meets
+# them does not depend on where the engine places its points in the area.
+# Reads of the area fail from the first result beat on (the last pass) or
+# from the middle of the INT_MUL inverse cross pass or of a sub-transform,
+# and writes to it from the middle of a forward cross pass, a sub-product,
+# a sub-transform or the INT_MUL inverse cross pass. Every case runs under
+# the next R pattern, with a good job of queue 0 and a job of every type
+# from queues 1 to 3 behind it. A job that fails before its last step must
+# leave its result range as it was.
+def large_scratch_error_test(both_sizes, errors=(m.READ_ERROR, m.WRITE_ERROR)):
+    def run(s, case):
+        rng = s.rng
+        s.cmd(BUDGET, 12_000_000)
+        s.cfg(lite_delay=0)
+        for q in range(4):
+            s.setup_queue(q, sq_log=5, cq_log=5, weight=2)
+        low, high = large_sizes(s)
+        high = high if both_sizes else low
+        segment = (8 << s.build.max_log_n) // m.BEAT
+
+        def point_count(n):
+            return n if s.build.max_log_n <= 12 else n // 8
+
+        def job(kind, log_n, tag):
+            n = 1 << log_n
+            if kind == m.INT_MUL and s.build.carry_support:
+                return large_product(s, log_n, tag)
+            kind = m.POLY_CYCLIC if kind == m.INT_MUL else kind
+            b = s.points(point_count(n)) if kind in (m.POLY_CYCLIC, m.POLY_NEGACYCLIC) else b""
+            return large_point_job(s, kind, log_n, s.points(point_count(n)), b, tag, flags=rng.randrange(2))
+
+        def operand_lines(desc):
+            return sum(lines(a, n) for a, n in m.operand_ranges(desc))
+
+        def subjobs(desc):
+            return 1 << (desc.log_n - s.build.max_log_n)
+
+        def inverse_cross(desc):
+            return operand_lines(desc) + 2 * subjobs(desc) * segment + (1 << desc.log_n) // 16
+
+        # Case: label, type, size, error kind, trigger, whether the step that
+        # meets it is the last
+        cases = [
+            ("inverse cross pass reads", m.POLY_CYCLIC, low, RD_SLVERR, "result", True),
+            ("interleave pass reads", m.NTT_FWD, high, RD_DECERR, "result", True),
+            ("carry pass reads", m.INT_MUL, high, RD_SLVERR, "result", True),
+            ("INT_MUL inverse cross pass reads", m.INT_MUL, low, RD_DECERR, inverse_cross, False),
+            ("second sub-transform reads", m.NTT_INV, high, RD_SLVERR,
+             lambda d: operand_lines(d) + segment + segment // 2, False),
+            ("forward cross pass of B writes", m.POLY_CYCLIC, high, WR_SLVERR,
+             lambda d: lines(d.a_addr, d.a_len) + lines(d.b_addr, d.b_len) // 2, False),
+            ("first sub-product writes", m.POLY_NEGACYCLIC, low, WR_DECERR,
+             lambda d: operand_lines(d) + segment, False),
+            ("first sub-transform writes", m.NTT_FWD, low, WR_SLVERR,
+             lambda d: operand_lines(d) + segment // 2, False),
+            ("INT_MUL inverse cross pass writes", m.INT_MUL, high, WR_DECERR,
+             lambda d: inverse_cross(d) - (1 << d.log_n) // 32, False),
+        ]
+        for index, (label, kind, log_n, error, trigger, last_step) in enumerate(cases):
+            tag = 0x5E0000 | index << 8
+            if kind == m.INT_MUL and not s.build.carry_support:
+                # A cyclic product stands in, whose inverse cross pass is its
+                # last step and writes no scratch
+                if error in (WR_SLVERR, WR_DECERR):
+                    continue
+                last_step = True
+            desc = job(kind, log_n, tag)
+            status = m.READ_ERROR if error in (RD_SLVERR, RD_DECERR) else m.WRITE_ERROR
+            if status not in errors:
+                continue
+            s.log.append(f"{label}: N {1 << log_n} opcode {desc.opcode} status {status}\n")
+            s.cfg(**{**READ_BASE, **READ_PATTERNS[index % len(READ_PATTERNS)]})
+            s.cmd(ARM)
+            perf_regions(s, desc)
+            r_addr, length = m.result_range(desc)
+            old_result = s.mem.read(r_addr, length)
+            slot = s.queues[0].cq_base + 16 * s.queues[0].cq_tail
+            s.submit(0, [desc, s.product(8, 16, tag | 0x80, full_size=False)])
+            expect_large_error(s, 0, slot, desc, status, last_step, old_result)
+            submit_behind(s, small_jobs(s, tag | 0x90))
+            if trigger == "result":
+                s.cmd(WAIT_REGION, 0b1000, 2_000_000)
+            else:
+                s.cmd(WAIT_BEATS, trigger(desc), 2_000_000, 0)
+            s.error_range(desc.scratch_addr, m.scratch_size(desc), error)
+            for q in range(4):
+                s.wait_done(q)
+            s.rd32(qreg(0, STATUS), 1, 0x703)
+        s.cfg(**READ_BASE)
+        next_record_clean(s, 0)
+    return run
+
+
+
+def expect_large_either(s, q, slot, desc, old_result):
+    """Takes a large job's record and result off the queue's checks, for
+    check_large_either once the job is done. Returns the record, and the
+    model's result and the old bytes of the result range."""
+    queue = s.queues[q]
+    r_addr, length = m.result_range(desc)
+    queue.unchecked.remove(("record", slot, 16))
+    entry = next(entry for entry in queue.unchecked if entry[1:] == (r_addr, length) and "result" in entry[0])
+    queue.unchecked.remove(entry)
+    record = s.mem.read(slot, 16)
+    expected = s.mem.read(r_addr, length)
+    s.mem.write(r_addr, old_result)
+    return record, expected
+
+
+def check_large_either(s, slot, record, statuses, r_addr, expected, old):
+    """The record holds one of the statuses (OK or an error). With OK the
+    result must be the model's, and with the error the old bytes where old
+    is given. The guard lines around the result must keep theirs."""
+    s.check_bytes(slot, record[:6])
+    s.check_bytes(slot + 7, record[7:16])
+    s.cmd(BYTE_IN, slot + 6, statuses[0], statuses[-1])
+    s.check(r_addr - 64, 64)
+    s.check(r_addr + len(expected), 64)
+    if m.OK in statuses:
+        s.cmd(SKIP_UNLESS, slot + 6, m.OK)
+        s.check_bytes(r_addr, expected, share=True)
+    if old is not None:
+        s.cmd(SKIP_UNLESS, slot + 6, statuses[-1])
+        s.check_bytes(r_addr, old, share=True)
+
+
+def shared_buffer(s, data, offset):
+    """A buffer whose bytes are staged once however often the test places them."""
+    addr = s.buffer(len(data), offset)
+    s.load(addr, data, share=True)
+    return addr
+
+
+# Bus errors on the whole scratch area, raised at a point swept over a large
+# job: once its operand and scratch read beats reach a share of the count of
+# all its steps, and some cycles more, so that the error meets every step and
+# the hand-over between them. Read errors must give READ_ERROR while beats
+# remain, and write errors WRITE_ERROR while a sub-product or the INT_MUL
+# inverse cross pass still has its write-back ahead of it. Near the end either
+# the error or OK with the model's result is right. A job whose error came
+# before the reads of its last step must leave its result range as it was.
+# Each step runs under the next R pattern, with a good job of queue 0 and a
+# job of two other queues behind it.
+def large_error_sweep_test(steps):
+    def run(s, case):
+        rng = s.rng
+        s.cmd(BUDGET, 20_000_000)
+        s.cfg(lite_delay=0)
+        for q in range(4):
+            s.setup_queue(q, sq_log=5, cq_log=5, weight=2)
+        low = large_sizes(s)[0]
+        n = 1 << low
+        segment = (8 << s.build.max_log_n) // m.BEAT
+        subjobs = n >> s.build.max_log_n
+        sweeps = [(m.POLY_CYCLIC, RD_SLVERR), (m.NTT_INV, RD_DECERR), (m.POLY_NEGACYCLIC, WR_DECERR),
+                  (m.NTT_FWD, WR_SLVERR)]
+        if s.build.carry_support:
+            sweeps += [(m.INT_MUL, RD_DECERR), (m.INT_MUL, WR_SLVERR)]
+        pattern = 0
+        for sweep, (kind, error) in enumerate(sweeps):
+            read = error in (RD_SLVERR, RD_DECERR)
+            status = m.READ_ERROR if read else m.WRITE_ERROR
+            for step in range(steps + 1):
+                tag = 0x5F0000 | sweep << 12 | step << 4
+                if step == 0:
+                    # Operands and the result's fill are staged once a sweep
+                    if kind == m.INT_MUL:
+                        full = (n // 2) * m.b_max(low) // 8
+                        operands = (rng.randbytes(full), rng.randbytes(full - 21))
+                    else:
+                        operands = (s.points(n), s.points(n - 3) if kind not in m.NTT_JOBS else b"")
+                    fill = rng.randbytes(8 * n + 64)
+                a, b = operands
+                offsets = (5, 22, 41) if kind == m.INT_MUL else (8 * rng.randrange(8), 8 * rng.randrange(8), 0)
+                a_addr = shared_buffer(s, a, offsets[0])
+                b_addr = shared_buffer(s, b, offsets[1]) if b else 0
+                r_length = len(a) + len(b) if kind == m.INT_MUL else 8 * n
+                r_addr = s.buffer(r_length + 64, 64 + offsets[2])
+                s.load(r_addr - 64, s.rng.randbytes(64))
+                s.load(r_addr, fill[:r_length], share=True)
+                s.load(r_addr + r_length, s.rng.randbytes(64))
+                desc = m.Desc(kind, rng.randrange(2), low, m.b_max(low) if kind == m.INT_MUL else 0, tag, a_addr,
+                              b_addr, r_addr, len(a), len(b), scratch_area(s, kind, low))
+                operand = sum(lines(a, length) for a, length in m.operand_ranges(desc))
+                sub = (1 if kind in m.NTT_JOBS else 2) * subjobs * segment
+                passes = n // 8 * (2 if kind == m.INT_MUL else 1)
+                total = operand + sub + passes
+                # Beats before the reads of the last step, and before the last
+                # write-back into the area
+                before_last = total - n // 8
+                last_write = operand + sub + (n // 8 if kind == m.INT_MUL else 0)
+                beats = total * step // steps
+                delay = rng.randrange(40)
+                if read:
+                    certain = beats + 16 < total
+                    untouched = beats + 8 < before_last
+                else:
+                    certain = beats < last_write
+                    untouched = True
+                statuses = [status] if certain else [m.OK, status]
+                s.log.append(f"sweep {sweep} step {step}: beats {beats} of {total} statuses {statuses}\n")
+                s.cfg(**{**READ_BASE, **READ_PATTERNS[pattern % len(READ_PATTERNS)]})
+                pattern += 1
+                s.cmd(ARM)
+                r_addr, length = m.result_range(desc)
+                old_result = s.mem.read(r_addr, length)
+                slot = s.queues[0].cq_base + 16 * s.queues[0].cq_tail
+                s.submit(0, [desc, s.product(8, 16, tag | 0x8, full_size=False)])
+                record, expected = expect_large_either(s, 0, slot, desc, old_result)
+                behind = small_jobs(s, tag | 0x9, 9)
+                s.submit(1 + step % 3, behind[:2])
+                s.submit(1 + (step + 1) % 3, behind[2:])
+                s.cmd(WAIT_BEATS, beats, 2_000_000, delay)
+                s.error_range(desc.scratch_addr, m.scratch_size(desc), error)
+                for q in range(4):
+                    s.wait_done(q)
+                check_large_either(s, slot, record, statuses, r_addr, expected, old_result if untouched else None)
+                s.rd32(qreg(0, STATUS), 1, 0x703)
+        s.cfg(**READ_BASE)
+        # The entry after the last record was last written by a swept job,
+        # whose status is one of two, so only its tag and index are checked
+        queue = s.queues[0]
+        slot = queue.cq_base + 16 * queue.cq_tail
+        s.check_bytes(slot, s.mem.read(slot, 6))
+    return run
+
+
+
+# Large INT_MUL jobs under every R pattern, with digit widths from 8 to
+# b_max, A starting at any byte of a page's last line or at an odd offset,
+# and lengths that end anywhere in a line, so the forward cross passes join
+# digits across bursts, pages and chunks. Sizes alternate, and ordinary jobs
+# of every type from queues 1 to 3 follow each. Without carry resolution
+# cyclic products at odd point offsets stand in.
+def test_large_int_mul_reads(s, case):
+    rng = s.rng
+    s.cmd(BUDGET, 12_000_000)
+    s.cfg(lite_delay=0)
+    for q in range(4):
+        s.setup_queue(q, sq_log=4, cq_log=4, weight=3)
+    low, high = large_sizes(s)
+    widths = [8, m.b_max(high)] + [rng.randint(9, m.b_max(high)) for _ in range(len(READ_PATTERNS) - 2)]
+    for index, pattern in enumerate(READ_PATTERNS):
+        log_n = high if index % 2 else low
+        n = 1 << log_n
+        tag = 0x1B0000 | index << 8
+        s.cfg(**{**READ_BASE, **pattern})
+        if s.build.carry_support:
+            bits = widths[index]
+            full = (n // 2) * bits // 8
+            a_len = full - rng.randrange(3) if index % 3 else rng.randint(full // 2, full)
+            b_len = rng.randint(1, full) if index % 4 == 3 else full - rng.randrange(70)
+            a_addr = page_end_addr(s, a_len, rng.randrange(64)) if index % 2 == 0 else s.buffer(a_len,
+                                                                                             rng.randrange(64))
+            s.load(a_addr, rng.randbytes(a_len))
+            b_addr = s.operand(rng.randbytes(b_len), rng.randrange(1, 64, 2))
+            r_addr = s.result_buffer(a_len + b_len, rng.randrange(64))
+            desc = m.Desc(m.INT_MUL, 1, log_n, bits, tag, a_addr, b_addr, r_addr, a_len, b_len,
+                          scratch_area(s, m.INT_MUL, log_n))
+        else:
+            count = rng.randint(n // 2, n)
+            a_addr = page_end_addr(s, 8 * count, 8 * rng.randrange(8))
+            s.load(a_addr, s.points(count))
+            b_addr = s.operand(s.points(n - index), 8 * rng.randrange(8))
+            desc = m.Desc(m.POLY_CYCLIC, 1, log_n, 0, tag, a_addr, b_addr, large_result_buffer(s, 8 * n, 8),
+                          8 * count, 8 * (n - index), scratch_area(s, m.POLY_CYCLIC, log_n))
+        s.log.append(f"pattern {pattern} N {n} b {desc.digit_bits} a {desc.a_addr:#x}+{desc.a_len} "
+                     f"b {desc.b_addr:#x}+{desc.b_len}\n")
+        s.submit(0, [desc])
+        submit_behind(s, small_jobs(s, tag | 0x90, 10))
+        for q in range(4):
+            s.wait_done(q)
+    s.cfg(**READ_BASE)
+    s.rd32(qreg(0, IRQ_STATUS), 1, 1)
+    for q in range(4):
+        next_record_clean(s, q)
+
+
 TESTS = {
     "regs": lambda s, case: test_regs(s),
     "int_mul_256_ones": test_int_mul_256_ones,
@@ -5912,6 +6298,13 @@ TESTS = {
     "abort_mix": abort_mix_test(53),
     "abort_mix_long": abort_mix_test(3),
     "twist_overlap": twist_overlap_test(4),
+    "large_read_patterns": large_read_test(0, len(READ_PATTERNS), True),
+    **{f"large_read_patterns_{part + 1}": large_read_test(3 * part, 3, False) for part in range(3)},
+    "large_scratch_errors": large_scratch_error_test(True),
+    "large_error_sweep": large_error_sweep_test(12),
+    "large_int_mul_reads": test_large_int_mul_reads,
+    "large_scratch_reads_2n1": large_scratch_error_test(False, (m.READ_ERROR,)),
+    "large_scratch_writes_2n1": large_scratch_error_test(False, (m.WRITE_ERROR,)),
 }
 
 
