@@ -3772,6 +3772,219 @@ def store_overlap_test(rounds, max_log_n):
     return run
 
 
+# Stores that change route from job to job. An INT_MUL result leaves through
+# carry resolution and a point result straight from the scratchpad, and a
+# product's result and a transform's can sit in different scratchpads, so every
+# change of job type or size hands the result writer another source.
+
+ROUTE_KINDS = (m.POLY_CYCLIC, m.NTT_FWD, m.POLY_NEGACYCLIC, m.NTT_INV)
+
+# W pattern, B pattern and read settings of each round
+ROUTE_ROUNDS = [
+    ("w_random", "b_random", dict(rd_latency=1)),
+    ("w_long", "b_alternate", dict(rd_latency=20)),
+    ("w_alternate", "b_long", dict(rd_latency=60, rd_jitter=30, interleave=1)),
+    ("w_third", "b_random", dict(rd_latency=5, r_gap=10)),
+    ("w_gaps", "b_third", dict(rd_latency=100, rd_jitter=40, interleave=1)),
+    ("w_pairs", None, dict(rd_latency=1)),
+]
+
+
+def case_numbers(case, key, default):
+    return [int(value) for value in case.get(key, default)]
+
+
+def route_int_mul(s, log_n, bits, shape, tag):
+    """INT_MUL at N in one of three shapes: operands of the full N/2 digits, one
+    to three bytes each with the result across a line boundary, or random
+    lengths. Every address is odd apart from the short result's."""
+    rng = s.rng
+    bits = min(bits, m.b_max(log_n))
+    full = (1 << (log_n - 1)) * bits // 8
+    if shape == 0:
+        return s.int_mul(log_n, bits, rng.randbytes(full), rng.randbytes(full - rng.randrange(4)), tag,
+                         offsets=(rng.randrange(1, 64, 2), rng.randrange(1, 64, 2), rng.randrange(1, 64, 2)))
+    if shape == 1:
+        a_len, b_len = rng.randint(1, 3), rng.randint(1, 3)
+        return s.int_mul(log_n, bits, rng.randbytes(a_len), rng.randbytes(b_len), tag,
+                         offsets=(rng.randrange(1, 64, 2), rng.randrange(1, 64, 2), 64 - (a_len + b_len) // 2))
+    return s.random_int_mul(log_n, bits, tag)
+
+
+def route_point_job(s, kind, log_n, short, tag):
+    """A point job at N with full operands, or one to seven points where short."""
+    n = 1 << log_n
+
+    def count():
+        return s.rng.randint(1, 7) if short else n
+
+    b = s.points(count()) if kind in (m.POLY_CYCLIC, m.POLY_NEGACYCLIC) else b""
+    return s.point_job(kind, log_n, s.points(count()), b, tag)
+
+
+def ring_doorbells(s, queues):
+    for q in queues:
+        s.wr32(qreg(q, SQ_TAIL), s.queues[q].sq_tail)
+
+
+# Small jobs whose routes alternate, under each round's W and B patterns. Even
+# rounds run queue 0 alone, so the routes alternate in job order. Odd rounds
+# ring three queues at weight 1 at once, queue 0 alternating, queue 1 with
+# point jobs and queue 2 with INT_MUL alone. The test must see compute cycles
+# and operand beats while a result write is open, so results wait to be stored
+# behind the one in progress.
+def store_route_mix_test(rounds):
+    def run(s, case):
+        rng = s.rng
+        sizes = case_numbers(case, "sizes", ["8", "9", "8", "10", "8", "11"])
+        widths = case_numbers(case, "digit_bits", ["28"])
+        s.cmd(BUDGET, 8_000_000)
+        s.cfg(lite_delay=0)
+        for q in (0, 1, 2):
+            s.setup_queue(q, sq_log=5, cq_log=5)
+        s.cmd(OVERLAP, 0)
+        carry = point = 0
+
+        def job(route, tag):
+            nonlocal carry, point
+            log_n = sizes[rng.randrange(len(sizes))]
+            if route:
+                carry += 1
+                return route_int_mul(s, log_n, widths[carry % len(widths)], carry % 3, tag)
+            point += 1
+            return route_point_job(s, ROUTE_KINDS[point % len(ROUTE_KINDS)], log_n, point % 5 == 0, tag)
+
+        for index in range(rounds):
+            s.cfg(**store_settings(ROUTE_ROUNDS[index % len(ROUTE_ROUNDS)]))
+            tag = 0x5F0000 | index << 12
+            if index % 2 == 0:
+                s.submit(0, [job((position + index // 2) % 2 == 0, tag | position) for position in range(10)])
+                s.wait_done(0)
+                continue
+            s.submit(0, [job(position % 2 == 0, tag | position) for position in range(4)], doorbell=False)
+            s.submit(1, [job(False, tag | 0x100 | position) for position in range(4)], doorbell=False)
+            s.submit(2, [job(True, tag | 0x200 | position) for position in range(4)], doorbell=False)
+            ring_doorbells(s, (0, 1, 2))
+            for q in (0, 1, 2):
+                s.wait_done(q)
+        s.cmd(OVERLAP, 1, 1, 1)
+        s.cfg(**STORE_BASE)
+        for q in (0, 1, 2):
+            s.rd32(qreg(q, STATUS), 1, 0x703)
+    return run
+
+
+# Jobs whose size changes at every step, so the result comes from another
+# scratchpad or other lanes than the one before. The first round alternates the
+# route as well, the second runs the point jobs and then the INT_MUL jobs, so
+# the size alone changes, and the third puts the INT_MUL jobs on queue 0 and
+# the point jobs, in the reverse size order, on queue 1 at weight 1. Point jobs
+# at 256 and 512 points take short operands after a larger job, so its words
+# would show in the zero padding.
+def test_store_route_sizes(s, case):
+    rng = s.rng
+    sizes = [min(log_n, s.build.max_log_n) for log_n in
+             case_numbers(case, "sizes", ["12", "8", "11", "8", "9", "12", "10", "8", "11", "9", "8", "10"])]
+    widths = case_numbers(case, "digit_bits", ["28"])
+    patterns = [("w_long", "b_random", dict(rd_latency=20)),
+                ("w_random", "b_alternate", dict(rd_latency=40, rd_jitter=20, interleave=1)),
+                ("w_third", "b_long", dict(rd_latency=1))]
+    s.cmd(BUDGET, 8_000_000)
+    s.cfg(lite_delay=0)
+    s.setup_queue(0, sq_log=5, cq_log=5)
+    s.setup_queue(1, sq_log=5, cq_log=5)
+
+    def carry_job(position, log_n, tag):
+        return route_int_mul(s, log_n, widths[position % len(widths)], position % 3, tag)
+
+    def point_job(position, log_n, previous, tag):
+        short = log_n <= 9 and previous > log_n
+        return route_point_job(s, ROUTE_KINDS[position % len(ROUTE_KINDS)], log_n, short, tag)
+
+    for index, pattern in enumerate(patterns):
+        s.cfg(**store_settings(pattern))
+        tag = 0x5F8000 | index << 12
+        if index == 0:
+            jobs = [carry_job(position // 2, log_n, tag | position) if position % 2 == 0 else
+                    point_job(position // 2, log_n, sizes[position - 1], tag | position)
+                    for position, log_n in enumerate(sizes)]
+            s.submit(0, jobs)
+            s.wait_done(0)
+        elif index == 1:
+            jobs = [point_job(position, log_n, sizes[position - 1], tag | position)
+                    for position, log_n in enumerate(sizes)]
+            jobs += [carry_job(position, log_n, tag | 0x100 | position) for position, log_n in enumerate(sizes)]
+            s.submit(0, jobs)
+            s.wait_done(0)
+        else:
+            s.submit(0, [carry_job(position, log_n, tag | position) for position, log_n in enumerate(sizes)],
+                     doorbell=False)
+            reverse = sizes[::-1]
+            s.submit(1, [point_job(position, log_n, reverse[position - 1], tag | 0x100 | position)
+                         for position, log_n in enumerate(reverse)], doorbell=False)
+            ring_doorbells(s, (0, 1))
+            s.wait_done(0)
+            s.wait_done(1)
+        rng.shuffle(widths)
+    s.cfg(**STORE_BASE)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
+    s.rd32(qreg(1, STATUS), 1, 0x703)
+
+
+# Failing job, failing line (first, middle or last of the result), response,
+# and the two jobs behind it, each a kind and log2 N. A job of the other route
+# always comes next, except in the last case, where a point job at another size
+# follows a failed point job.
+ROUTE_ERROR_CASES = [
+    ((m.INT_MUL, 10), 0, WR_SLVERR, (m.NTT_FWD, 8), (m.INT_MUL, 8)),
+    ((m.INT_MUL, 12), 1, WR_SLVERR, (m.POLY_NEGACYCLIC, 9), (m.NTT_INV, 11)),
+    ((m.INT_MUL, 8), 2, WR_DECERR, (m.POLY_CYCLIC, 10), (m.INT_MUL, 9)),
+    ((m.INT_MUL, 11), 2, WR_SLVERR, (m.NTT_INV, 8), (m.POLY_CYCLIC, 12)),
+    ((m.POLY_NEGACYCLIC, 11), 0, WR_DECERR, (m.INT_MUL, 10), (m.NTT_FWD, 9)),
+    ((m.NTT_INV, 9), 2, WR_SLVERR, (m.INT_MUL, 8), (m.POLY_CYCLIC, 8)),
+    ((m.NTT_FWD, 12), 1, WR_SLVERR, (m.INT_MUL, 12), (m.POLY_NEGACYCLIC, 8)),
+    ((m.POLY_CYCLIC, 8), 1, WR_DECERR, (m.NTT_FWD, 12), (m.INT_MUL, 11)),
+]
+
+
+# A result write fails on one route and the next store takes the other, under
+# W backpressure and slow B responses. The failed store must stop within the
+# bound of its write error, and the jobs behind it must give the model's
+# results. The INT_MUL jobs take full operands at b_max, so their stores are
+# long, and queue 1 has a short job of each route waiting beside each case.
+def test_store_route_errors(s, case):
+    s.cmd(BUDGET, 8_000_000)
+    s.cfg(lite_delay=0)
+    s.setup_queue(0, sq_log=5, cq_log=5)
+    s.setup_queue(1, sq_log=5, cq_log=5)
+
+    def make(kind, log_n, tag):
+        if kind == m.INT_MUL:
+            return route_int_mul(s, log_n, m.b_max(log_n), 0, tag)
+        return route_point_job(s, kind, log_n, False, tag)
+
+    for index, (failing, line, response, second, third) in enumerate(ROUTE_ERROR_CASES):
+        s.cfg(**store_settings(ROUTE_ROUNDS[index % len(ROUTE_ROUNDS)]))
+        tag = 0x5FC000 | index << 8
+        first = make(*failing, tag)
+        lo, hi = m.lines_of(*m.result_range(first))
+        s.error_range((lo, lo + (hi - lo) // m.BEAT // 2 * m.BEAT, hi - m.BEAT)[line], m.BEAT, response)
+        jobs = [first, make(*second, tag | 1), make(*third, tag | 2)]
+        stop_watch(s, jobs)
+        s.submit(0, jobs, doorbell=False)
+        s.submit(1, [route_int_mul(s, 8, 16, 1, tag | 0x10), route_point_job(s, ROUTE_KINDS[index % 4], 8, True,
+                                                                             tag | 0x11)], doorbell=False)
+        ring_doorbells(s, (0, 1))
+        s.wait_done(0)
+        s.wait_done(1)
+        s.cmd(STOP_CHECK, STOP_WRITE_ERROR)
+        s.cmd(ERR_CLEAR)
+        s.write_errors = []
+    s.cfg(**STORE_BASE)
+    s.rd32(qreg(0, STATUS), 1, 0x703)
+    s.rd32(qreg(1, STATUS), 1, 0x703)
+
+
 # Aborts around the store
 
 # Fixed settings, so that every step of a sweep repeats cycle for cycle up to
@@ -6203,6 +6416,9 @@ TESTS = {
     "store_backpressure_long": store_backpressure_test([9, 11], [(12, range(9))], STORE_ROUNDS + STORE_ROUNDS_SHORT),
     "store_overlap": store_overlap_test(4, 11),
     "store_overlap_long": store_overlap_test(24, 12),
+    "store_route_mix": store_route_mix_test(6),
+    "store_route_sizes": test_store_route_sizes,
+    "store_route_errors": test_store_route_errors,
     "abort_store_sweep": store_abort_sweep_test([(m.INT_MUL, 8, "w_alternate", 5), (m.POLY_CYCLIC, 9, "w_long", 9),
                                                  (m.POLY_NEGACYCLIC, 8, "b_alternate", 5),
                                                  (m.NTT_FWD, 9, "b_long", 9), (m.NTT_INV, 8, "w_alternate", 5)],
